@@ -71,9 +71,13 @@ package jv_pkg;
     ep_e               ep;
   } dest_t;
 
-  localparam int unsigned DEST_W = $bits(dest_t);
-  localparam int unsigned N_VC   = 2;
-  localparam int unsigned VC_W   = 1;
+  localparam int unsigned DEST_W   = $bits(dest_t);
+  localparam int unsigned N_VC     = 2;
+  localparam int unsigned VC_W     = 1;
+
+  // Flits every link receiver buffers per VC, and so the credits a sender
+  // holds per VC after reset. Four covers the credit round trip of a hop.
+  localparam int unsigned VC_DEPTH = 4;
 
   // Request VC. VC 1 carries only DRAM traffic, so an AXI stall at the
   // system port never blocks shared-memory or sync requests on VC 0.
@@ -200,6 +204,11 @@ package jv_pkg;
     logic [PART_W-1:0] owner;
     epoch_t            epoch;
   } bank_cfg_t;
+
+  // Active table after array reset: partition 0 holds every tile, every
+  // bank in node order and a 2 GiB DRAM window at AXI address 0
+  localparam logic [DRAM_AW-1:0]     RESET_DRAM_BASE = '0;
+  localparam logic [DRAM_LOG2_W-1:0] RESET_DRAM_LOG2 = 5'd31;
 
   typedef enum logic [1:0] {
     PWR_ON    = 2'd0,
