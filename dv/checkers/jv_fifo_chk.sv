@@ -29,9 +29,9 @@ module jv_fifo_chk #(
   a_empty_flag: assert property ((count_o == '0) == !pop_valid_o);
   a_full_flag: assert property ((count_o == CNT_W'(DEPTH)) == !push_ready_o);
 
-  // Count moves by the handshakes of the previous cycle
+  // Count moves by the handshakes of the previous cycle, once out of reset
   a_count_step: assert property (
-    count_o == $past(count_o)
+    $past(rst_ni) |-> count_o == $past(count_o)
                + CNT_W'($past(push_valid_i && push_ready_o))
                - CNT_W'($past(pop_valid_o && pop_ready_i))
   ) else $error("jv_fifo count step");

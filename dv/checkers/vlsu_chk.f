@@ -1,0 +1,1 @@
+dv/checkers/jv_tcm_chk.sv

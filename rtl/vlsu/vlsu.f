@@ -1,0 +1,1 @@
+rtl/vlsu/jv_tcm.sv
