@@ -1,0 +1,131 @@
+===============================
+System Port (``jv_sys_port``)
+===============================
+
+1 Design
+========
+
+The system port is the mesh endpoint ``EP_SYS`` at node 0. Tile requests to
+the DRAM window arrive on ``req_in`` and become AXI4 transactions. Their
+answers leave on ``rsp_out``. The AXI4-Lite subordinate serves the host
+registers and forwards the tile control and partition range to the partition
+controller over ``part_reg``. The external behaviour is specified in the
+interface specification, sections "AXI4 Manager" and "Register Map". This
+document records the structure and the choices that the interface
+specification leaves to the design.
+
+The block is split into the modules below.
+
+.. list-table:: Modules
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Content
+   * - ``jv_sys_req_rx``
+     - ``VC_DEPTH`` flits of buffer per VC, credit return, packet assembly
+   * - ``jv_sys_dram``
+     - Issue, order table, eight read and eight write slots, AXI channels
+   * - ``jv_sys_rsp_tx``
+     - Round-robin choice of completed slots, response flits, credits
+   * - ``jv_sys_regs``
+     - AXI4-Lite subordinate, ``ID``, ``CONFIG``, interrupt registers
+   * - ``jv_sys_port``
+     - Top level, idle DMA side and controller sideband
+
+2 Tile requests
+===============
+
+2.1 Issue
+---------
+
+Packets are assembled one at a time. The receiver stays on one VC from head
+to tail and alternates between the VCs at packet boundaries, so the order of
+packets within a VC is kept. The issue stage takes one packet per cycle at
+most, in assembly order. A read needs a free read slot and a free AR register.
+A write needs a free write slot, the AW register and the W beat registers. A
+request that cannot issue stalls the input, which only happens while it waits
+on AXI or on a slot whose response has not left yet.
+
+Reads use AXI IDs 0 to 7 (the read slot) and writes IDs 0 to 7 (the write
+slot). An ID is never reused while its transaction is outstanding. Every
+transaction carries ``AxCACHE`` 0011 and ``AxPROT`` 010. A 64-byte access is a
+two-beat burst at the 64-byte aligned address. Any other access is one beat at
+the 32-byte aligned address, with strobes from the request's byte masks.
+
+2.2 Order table
+---------------
+
+Each slot holds the 64-byte line of its transaction. A read slot is
+outstanding from issue until its last R beat, a write slot from issue until
+its B response. A read does not issue while a write slot on the same line is
+outstanding. A write does not issue while any slot on the same line is
+outstanding. A transaction enters the table in the cycle it is placed in the
+AR or AW register, before the subordinate sees it.
+
+2.3 Responses
+-------------
+
+A read slot stays allocated until its response has been sent, so R data
+always has a place and ``rready`` is high in every cycle outside reset.
+Responses are sent in the order the round-robin arbiter picks completed slots,
+on the VC with more credits at the head flit. The response formats are listed
+below.
+
+.. list-table:: Responses
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Request
+     - Flits
+     - Content
+   * - Read of 1 to 16 bytes
+     - 1
+     - The 16-byte chunk holding the address, ``beat`` 0
+   * - Read of 32 bytes
+     - 4
+     - The 64-byte word, beats outside the 32 bytes read carry zeros
+   * - Read of 64 bytes
+     - 4
+     - The 64-byte word, beat k holds bytes 16k to 16k+15
+   * - Write
+     - 1
+     - Acknowledge after the B response, data zero
+   * - AXI ``SLVERR`` or ``DECERR``
+     - 1
+     - ``ST_ERR``, data zero
+   * - AMO, LR, SC, or a size above 64 bytes
+     - 1
+     - ``ST_ERR`` without an AXI transaction
+
+An R or B transfer whose ID has no outstanding slot is dropped.
+
+3 Host registers
+================
+
+The subordinate executes one access at a time. ``awready`` and ``wready`` are
+high while the block is idle and its own channel holds nothing. ``arready`` is
+high only while the block is idle, no write address or data is held and
+neither ``awvalid`` nor ``wvalid`` is high. A write whose AW or W has been
+received is therefore completed before any read is accepted. Writes to ``ID``
+and ``CONFIG`` answer ``OKAY`` and change nothing. The DMA range (0x3000 to
+0x3FFF) and the host mailbox range (0x4000 to 0x4FFF) are not built and answer
+``SLVERR``. A forwarded access with ``rsp_err`` set answers ``SLVERR`` with
+read data zero.
+
+4 DMA side and controller sideband
+==================================
+
+The DMA engine is not built. ``req_out`` stays idle, every flit on ``rsp_in``
+is credited back and dropped, and the bound checker flags any such flit.
+``ack_epoch`` follows ``epoch`` one cycle later, ``dma_idle`` is all ones and
+``dma_part`` is zero.
+
+5 Reset
+=======
+
+While ``rst_ni`` is low, ``awready``, ``wready``, ``arready``, ``bready``,
+``rready`` and the credits on ``req_in`` and ``rsp_in`` are low, and no VALID
+output of the AXI4, AXI4-Lite or ``rsp_out`` ports is high. Flits on
+``req_in`` are ignored. Requests and transactions in flight when reset is
+asserted are dropped without a response.

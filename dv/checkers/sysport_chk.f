@@ -1,0 +1,1 @@
+dv/checkers/jv_sys_port_chk.sv
