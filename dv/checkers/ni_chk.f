@@ -1,0 +1,1 @@
+dv/checkers/jv_ni_chk.sv
