@@ -1,0 +1,1 @@
+dv/checkers/jv_smem_bank_chk.sv
