@@ -70,7 +70,7 @@ module jv_sys_dram (
   localparam logic [2:0] AXI_SIZE_BEAT = 3'(DRAM_LOG2_W);
   localparam logic [1:0] AXI_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE = 4'b0011;
-  localparam logic [2:0] AXI_PROT = 3'b010;
+  localparam logic [2:0] AXI_PROT = 3'b000;
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [SLOT_W-1:0] slot_t;

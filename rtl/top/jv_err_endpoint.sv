@@ -28,7 +28,9 @@ module jv_err_endpoint (
   flit_t [N_VC-1:0] buf_flit;
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
-    logic push;
+    logic                          push;
+    logic                          push_ready;
+    logic [$clog2(VC_DEPTH+1)-1:0] count;
 
     assign push = req_in.valid && (req_in.vc == VC_W'(vc));
 
@@ -39,13 +41,17 @@ module jv_err_endpoint (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_valid_i(push),
-        .push_ready_o(),
+        .push_ready_o(push_ready),
         .push_data_i ({req_in.head, req_in.dst, req_in.payload}),
         .pop_valid_o (buf_valid[vc]),
         .pop_ready_i (buf_pop[vc]),
         .pop_data_o  (buf_flit[vc]),
-        .count_o     ()
+        .count_o     (count)
     );
+
+    // The stop sends only with a credit, so the buffer never overflows
+    logic unused_flow;
+    assign unused_flow = ^{push_ready, count};
   end
 
   // ==========================================================================
@@ -55,6 +61,10 @@ module jv_err_endpoint (
   logic                rsp_send;
   logic                pick_vc;
   req_head_t           head;
+
+  // Only the source and tag of a request head are needed for its answer
+  logic unused_head;
+  assign unused_head = ^{head.rsvd, head.epoch, head.part, head.addr, head.size, head.op};
 
   // VC 0 first; a data flit is dropped at once, a head waits for a credit
   assign pick_vc = !buf_valid[0];
