@@ -1,0 +1,553 @@
+==========================
+Julier-VPU Architecture
+==========================
+
+1 Overview
+==========
+
+Julier-VPU (``jv_array``) is an array of RV64 vector tiles on a mesh of
+``MESH_COLS`` by ``MESH_ROWS`` nodes, 4 by 4 in the full build and 2 by 2 in
+the small one. Every node holds one tile, one 128 KiB shared-memory bank, one
+mesh stop and two routers, one for requests and one for responses. A tile
+contains an RV64IMA scalar core, a vector unit (sequencer, four lanes,
+cross-lane unit, load-store unit and 64 KiB TCM) and a network interface. The
+partition controller, the synchronization unit and the system port are single
+instances. The whole block runs on one 400 MHz clock.
+
+1.1 Units
+---------
+
+Each unit below has its own folder under ``rtl/`` with its own file list. The
+table also gives the state of the RTL. Built units are present in the array.
+Specified units are described here and in the interface specification, but
+their RTL does not exist yet, and the array behaves as the last column says.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 20 18 10 16 36
+
+   * - Unit
+     - Module
+     - Instances
+     - State
+     - Until built
+   * - Router and stop
+     - ``jv_router``, ``jv_mesh_stop``
+     - 32, 16
+     - Built
+     -
+   * - Scalar core
+     - ``jv_core``
+     - 16
+     - Built
+     -
+   * - Network interface
+     - ``jv_ni``
+     - 16
+     - Built
+     -
+   * - TCM
+     - ``jv_tcm``
+     - 16
+     - Built
+     -
+   * - Shared-memory bank
+     - ``jv_smem_bank``
+     - 16
+     - Built
+     -
+   * - System port
+     - ``jv_sys_port``
+     - 1
+     - DRAM path and registers of section 3.2 of the interface specification
+       built
+     - DMA and mailbox ranges answer ``SLVERR``
+   * - Partition controller
+     - ``jv_part_ctrl``
+     - 1
+     - Table and configuration delivery built
+     - Commit sequence, drain and gating not built
+   * - Vector sequencer
+     - ``jv_vseq``
+     - 16
+     - Specified
+     - Vector instructions trap as illegal
+   * - Vector lanes
+     - ``jv_vlane``
+     - 64
+     - Specified
+     - As above
+   * - Cross-lane unit
+     - ``jv_vxlane``
+     - 16
+     - Specified
+     - As above
+   * - VLSU engine
+     - ``jv_vlsu``
+     - 16
+     - Specified
+     - The VLSU requester port of the NI stays idle
+   * - Synchronization unit
+     - ``jv_sync``
+     - 1
+     - Specified
+     - Its endpoint answers every request with an error
+
+2 Nodes and Power Domains
+=========================
+
+Node (x, y) has id ``y*MESH_COLS + x``. A destination is a node id and a 2-bit
+endpoint: ``EP_TILE`` and ``EP_BANK`` at every node, ``EP_SYS`` (system port)
+at node 0 and ``EP_SYNC`` (synchronization unit) at the last node. The stop
+joins the local ports of both routers to the endpoints of its node. It
+arbitrates injection per network by packet (round robin, never splitting a
+packet) and steers each ejected packet to the endpoint named in its head, with
+a buffer per endpoint so that one stalled endpoint does not block another.
+
+Each tile is one power domain, gated as a whole. The node domain (routers,
+stop, bank) is always on, because traffic for other tiles crosses the node and
+the bank belongs to the shared memory. Isolation cells clamp the tile's
+outputs while it is off, and an integrated clock gate stops its clock. The
+stop owns the credit counters of the tile endpoint and reloads them when the
+tile domain leaves reset.
+
+The partition controller is not on the mesh. It reaches every tile, bank, the
+synchronization unit and the system port through point-to-point sideband
+interfaces with level handshakes, registered at both ends, so pipeline stages
+can be added on long wires without changing behaviour.
+
+3 Address Map and Interleave
+============================
+
+The tile address map, its access rules and its faults are given in section 4
+of the interface specification. A partition owns 1, 2, 4, 8 or 16 banks,
+listed in its table entry as ``bank_list`` with count ``2^bank_log2``. The
+shared window is interleaved over them in 64-byte words. For window offset
+``o`` the word is ``w = o[20:6]``, the bank is ``bank_list[w mod n]`` and the
+row is ``w >> bank_log2`` (``n = 2^bank_log2``). The bank-local address sent
+in the request head is ``{row, o[5:0]}`` in bits 16:0 of the address field,
+with the upper bits zero. A 64-byte aligned access touches exactly one bank.
+
+A DRAM-window offset ``o`` below ``2^dram_log2`` is sent to the system port
+with the 40-bit AXI address ``dram_base + o``. A synchronization access
+carries its offset from 0x0300_0000 in the low 16 address bits.
+
+4 Networks
+==========
+
+4.1 Links and routers
+---------------------
+
+Requests and responses travel on two physical networks built from the same
+router. A link (``jv_link_if``) carries per flit a valid bit, the VC, head and
+tail flags, the destination and a payload, and returns one credit pulse per
+VC. A flit is transferred in every cycle in which ``valid`` is high. The
+sender must hold a credit for the flit's VC, and it holds ``VC_DEPTH`` (4)
+credits per VC after reset. The receiver returns one credit when it frees a
+buffer entry. A one-flit packet has both ``head`` and ``tail`` set, and the
+destination is repeated in every flit.
+
+Routers have five ports, two VCs per port, XY routing, credit flow control
+and wormhole switching within a VC. A flit takes two cycles per hop. A router
+never changes a packet's VC. On the request network the VC is
+``jv_pkg::req_vc(dst)``, 1 for the system port and 0 for every other
+destination, so every request of one source and destination follows one path
+in FIFO order and an AXI stall never blocks shared-memory or synchronization
+traffic. On the response network the sender may use either VC, because every
+requester reorders responses by tag. The stop's ejection buffers and the
+bank's input queue are bypassed when empty.
+
+The networks cannot deadlock. XY routing has no cyclic channel dependency
+within a network and VC. A requester reserves reorder space before it sends a
+request, so the response network always drains. Banks and the system port
+stall request input only while waiting for their own response output or for
+AXI. The synchronization unit never stalls its request input.
+
+4.2 Packet formats
+------------------
+
+A request packet is a head flit followed by 0, 1 or 4 data flits
+(``jv_pkg::req_data_flits``). The payload is ``req_pl_t``, a 16-bit byte mask
+above 128 data bits. The head flit carries ``req_head_t`` in its data bits,
+with the fields in the table below.
+
+.. list-table:: Request head (``req_head_t``)
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Field
+     - Bits
+     - Content
+   * - ``op``
+     - 4:0
+     - ``op_e``: read, write, LR, SC or one of nine AMOs
+   * - ``size``
+     - 7:5
+     - log2 of the access size, 1 to 64 bytes
+   * - ``addr``
+     - 47:8
+     - Bank-local address, 40-bit AXI address or synchronization offset
+   * - ``src``
+     - 53:48
+     - Requester node (53:50) and endpoint (49:48)
+   * - ``tag``
+     - 58:54
+     - Requester's tag, unique among its outstanding requests
+   * - ``part``
+     - 61:59
+     - Partition of the requester
+   * - ``epoch``
+     - 69:62
+     - Epoch of the requester's configuration
+   * - ``rsvd``
+     - 127:70
+     - Zero
+
+Accesses of up to 16 bytes are naturally aligned. Accesses of 32 and 64 bytes
+are aligned to 32 and 64 bytes. The data flits of each request kind are given
+below. Every mask bit marks a byte to write, and the head's mask is zero.
+
+.. list-table:: Request data flits
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Request
+     - Data flits
+     - Content
+   * - Read, LR
+     - 0
+     -
+   * - Write of 1 to 16 bytes
+     - 1
+     - Data in its natural byte lanes (``addr[3:0]``), mask on the written bytes
+   * - Write of 32 or 64 bytes
+     - 4
+     - Flit k holds bytes 16k to 16k+15 of the 64-byte word. Any mask bits may
+       be set, including none in a flit
+   * - AMO, SC
+     - 1
+     - Operand in its natural byte lanes, mask on its 4 or 8 bytes
+
+A response is one flit or four (``jv_pkg::rsp_flits``) with payload
+``rsp_pl_t``: tag, status, beat and 128 data bits. Its destination is the
+request's ``src`` and its tag the request's tag. The response kinds are given
+below.
+
+.. list-table:: Responses
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Request
+     - Flits
+     - Data
+   * - Read of 64 bytes, status OK
+     - 4
+     - Beat k holds bytes 16k to 16k+15 of the 64-byte word
+   * - Read of 32 bytes, status OK
+     - 4
+     - As for 64 bytes. Only the two beats holding the 32 bytes read carry data
+   * - Read of up to 16 bytes, LR
+     - 1
+     - The 16-byte chunk holding the address, beat 0
+   * - AMO
+     - 1
+     - Old value in its natural lanes, beat 0
+   * - SC
+     - 1
+     - 0 for success, 1 for failure, in the SC's natural lanes, beat 0
+   * - Write
+     - 1
+     - Acknowledge. Beat and data carry nothing
+   * - Any request, status ERR or RETRY
+     - 1
+     - Beat and data carry nothing
+
+In a response of up to 16 bytes, only the bytes of the access carry data. The
+other bytes of the chunk are unspecified. Status ``ST_ERR`` reports an
+ownership error, an AXI error or an unanswerable synchronization access.
+``ST_RETRY`` is used only by the synchronization unit.
+
+5 Tile
+======
+
+5.1 Scalar core
+---------------
+
+The core is an in-order RV64IMA pipeline with Zicsr, M and U modes and six
+stages: F1 (PC select, BHT read, tag compare, instruction RAM read), F2 (way
+select), D (decode, register read, hazards, static and BHT prediction, branch
+target), X (ALU, address add, branch resolve), M (PMP and window checks in
+parallel with the TCM read, NI request) and W (write-back, traps and CSR
+commit, vector dispatch). A faulting access in M has no side effect. The
+multiplier has three stages and the divider is iterative. Misaligned accesses
+trap. There is no data cache. Remote loads block until their response arrives
+and remote stores are posted with an acknowledge that fences and the drain
+count.
+
+The instruction cache has 16 KiB in two ways of 128 sets with 64-byte lines
+and pseudo-LRU replacement. A miss sends one 64-byte read. ``fence.i`` and a
+configuration change of partition, bank list or DRAM window invalidate it.
+The BHT holds 512 two-bit counters. The CSR set covers M and U mode, eight PMP
+entries (OFF, TOR, NA4, NAPOT, L bit), the vector CSRs and the bus-error CSRs
+of section 4.3 of the interface specification. Interrupts are machine timer,
+machine software, machine external (synchronization unit and host doorbell)
+and the bus-error local interrupt 16.
+
+5.2 Core and vector contract
+----------------------------
+
+The core decodes vector instructions in D and reads their scalar operands.
+Illegal encodings, ``vill`` and misaligned register groups trap there as
+illegal instructions. A vector instruction is dispatched from W once every
+older instruction has completed without a trap, with vtype, vl, vstart, vxrm
+and the scalar operands. ``vsetvl``, ``vsetvli`` and ``vsetivli`` execute in
+the core. Vector arithmetic cannot trap after dispatch and retires at
+dispatch.
+
+A unit-stride access is checked by the core as one byte range. The range
+passes only if both ends match the same PMP entry with the needed permission,
+no lower-numbered PMP entry overlaps it, it neither wraps nor leaves the low
+4 GiB, and both ends lie in one window. A passing unit-stride access retires
+at dispatch. Every other vector memory instruction holds back younger
+instructions until the VLSU reports that all its elements passed, or reports
+the first faulting element. The VLSU applies the range rule to strided
+accesses and otherwise checks element by element.
+
+On a fault at element i, elements below i are completed, later elements are
+untouched, and the core traps with ``vstart = i``, ``mepc`` at the instruction
+and ``mtval`` at the faulting address. An error that returns after its
+instruction retired raises the bus-error interrupt, and failed load elements
+are written as zero so that chained consumers finish. The core dispatches a
+vector memory instruction only while the VLSU holds fewer than 64 committed
+remote requests not yet sent. The ordering rules inside a tile are those of
+section 5.1 of the interface specification.
+
+5.3 Vector sequencer
+--------------------
+
+The sequencer implements the Zve64x subset of RVV 1.0 at VLEN 256 and ELEN 64,
+LMUL 1/8 to 8, masking, agnostic policies (agnostic elements are left
+undisturbed), segment, whole-register, mask and fault-only-first memory
+instructions. ``vmulh`` variants and ``vsmul`` are not provided at SEW 64. It
+queues at least four dispatched instructions and issues in order to three
+groups: load, store and arithmetic. Each group is pipelined across
+instructions. The arithmetic group issues the next instruction's first element
+group in the cycle after the last element group of the previous one. The load
+and store groups each keep up to four instructions in flight.
+
+An element group is the 64-bit word of one register in every lane. The
+scoreboard keeps, for every instruction in flight, its register groups and a
+count of element groups written. A consumer may process element group g once
+its producer has written g, which gives chaining at element-group granularity
+and also resolves WAR and WAW hazards.
+
+5.4 Vector lanes and cross-lane unit
+------------------------------------
+
+Each of the four lanes holds 64 bits of every vector register. Element i lives
+in lane ``i mod 4``, so widening and narrowing stay in the lane. A lane holds
+its VRF slice in flip-flops (32 by 64 bits, with ports for one arithmetic, one
+load and one store instruction per cycle), a 64-bit SIMD ALU for SEW 8 to 64,
+two 32-bit multiply-accumulate slices, an iterative divider and the
+fixed-point unit (saturating add and subtract, averaging add and subtract,
+``vsmul``, ``vssrl``, ``vssra``, ``vnclip`` and ``vnclipu`` with the four
+``vxrm`` modes, setting ``vxsat``). The MAC unit completes two element MACs per
+lane per cycle for SEW up to 32, so the peak is 8 MACs per cycle per tile.
+
+Because element i sits in lane ``i mod 4``, the bytes of a register are placed
+differently at each element width. The sequencer keeps a 2-bit element-width
+tag per vector register, set to the EEW of the last instruction that wrote
+the whole register. When an instruction reads a register at a width other than
+its tag, or writes only part of it (masked, tail-undisturbed or ``vstart``
+above zero) at another width, the sequencer first passes the register through
+the cross-lane unit, which rearranges it to the new width and updates the tag.
+Whole-register moves, loads and stores use the tag of their source.
+
+The cross-lane unit (``jv_vxlane``) handles slides, ``vrgather``,
+``vcompress``, reductions, ``vmv.x.s`` and ``vmv.s.x``, mask logic,
+``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota`` and ``vid``,
+distributes mask bits to the lanes and performs the width rearrangement.
+
+5.5 Vector load-store unit and TCM
+----------------------------------
+
+The TCM has eight banks of 256 rows by 256 bits, interleaved on address bits
+7:5. The RAMs have no write mask, so partial writes are read-modify-write. The
+TCM serves the VLSU and the scalar LSU with per-bank arbitration. Unit-stride
+accesses move 32 bytes per cycle from any element-aligned address. Strided and
+indexed accesses move up to four elements per cycle, fewer on bank conflicts.
+
+Remote unit-stride accesses are split into aligned 64-byte requests. Remote
+strided and indexed accesses send one request per element and merge
+neighbours in one 64-byte word. At most 16 remote requests are outstanding.
+Responses return in order and are written to the VRF in element order.
+
+5.6 Network interface
+---------------------
+
+The NI accepts requests on three requester ports (``jv_mem_if``): the
+instruction cache (``icache_mem``, ``DATA_W`` 64, reads only), the scalar LSU
+(``lsu_mem``, ``DATA_W`` 64) and the VLSU (``vlsu_mem``, ``DATA_W`` 512). A
+request is taken when ``req_valid`` and ``req_ready`` are both high. Write data
+and operands sit in their natural byte lanes of the ``DATA_W``-wide aligned
+block holding the address, and ``req_wmask`` marks the bytes to write. Each
+response beat is passed to the requester with the network's beat, data and
+status, and ``rsp_last`` marks its last beat. The requester may hold
+``rsp_ready`` low.
+
+The NI checks each request against the tile's configuration. A failing request
+gets one ``ST_ERR`` response in its turn and sends no packet. A passing one
+gets the bank and row or the DRAM address (section 3), the partition id, the
+epoch and a tag, and reorder space is allocated before it is sent. The NI has
+16 tags for the VLSU, two for the instruction cache and four for the scalar
+LSU. It injects requests in acceptance order and arbitrates round robin among
+requesters that present requests in the same cycle. Responses are reordered
+by tag and returned to each requester in its issue order, the oldest
+bypassing the buffer when it arrives in order. Synchronization accesses are
+non-posted and a tile has at most one outstanding.
+
+The NI holds the tile's configuration (partition, bank count and list, DRAM
+base and size, epoch) loaded by the partition controller. A configuration that
+changes the partition, bank list or DRAM window invalidates the instruction
+cache before the epoch is acknowledged. The NI reports quiesced when the core
+has stopped at an instruction boundary, the vector unit is idle, no tag is
+outstanding and every buffer is empty.
+
+6 Shared-Memory Bank
+====================
+
+A bank holds 2048 words of 512 bits in sixteen 8 KiB RAMs. One RAM access
+serves a 64-byte read or write. Partial writes, AMOs and successful SCs are
+read-modify-write. The bank processes requests in arrival order through an
+input queue of at least 16 request heads, with write data held separately. A
+younger request to a word with a read-modify-write in flight waits for the
+write. The response port sends one flit per cycle, so a bank peaks at 16 bytes
+per cycle and the array at 256.
+
+All RV64A AMOs in ``.w`` and ``.d`` form execute at the bank, with ``.w``
+chosen by size 4. The bank keeps one reservation per tile on a 64-byte word
+(section 5.2 of the interface specification). It compares the partition of
+each request with its owner and answers a mismatch, or any request while it
+has no owner, with ``ST_ERR`` and no effect. The epoch in the head is not
+compared. An assertion flags an ownership error, because correct sequencing
+never causes one.
+
+7 Partitioning
+==============
+
+The partition table has 8 entries at 4x4 and 4 at 2x2. An entry holds a valid
+bit, the member tiles, the bank count and list, and the DRAM base and size.
+Per tile the table also holds a power state and an action after a move. The
+host writes a shadow copy and commits it, and every accepted commit starts a
+new epoch. The commit sequence validates, classifies the affected tiles,
+quiesces them, waits for their drain, switches the epoch and then gates or
+releases them. Unaffected tiles, partitions and DMA channels see no stall.
+The registers, the sequence, the gate handshakes and their bounds are
+specified in "Partitioning and live reconfiguration".
+
+After array reset the active table holds partition 0 with every tile, every
+bank in node order and a DRAM window at AXI address 0 of 2 GiB.
+
+8 Synchronization Unit
+======================
+
+Each partition has four barriers and four mailboxes of eight 64-bit words. A
+barrier's participants default to every member of the partition. A tile
+arrives with a load from its barrier address, and the load returns the
+barrier's generation count when the last participant arrives. A receive from
+an empty mailbox or a send to a full one parks in a pending table with one
+entry per tile. The partition of a request is taken from the unit's own copy
+of the table. Every request gets exactly one answer, done or retry for a
+draining tile. Membership changes only at the switch, and a barrier that loses
+a member completes then if every remaining participant has arrived. When a
+completion and a withdrawal meet in one cycle, the completion wins.
+
+9 System Port
+=============
+
+The system port is an endpoint at node 0. Tile requests to the DRAM window
+become AXI4 transactions (section 2 of the interface specification). A table
+of outstanding transactions keeps same-address order between the independent
+read and write channels. Read data has buffer space reserved before the read
+is issued, so ``rready`` is never low. The DMA engine will have four channels,
+each bound to a partition, moving 64-byte words between that partition's DRAM
+and shared windows with bounds checked before start. The AXI4-Lite
+subordinate holds the identification, configuration, interrupt, tile control
+and partition registers.
+
+10 Clock and Reset
+==================
+
+There is one clock. ``rst_ni`` is synchronized by ``jv_rst_sync`` and every
+flip-flop has a synchronous reset. The array reset resets every domain. A tile
+reset, applied only by the partition controller, resets one tile domain.
+While logic is in reset, the port in front of it accepts nothing. Control
+state is reset and RAM contents are not. Section 9 of the interface
+specification gives the details.
+
+11 Budgets
+==========
+
+The budgets below are the architecture's design targets. They are not
+measured figures.
+
+.. list-table:: Unloaded 64-byte read from the farthest bank (tile (0,0) to node (3,3))
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Segment
+     - Cycles
+   * - NI and stop to router input
+     - 2
+   * - Request network, 7 routers
+     - 14
+   * - Stop to bank, RAM read, head flit to router input
+     - 3
+   * - Response network, 7 routers, head flit
+     - 14
+   * - Three more data flits
+     - 3
+   * - Stop and NI to requester, last beat
+     - 2
+   * - Total (target 40)
+     - 38
+
+At 70% of peak bank bandwidth under uniform random reads each bank sends 0.7
+flits per cycle and the busiest response links run at 70%. With 256 reads in
+flight at 2.8 reads per cycle a loaded round trip of 91 cycles is allowed,
+against an unloaded mean of about 24. The 64-tap int16 FIR issues one
+``vle16`` and one ``vwmacc.vx`` per tap at LMUL 4 (8 MAC cycles), and the 85%
+target allows 1.4 idle MAC cycles per tap. A move of four tiles is budgeted
+at 800 cycles of drain (320 element requests at 16 outstanding) plus 64 cycles
+of sequence, against the 2,000-cycle target.
+
+The cell budgets for ASAP7 after synthesis, macros excluded, are given below.
+
+.. list-table:: Cell budgets
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Block
+     - Cells
+   * - Scalar core
+     - 60,000
+   * - Vector sequencer
+     - 30,000
+   * - One vector lane
+     - 40,000
+   * - Cross-lane unit
+     - 30,000
+   * - VLSU with TCM control
+     - 40,000
+   * - NI
+     - 30,000
+   * - One router
+     - 20,000
+   * - Bank
+     - 20,000
+   * - Partition controller
+     - 20,000
+   * - Synchronization unit
+     - 20,000
+   * - System port
+     - 40,000

@@ -1,0 +1,728 @@
+==========================
+Julier-VPU Interface
+==========================
+
+1 Ports
+=======
+
+``jv_array`` is the top level of the block. Its mesh size is set by the
+parameters ``MESH_COLS`` and ``MESH_ROWS`` (4 and 4 in the full build, 2 and 2
+in the 2x2 build), and ``N_TILES`` is their product. Every port is listed in
+the table below.
+
+Every input is sampled on the rising edge of ``clk``. Every output is driven
+directly from a flip-flop, so there is no combinational path from an input to
+an output. Reset values apply from the third rising edge after ``rst_ni`` falls
+(section 9.1).
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+   :widths: 24 6 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function and reset value
+   * - ``clk``
+     - in
+     - 1
+     - 400 MHz clock, the only clock of the block
+   * - ``rst_ni``
+     - in
+     - 1
+     - Array reset, active low, synchronized inside the block
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - AXI4 write address handshake. ``awvalid`` resets low
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - Write ID (section 2.2)
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - Byte address, aligned to 32 bytes
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always ``3'b101`` (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always ``2'b01`` (INCR)
+   * - ``m_axi_awcache``, ``m_axi_awprot``
+     - out
+     - 4, 3
+     - Always ``4'b0011`` and ``3'b000``
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - Write data handshake. ``wvalid`` resets low
+   * - ``m_axi_wdata``, ``m_axi_wstrb``
+     - out
+     - 256, 32
+     - Write data and byte strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - Write response handshake. ``bready`` is low in reset and high otherwise
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 4, 2
+     - Write response ID and status
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - Read address handshake. ``arvalid`` resets low
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``
+     - out
+     - 4, 40, 8
+     - Read ID, address and length, as for writes
+   * - ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 3, 2
+     - Always ``3'b101`` and ``2'b01``
+   * - ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 4, 3
+     - Always ``4'b0011`` and ``3'b000``
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - Read data handshake. ``rready`` is low in reset and high otherwise
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 4, 256, 2, 1
+     - Read data beat
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1, 1
+     - AXI4-Lite write address handshake. ``awready`` is low in reset
+   * - ``s_axil_awaddr``, ``s_axil_awprot``
+     - in
+     - 16, 3
+     - Register byte address (section 3). ``awprot`` is ignored
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1, 1
+     - Write data handshake. ``wready`` is low in reset
+   * - ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1, 1
+     - Write response handshake. ``bvalid`` resets low
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - ``OKAY`` or ``SLVERR``
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1, 1
+     - Read address handshake. ``arready`` is low in reset
+   * - ``s_axil_araddr``, ``s_axil_arprot``
+     - in
+     - 16, 3
+     - Register byte address. ``arprot`` is ignored
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1, 1
+     - Read data handshake. ``rvalid`` resets low
+   * - ``s_axil_rdata``, ``s_axil_rresp``
+     - out
+     - 32, 2
+     - Read data and status (``OKAY`` or ``SLVERR``)
+   * - ``tile_pwr_req_o``
+     - out
+     - ``N_TILES``
+     - Level request to remove power from tile t. Resets low
+   * - ``tile_pwr_ack_i``
+     - in
+     - ``N_TILES``
+     - Level acknowledge from the power switch, follows the request
+   * - ``irq_o``
+     - out
+     - 1
+     - Host interrupt, level, active high. Resets low
+
+2 AXI4 Manager
+==============
+
+2.1 Transfers
+-------------
+
+The system port is the only AXI4 manager of the block. It uses INCR bursts of
+32-byte beats (``awsize`` and ``arsize`` are ``3'b101``) at 32-byte aligned
+addresses. A burst never crosses a 4 KiB boundary. The transfers issued for
+each kind of traffic are given in the table below.
+
+.. list-table:: AXI4 transfers by source
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Source
+     - Length
+     - Address and strobes
+   * - Tile read of 1 to 32 bytes
+     - ``arlen`` 0
+     - Address aligned down to 32 bytes
+   * - Tile read of 64 bytes
+     - ``arlen`` 1
+     - Address aligned to 64 bytes
+   * - Tile write of 1 to 32 bytes
+     - ``awlen`` 0
+     - ``wstrb`` from the request's byte mask
+   * - Tile write of 64 bytes
+     - ``awlen`` 1
+     - ``wstrb`` from the byte mask. A beat may have all strobes low
+   * - DMA channel
+     - ``awlen``, ``arlen`` up to 15
+     - Whole 64-byte words, all strobes high
+
+The W beats of a burst are sent in the order of their AW transfers and never
+before the AW transfer of the same burst is presented. Write bursts are not
+interleaved.
+
+2.2 IDs and outstanding transactions
+------------------------------------
+
+Tile traffic uses IDs 0 to 11 and DMA channel c uses ID ``12 + c``. The
+subordinate may return the responses of different IDs in any order and must
+return those of one ID in issue order. The system port holds at most 16
+transactions outstanding, reads and writes together, and uses one ID for
+several outstanding transactions only where their order does not matter to it.
+
+2.3 Same-address order
+----------------------
+
+Two transactions overlap when they touch a common 64-byte aligned word. A read
+is not issued while an older overlapping write has not received its B
+response. A write is not issued while an older overlapping read has not
+received its last R beat, or an older overlapping write its B response. Older
+means accepted earlier by the system port from the request network or from a
+DMA channel. Order between transactions that do not overlap is free.
+
+2.4 Responses and errors
+------------------------
+
+``rready`` and ``bready`` are high in every cycle outside reset. An AXI read is
+issued only when buffer space for its whole burst is reserved, so R and B are
+never back-pressured.
+
+An ``SLVERR`` or ``DECERR`` response is reported to the source of the request
+with the error status. A tile read whose burst carries an error on any beat
+gets one error response and no data. What the tile does with it is given in
+section 5.3. A DMA transfer that receives an error stops its channel with an
+error status. ``EXOKAY`` is treated as ``OKAY``.
+
+3 Register Map
+==============
+
+3.1 Access rules
+----------------
+
+The AXI4-Lite subordinate has 32-bit registers at word-aligned byte offsets.
+``awaddr[1:0]`` and ``araddr[1:0]`` are ignored. A byte whose strobe is low is
+not written, and a write-one action or write-one-to-clear bit acts only when
+its byte strobe is high. An access to an unmapped offset, or to a range that is
+not built yet, answers ``SLVERR``, returns zero on a read and has no effect.
+
+The subordinate executes one access at a time. When a read and a write are
+both ready in the same cycle, the write is executed first, so the read returns
+the value after the write. A write executes once both its AW and W transfers
+have been received, in either order. Every access is answered within 16 cycles
+when the response channel is not back-pressured.
+
+3.2 Registers
+-------------
+
+The registers and their reset values are listed below. Access types are RO
+(read only, writes answer ``OKAY`` and are ignored), RW (read and write), W1C
+(write one to clear) and W1A (write one to act, reads as zero).
+
+.. list-table:: AXI4-Lite register map
+   :header-rows: 1
+   :widths: 22 16 8 18 36
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Content
+   * - ``ID``
+     - 0x0000
+     - RO
+     - 0x4A56_0100
+     - Identification
+   * - ``CONFIG``
+     - 0x0004
+     - RO
+     - 0x4844 (4x4), 0x4422 (2x2)
+     - Build configuration
+   * - ``IRQ_STATUS``
+     - 0x0010
+     - W1C
+     - 0x0000_0000
+     - Interrupt causes
+   * - ``IRQ_ENABLE``
+     - 0x0014
+     - RW
+     - 0x0000_0000
+     - Interrupt enables, same bit layout as ``IRQ_STATUS``
+   * - ``TILE_START_LO`` (tile t)
+     - 0x1000 + 32t
+     - RW
+     - 0x0000_0000
+     - Start address bits 31:0
+   * - ``TILE_START_HI`` (tile t)
+     - 0x1004 + 32t
+     - RW
+     - 0x0000_0000
+     - Start address bits 63:32
+   * - ``TILE_CTRL`` (tile t)
+     - 0x1008 + 32t
+     - W1A
+     - 0x0000_0000
+     - Tile actions
+   * - ``TILE_STATUS`` (tile t)
+     - 0x100C + 32t
+     - RO
+     - 0x0000_0003
+     - Tile state
+   * - Partition registers
+     - 0x2000 to 0x2FFF
+     - see text
+     - see text
+     - Specified in "Partitioning and live reconfiguration"
+   * - DMA channels
+     - 0x3000 to 0x3FFF
+     - SLVERR
+     - none
+     - Not built
+   * - Host mailbox access
+     - 0x4000 to 0x4FFF
+     - SLVERR
+     - none
+     - Not built
+
+Offsets 0x1010 to 0x101C of each tile block, tile blocks at or above
+``N_TILES`` and every offset not listed are unmapped. The fields of
+``CONFIG`` are given in the table below.
+
+.. list-table:: CONFIG fields
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Bits
+     - Field
+     - Value
+   * - 3:0
+     - ``COLS``
+     - ``MESH_COLS``
+   * - 7:4
+     - ``ROWS``
+     - ``MESH_ROWS``
+   * - 11:8
+     - ``PARTITIONS``
+     - 8 at 4x4, 4 at 2x2
+   * - 15:12
+     - ``DMA_CHANNELS``
+     - 4
+   * - 31:16
+     - reserved
+     - 0
+
+The interrupt causes are listed below. ``irq_o`` is high while any bit of
+``IRQ_STATUS`` and the same bit of ``IRQ_ENABLE`` are both set. It follows a
+register change by one cycle.
+
+.. list-table:: IRQ_STATUS and IRQ_ENABLE bits
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``PART_DONE``
+     - A commit sequence completes
+   * - 1
+     - ``PART_ERR``
+     - A commit is rejected, a drain times out or a power acknowledge times out
+   * - 2
+     - ``DMA``
+     - A DMA channel completes or stops on an error (reads zero, not built)
+   * - 3
+     - ``MBOX``
+     - A host mailbox needs service (reads zero, not built)
+
+When an event sets a bit in the same cycle as a write clears it, the bit stays
+set. The tile actions are listed below. At most one action bit may be written
+as one. A write with more than one action bit set answers ``SLVERR`` and does
+nothing.
+
+.. list-table:: TILE_CTRL actions
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bit
+     - Name
+     - Action
+   * - 0
+     - ``START``
+     - Load ``TILE_START_HI:LO`` into the PC and run. Only a halted tile can be
+       started. On a running tile the write answers ``SLVERR`` and does nothing
+   * - 1
+     - ``HALT``
+     - Stop the core at the next instruction boundary. No effect on a halted tile
+   * - 2
+     - ``RESUME``
+     - Continue a halted tile at the PC where it stopped. No effect on a running
+       tile or on a tile that has not been started since its last reset
+
+A ``TILE_CTRL`` write to a tile that is in reset, clock-gated or power-gated,
+or that is affected by a running commit sequence, answers ``SLVERR`` and does
+nothing. A halted tile lets its outstanding accesses and dispatched vector
+instructions finish. The tile state is given below.
+
+.. list-table:: TILE_STATUS fields
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``HALTED``
+     - The core is stopped at an instruction boundary
+   * - 1
+     - ``QUIESCED``
+     - Halted, vector unit idle, no request outstanding and every NI buffer empty
+   * - 2
+     - ``RESET``
+     - The tile domain is held in reset
+   * - 5:4
+     - ``PWR``
+     - 0 on, 1 clock-gated, 2 power-gated
+   * - 31:6, 3
+     - reserved
+     - 0
+
+A tile in reset, clock-gated or power-gated reads with ``HALTED`` and
+``QUIESCED`` set.
+
+4 Tile Address Map
+==================
+
+4.1 Regions
+-----------
+
+Each tile sees the physical map below. Bits 63:32 of every address must be
+zero. The shared window holds ``2^bank_log2`` banks of 128 KiB and the DRAM
+window ``2^dram_log2`` bytes, both from the tile's partition entry.
+
+.. list-table:: Tile address map
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Region
+     - Base
+     - Size
+     - Allowed accesses
+   * - TCM
+     - 0x0001_0000
+     - 64 KiB
+     - Scalar and vector loads and stores, AMOs, LR/SC. No fetch
+   * - Tile registers
+     - 0x0200_0000
+     - 4 KiB
+     - Scalar loads and stores only
+   * - Synchronization unit
+     - 0x0300_0000
+     - 64 KiB
+     - Scalar loads and stores only
+   * - Shared window
+     - 0x1000_0000
+     - banks x 128 KiB
+     - Every access, including fetch, AMOs and LR/SC
+   * - DRAM window
+     - 0x8000_0000
+     - up to 2 GiB
+     - Fetch, scalar and vector loads and stores. No AMOs, no LR/SC
+
+The tile registers are ``mtime`` (offset 0x000, 64 bits, counts every cycle
+while the tile clock runs), ``mtimecmp`` (0x008, 64 bits, resets to all ones)
+and ``msip`` (0x010, bit 0). Other offsets in the region read as zero and
+ignore writes. Both 4-byte and 8-byte aligned accesses are allowed.
+
+A shared-window offset ``o`` selects word ``w = o[20:6]``, bank
+``bank_list[w mod 2^bank_log2]`` and bank row ``w >> bank_log2``. A DRAM-window
+offset ``o`` reaches AXI address ``dram_base + o``.
+
+4.2 Access faults
+-----------------
+
+The checks below are made at the source, and a failing access never leaves the
+tile. The trap is precise and has no side effect. The causes are those of the
+privileged architecture. ``mtval`` holds the faulting address.
+
+.. list-table:: Access checks
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Condition
+     - Result
+   * - Address outside every region, past the partition's shared or DRAM window,
+       or bits 63:32 not zero
+     - Access fault
+   * - Remote access by a tile whose partition entry is not valid, or DRAM access
+       with ``dram_en`` clear
+     - Access fault
+   * - Fetch outside the shared and DRAM windows
+     - Instruction access fault (``mcause`` 1)
+   * - AMO, LR or SC outside the TCM and the shared window
+     - Store/AMO access fault (``mcause`` 7), load access fault (5) for LR
+   * - Vector access to the tile registers or the synchronization unit
+     - Access fault at that element, ``vstart`` set to it
+   * - PMP check fails
+     - Access fault (1, 5 or 7)
+   * - Address not naturally aligned
+     - Address-misaligned exception (0, 4 or 6)
+
+4.3 Errors returned by the memory system
+----------------------------------------
+
+A request that has left the tile can still fail. A bank answers an ownership
+error when the partition in the request is not the bank's owner. The system
+port answers an error when AXI returns ``SLVERR`` or ``DECERR``. Until the
+synchronization unit is built, its endpoint answers every request with an
+error. The table below gives the result in the tile.
+
+.. list-table:: Handling of an error response
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Access
+     - Result
+   * - Scalar load, LR, AMO, SC, synchronization access
+     - Precise access fault (``mcause`` 5 for loads and LR, 7 otherwise)
+   * - Instruction fetch
+     - Instruction access fault when the instruction would execute
+   * - Posted scalar store
+     - Bus-error interrupt
+   * - Vector load or store not yet retired
+     - Precise access fault at the element, ``vstart`` set to it
+   * - Vector load or store already retired
+     - Bus-error interrupt. Failed load elements are written as zero
+
+The bus-error interrupt is machine local interrupt 16 (``mip`` and ``mie`` bit
+16, ``mcause`` 0x8000_0000_0000_0010 when taken). Two custom M-mode CSRs hold
+its state, as given below. The first error while ``mbuserrcause`` is zero
+latches its address and kind. Later errors only set the overrun bit.
+``mip`` bit 16 reads as one while ``mbuserrcause`` is not zero, and software
+clears the interrupt by writing zero to ``mbuserrcause``.
+
+.. list-table:: Bus-error CSRs
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - CSR
+     - Number
+     - Content
+   * - ``mbuserraddr``
+     - 0x7C0
+     - Physical address of the failed request (64-byte aligned for vector requests)
+   * - ``mbuserrcause``
+     - 0x7C1
+     - Bits 1:0 kind (1 scalar store, 2 vector load, 3 vector store), bit 8
+       overrun, other bits zero. Read and write
+
+5 Memory Semantics
+==================
+
+5.1 Order within a tile
+-----------------------
+
+Requests of one tile to one destination arrive there in the order the NI
+accepted them, because the request VC and path depend on the destination only.
+Inside a tile, the rules below order scalar and vector accesses without an
+address compare, except for the range test of the first two rules.
+
+#. A vector load accesses memory only after every older vector store has sent
+   all its requests, unless both are unit-stride or strided and their byte
+   ranges do not overlap.
+#. A vector store accesses memory only after every older vector load has sent
+   all its requests, unless both are unit-stride or strided and their byte
+   ranges do not overlap.
+#. A scalar store, and a scalar load of a remote address, is sent only after
+   every older vector load and store has sent all its requests. A scalar load
+   of the TCM waits only for older vector stores.
+#. A vector memory instruction starts only after the scalar store buffer has
+   sent its stores.
+#. The NI injects requests in the order it accepted them, whichever requester
+   they came from. A request sent to the TCM has been performed.
+#. A ``fence`` of any kind completes only when every older remote store has
+   been acknowledged and every older vector memory instruction has completed.
+
+Scalar remote loads, AMOs, LR, SC and synchronization accesses block the core
+until their response returns. Remote scalar stores are posted.
+
+5.2 LR and SC
+-------------
+
+The core holds one reservation (address and valid bit). Each LR sets it, and
+every SC, trap and ``mret`` clears it. An SC whose address does not equal the
+reserved address, or that finds no reservation, fails in the core with result
+1 and sends no request. On the TCM the core's reservation alone decides the
+result.
+
+Each bank holds one reservation per tile on a 64-byte word. An LR sets the
+reservation of its tile to its word. An SC succeeds only if its tile's
+reservation is set on the SC's word, and it clears that reservation whether it
+succeeds or not. Every write to a word (a store, an AMO, a successful SC or a
+DMA write) clears the reservations of all tiles on that word. A change of the
+bank's owner clears all of its reservations. A tile reset does not touch bank
+reservations.
+
+The reservation granule is the whole 64-byte word. A store or AMO to any byte
+of the word clears the reservation, even an AMO that leaves the value
+unchanged. Software that polls with AMOs in the word of an LR/SC variable can
+therefore make every SC of the other tiles fail, and must poll with loads or
+keep the two in different words.
+
+5.3 Requests that meet
+----------------------
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource.
+
+.. list-table:: Outcome of meeting requests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Two tiles on one shared-memory word
+     - The bank performs them in arrival order, which is free. Each request is
+       atomic on its 64-byte word
+   * - One tile, two requests to one address
+     - Performed in the order the NI accepted them
+   * - AMO against LR/SC on one word
+     - The AMO is a write and clears every reservation on the word. An SC after
+       it fails
+   * - SC of two tiles on one word
+     - The first to arrive succeeds if its tile holds the reservation, and its
+       write clears the other's
+   * - DMA against tile access on one shared word
+     - Order is free. Each 64-byte DMA word is one atomic bank access and clears
+       reservations on the word
+   * - DMA against tile access on one DRAM word
+     - The system port keeps the order in which it accepted them (section 2.3)
+   * - Scalar against vector access in one tile
+     - Section 5.1
+   * - Two requesters in one NI
+     - Round robin among the instruction cache, the scalar LSU and the VLSU when
+       they request in one cycle. Responses return to each requester in its own
+       issue order
+   * - Read and write of one DRAM address
+     - Performed in the order the system port accepted them (section 2.3)
+   * - Host register write and a tile event
+     - An event that sets an ``IRQ_STATUS`` bit wins over a clear in the same
+       cycle. A ``TILE_CTRL`` action and a tile stopping on its own are applied
+       in that order
+   * - Host register read and write in one cycle
+     - Write first (section 3.1)
+   * - Host access and a tile in reset or gated
+     - ``SLVERR``, no effect
+   * - Request and a bank owner change
+     - Cannot meet with correct sequencing. A request whose partition is not the
+       owner gets an ownership error and has no effect
+
+5.4 Request networks
+--------------------
+
+Requests use VC ``jv_pkg::req_vc(dst)``: VC 1 carries only requests to the
+system port (DRAM traffic), VC 0 every other request. Responses may use either
+VC. A requester reserves space for a response before it sends the request.
+
+6 Host Interrupt
+================
+
+``irq_o`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``. It stays high
+until software clears the status bit or the enable. It is low in reset.
+
+7 Tile Power Handshake
+======================
+
+Power removal of tile t follows its clock gating. The partition controller
+raises isolation, then raises ``tile_pwr_req_o[t]`` and waits for
+``tile_pwr_ack_i[t]`` to rise. Power-up lowers the request and waits for the
+acknowledge to fall, then holds the tile domain in reset for at least 16
+cycles with its clock running, loads its configuration, releases isolation and
+leaves the tile halted. The request does not change while it waits for the
+acknowledge. An acknowledge that does not follow within the timeout of the
+partition registers ends the sequence with ``PART_ERR`` and leaves the tile
+isolated. A change of ``tile_pwr_ack_i[t]`` while the request is steady is
+ignored.
+
+8 Clock
+=======
+
+There is one clock. The tile clock is gated inside the block for clock-gated
+and power-gated tiles. ``mtime`` of a clock-gated tile stops.
+
+9 Reset
+=======
+
+9.1 Array reset
+---------------
+
+``rst_ni`` is synchronized inside the block. Reset takes effect two cycles
+after ``rst_ni`` falls and ends two cycles after it rises. The array reset
+resets every control flip-flop of every domain. RAM contents (shared memory,
+TCM, instruction cache data, NI reorder buffers) are not reset. After reset
+the active partition table holds partition 0 with every tile, every bank in
+node order and a DRAM window at AXI address 0 of 2 GiB, so tile address
+0x8000_0000 + x reaches AXI address x. Every tile is halted with its power
+request low. A tile whose ``tile_pwr_ack_i`` is still high is held in reset
+until it falls.
+
+While the array is in reset, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``m_axi_rready`` and ``m_axi_bready`` are low, every valid
+output is low and ``irq_o`` is low. Transactions on the AXI4 port that were
+outstanding when reset began are abandoned, so the AXI subordinate must be
+reset with the array. An AXI4-Lite access presented in the first cycle after
+reset ends is accepted and completed.
+
+9.2 Tile reset
+--------------
+
+A tile reset is applied only by the partition controller, as part of a commit
+whose action for the tile is reset. The tile is quiesced first, so no request
+or response of it is in flight. The reset clears the control state of the
+tile domain: core, CSRs, reservation, instruction cache valid bits, BHT, NI
+tags and configuration, vector unit and VLSU. TCM contents are kept. Routers,
+stops, banks, the system port and every other tile keep running.
+
+While the tile is in reset its NI refuses requests, the stop gives it no
+credits and holds no flit for it, and a host access to it answers ``SLVERR``.
+The stop reloads its credits for the tile when the reset ends. After the
+reset the tile holds the configuration sent at the switch and is halted.
+
+9.3 Power gating
+----------------
+
+A power-gated tile loses every state of its domain, including TCM, instruction
+cache and BHT contents. Power-up leaves it as after a tile reset with its TCM
+contents undefined. No flit is addressed to a gated tile.
