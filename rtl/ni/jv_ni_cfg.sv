@@ -31,7 +31,6 @@ module jv_ni_cfg
   // Input registers
   // ==========================================================================
   tile_cfg_t            cfg_in_q;
-  logic                 quiesce_q;
   logic                 stop_q;
   logic                 start_q;
   logic      [XLEN-1:0] start_pc_q;
@@ -43,7 +42,6 @@ module jv_ni_cfg
     if (!rst_ni) begin
       sampled_q      <= 1'b0;
       cfg_in_q       <= '0;
-      quiesce_q      <= 1'b0;
       stop_q         <= 1'b0;
       start_q        <= 1'b0;
       start_pc_q     <= '0;
@@ -52,7 +50,6 @@ module jv_ni_cfg
     end else begin
       sampled_q      <= 1'b1;
       cfg_in_q       <= ctrl.cfg;
-      quiesce_q      <= ctrl.quiesce;
       stop_q         <= ctrl.quiesce || ctrl.halt;
       start_q        <= ctrl.start;
       start_pc_q     <= ctrl.start_pc;
@@ -123,6 +120,9 @@ module jv_ni_cfg
   // ==========================================================================
   // Output registers
   // ==========================================================================
+  // Quiesced is a state, not an answer to quiesce: a halted idle tile reports
+  // it too. The controller raises quiesce before it drops halt, so the core
+  // cannot restart between the two.
   epoch_t ack_epoch_q;
   logic   quiesced_q;
   logic   stopped_q;
@@ -134,7 +134,7 @@ module jv_ni_cfg
       stopped_q   <= 1'b0;
     end else begin
       ack_epoch_q <= epoch_q;
-      quiesced_q  <= quiesce_q && core_stopped_q && vec_idle_q && ni_idle_i;
+      quiesced_q  <= core_stopped_q && vec_idle_q && ni_idle_i;
       stopped_q   <= core_stopped_q;
     end
   end
