@@ -1,0 +1,7 @@
+dv/checkers/jv_fifo_chk.sv
+-f dv/checkers/router_chk.f
+-f dv/checkers/smem_chk.f
+-f dv/checkers/vlsu_chk.f
+-f dv/checkers/ni_chk.f
+-f dv/checkers/core_chk.f
+-f dv/checkers/sysport_chk.f

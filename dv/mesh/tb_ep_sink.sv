@@ -1,0 +1,124 @@
+// ============================================================================
+// tb_ep_sink.sv : Endpoint receiver with buffer and credit return
+// ============================================================================
+
+module tb_ep_sink
+  import tb_noc_pkg::*;
+  import tb_mesh_pkg::*;
+#(
+    parameter int unsigned COLS      = 4,
+    parameter int unsigned NODES     = 16,
+    parameter int          NET       = NET_REQ,
+    parameter int unsigned PAYLOAD_W = jv_pkg::REQ_PL_W
+) (
+    input logic         clk_i,
+    // Array reset clears the scoreboard, endpoint reset only the endpoint
+    input logic         array_rst_ni,
+    input logic         rst_ni,
+    input int           id_i,
+          jv_link_if.rx link
+);
+
+  localparam int unsigned N_VC = jv_pkg::N_VC;
+  localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
+
+  longint        release_q [  N_VC] [   $];
+  bit            in_pkt    [  N_VC];
+  int            cur_src   [  N_VC];
+  int            cur_seq   [  N_VC];
+  int            cur_idx   [  N_VC];
+  int            expect_seq[MAX_EP] [N_VC];
+  jv_pkg::dest_t own_dest;
+
+  assign own_dest = dest_of(NET, id_i, NODES);
+
+  always @(posedge clk_i) begin
+    if (!array_rst_ni) begin
+      for (int v = 0; v < N_VC; v++) begin
+        for (int s = 0; s < MAX_EP; s++) begin
+          expect_seq[s][v] = 0;
+        end
+      end
+    end
+    if (!rst_ni) begin
+      // A reset endpoint loses what it held and returns no credit
+      link.credit <= '0;
+      for (int v = 0; v < N_VC; v++) begin
+        release_q[v].delete();
+        in_pkt[v] = 1'b0;
+      end
+    end else if (active_cols == COLS) begin
+      logic [N_VC-1:0] credit;
+
+      if (link.valid) begin
+        tag_t                 tag;
+        int                   v;
+        logic [PAYLOAD_W-1:0] expected;
+        v        = int'(link.vc);
+        tag      = link.payload[TAG_W-1:0];
+        expected = PAYLOAD_W'(make_payload(tag));
+        if (first_flit[NET][id_i] < 0) begin
+          first_flit[NET][id_i] = cycle;
+        end
+        last_flit[NET][id_i] = cycle;
+        flits_in[NET][id_i]++;
+
+        if (link.payload !== expected) begin
+          $fatal(1, "net %0d endpoint %0d: payload corrupted", NET, id_i);
+        end
+        if (link.dst != own_dest || tag.dst != 6'(own_dest)) begin
+          $fatal(1, "net %0d endpoint %0d: flit for %0d/%0d delivered here", NET, id_i,
+                 link.dst.node, link.dst.ep);
+        end
+        if (tag.vc != link.vc) begin
+          $fatal(1, "net %0d endpoint %0d: VC changed", NET, id_i);
+        end
+        if (link.head != (tag.idx == 0) || link.tail != (tag.idx == tag.len - 1)) begin
+          $fatal(1, "net %0d endpoint %0d: head/tail flags wrong", NET, id_i);
+        end
+        if (link.head) begin
+          if (in_pkt[v]) begin
+            $fatal(1, "net %0d endpoint %0d: VC %0d packets interleaved", NET, id_i, v);
+          end
+          if (int'(tag.seq) != expect_seq[tag.src][v]) begin
+            $fatal(1, "net %0d endpoint %0d: from %0d VC %0d seq %0d, expected %0d", NET, id_i,
+                   tag.src, v, tag.seq, expect_seq[tag.src][v]);
+          end
+          head_arrived[NET][id_i] = cycle;
+          in_pkt[v] = 1'b1;
+          cur_src[v] = int'(tag.src);
+          cur_seq[v] = int'(tag.seq);
+          cur_idx[v] = 0;
+        end else if (!in_pkt[v] || int'(tag.src) != cur_src[v] ||
+                     int'(tag.seq) != cur_seq[v] || int'(tag.idx) != cur_idx[v] + 1) begin
+          $fatal(1, "net %0d endpoint %0d: VC %0d flit out of its packet", NET, id_i, v);
+        end else begin
+          cur_idx[v] = int'(tag.idx);
+        end
+        if (link.tail) begin
+          in_pkt[v] = 1'b0;
+          expect_seq[tag.src][v]++;
+          received[NET][tag.src][id_i]++;
+        end
+        if (release_q[v].size() >= VC_DEPTH) begin
+          $fatal(1, "net %0d endpoint %0d: VC %0d received beyond its credits", NET, id_i, v);
+        end
+        release_q[v].push_back(cycle + ((sink_delay[NET][id_i] > 0) ? $urandom_range(
+                               sink_delay[NET][id_i]) : 0));
+      end
+
+      // Free one slot per VC per cycle, credit registered
+      credit = '0;
+      for (int v = 0; v < N_VC; v++) begin
+        if (!sink_hold[NET][id_i] && release_q[v].size() > 0 && release_q[v][0] <= cycle) begin
+          void'(release_q[v].pop_front());
+          credit[v] = 1'b1;
+        end
+      end
+      link.credit <= credit;
+    end else begin
+      link.credit <= '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,87 @@
+// ============================================================================
+// tb_mesh.sv : Mesh testbench at 4x4 and 2x2
+// ============================================================================
+
+module tb_mesh;
+
+  import tb_mesh_pkg::*;
+
+  logic   clk;
+  logic   rst_n;
+  logic   start_4x4;
+  logic   start_2x2;
+  bit     done_4x4;
+  bit     done_2x2;
+  longint watchdog_limit;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+    if (cycle > watchdog_limit) begin
+      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
+    end
+  end
+
+  tb_mesh_array #(
+      .COLS(4),
+      .ROWS(4)
+  ) u_mesh_4x4 (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start_4x4),
+      .done_o (done_4x4)
+  );
+
+  tb_mesh_array #(
+      .COLS(2),
+      .ROWS(2)
+  ) u_mesh_2x2 (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(start_2x2),
+      .done_o (done_2x2)
+  );
+
+  initial begin
+    string test;
+    int    seed;
+    int    size;
+    if (!$value$plusargs("test=%s", test)) test = "mesh_pairs_4x4";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("mesh=%d", size)) size = 4;
+    if (size != 4 && size != 2) $fatal(1, "+mesh must be 4 or 2");
+    $display("tb_mesh: test %s seed %0d mesh %0dx%0d", test, seed, size, size);
+    if ($test$plusargs("dump")) begin
+      $dumpfile("tb_mesh.vcd");
+      $dumpvars(0, tb_mesh);
+    end
+    watchdog_limit = 200000;
+    active_cols    = size;
+    start_4x4      = 1'b0;
+    start_2x2      = 1'b0;
+    rst_n          = 1'b0;
+    cycle          = 0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (size == 4) begin
+      start_4x4 = 1'b1;
+      wait (done_4x4);
+    end else begin
+      start_2x2 = 1'b1;
+      wait (done_2x2);
+    end
+    $display("finished after %0d cycles", cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,99 @@
+// ============================================================================
+// tb_mesh_pkg.sv : Endpoint numbering, commands and scoreboard for tb_mesh
+// ============================================================================
+
+package tb_mesh_pkg;
+
+  localparam int NET_REQ = 0;
+  localparam int NET_RSP = 1;
+  localparam int MAX_EP = jv_pkg::MAX_NODES + 2;
+
+  // ==========================================================================
+  // Endpoint numbering per network
+  // ==========================================================================
+  // Request sources: tile n is n, the system port is N. Request
+  // destinations: bank n is n, the system port N, the sync unit N+1.
+  // Response sources: bank n, system port N, sync unit N+1. Response
+  // destinations: tile n, system port N.
+  function automatic int source_count(int net, int nodes);
+    return (net == NET_REQ) ? nodes + 1 : nodes + 2;
+  endfunction
+
+  function automatic int dest_count(int net, int nodes);
+    return (net == NET_REQ) ? nodes + 2 : nodes + 1;
+  endfunction
+
+  function automatic jv_pkg::dest_t dest_of(int net, int id, int nodes);
+    jv_pkg::dest_t dst;
+    if (id < nodes) begin
+      dst.node = jv_pkg::NODE_W'(id);
+      dst.ep   = (net == NET_REQ) ? jv_pkg::EP_BANK : jv_pkg::EP_TILE;
+    end else if (id == nodes) begin
+      dst.node = '0;
+      dst.ep   = jv_pkg::EP_SYS;
+    end else begin
+      dst.node = jv_pkg::NODE_W'(nodes - 1);
+      dst.ep   = jv_pkg::EP_SYNC;
+    end
+    return dst;
+  endfunction
+
+  function automatic int source_node(int id, int nodes);
+    if (id < nodes) return id;
+    if (id == nodes) return 0;
+    return nodes - 1;
+  endfunction
+
+  function automatic int dest_node(int id, int nodes);
+    return source_node(id, nodes);
+  endfunction
+
+  // ==========================================================================
+  // Shared state
+  // ==========================================================================
+  // Only the bench instance whose column count matches active_cols runs.
+  int active_cols;
+  longint cycle;
+
+  // Source commands
+  int cmd_count[2][MAX_EP];
+  int cmd_dst[2][MAX_EP];
+  int cmd_len[2][MAX_EP];
+  int cmd_gap[2][MAX_EP];
+  int cmd_vc[2][MAX_EP];
+
+  // Sink settings
+  int sink_delay[2][MAX_EP];
+  bit sink_hold[2][MAX_EP];
+
+  // Scoreboard
+  int sent[2][MAX_EP][MAX_EP];
+  int received[2][MAX_EP][MAX_EP];
+  longint head_sent[2][MAX_EP];
+  longint head_arrived[2][MAX_EP];
+  int flits_in[2][MAX_EP];
+  longint first_flit[2][MAX_EP];
+  longint last_flit[2][MAX_EP];
+
+  function automatic void clear_counts();
+    for (int net = 0; net < 2; net++) begin
+      for (int a = 0; a < MAX_EP; a++) begin
+        cmd_count[net][a]  = 0;
+        cmd_dst[net][a]    = -1;
+        cmd_len[net][a]    = 0;
+        cmd_gap[net][a]    = 0;
+        cmd_vc[net][a]     = -1;
+        sink_delay[net][a] = 0;
+        sink_hold[net][a]  = 1'b0;
+        flits_in[net][a]   = 0;
+        first_flit[net][a] = -1;
+        last_flit[net][a]  = -1;
+        for (int b = 0; b < MAX_EP; b++) begin
+          sent[net][a][b]     = 0;
+          received[net][a][b] = 0;
+        end
+      end
+    end
+  endfunction
+
+endpackage
