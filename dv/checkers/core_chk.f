@@ -1,0 +1,2 @@
+dv/checkers/jv_core_chk.sv
+dv/checkers/jv_core_trace.sv

@@ -1,0 +1,187 @@
+// ============================================================================
+// jv_core_chk.sv : Bound assertions for the scalar core
+// ============================================================================
+
+module jv_core_chk
+  import jv_pkg::*;
+  import jv_core_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+
+    // Pipeline
+    input logic        d_valid_q,
+    input logic        x_valid_q,
+    input logic        m_valid_q,
+    input logic        w_valid_q,
+    input ctrl_t       x_ctrl_q,
+    input ctrl_t       m_ctrl_q,
+    input ctrl_t       w_ctrl_q,
+    input exc_t        w_exc_q,
+    input logic        w_retire,
+    input logic        w_trap,
+    input logic        w_flush,
+    input logic        w_go,
+    input logic        halted_q,
+
+    // Ports
+    input logic        imem_req_valid,
+    input logic        imem_req_ready,
+    input logic [31:0] imem_req_addr,
+    input logic        imem_rsp_valid,
+    input logic        imem_rsp_ready,
+    input logic [1:0]  imem_rsp_beat,
+    input logic        imem_rsp_last,
+    input logic        dmem_req_valid,
+    input logic        dmem_req_ready,
+    input logic [31:0] dmem_req_addr,
+    input op_e         dmem_req_op,
+    input logic [63:0] dmem_req_wdata,
+    input logic        dmem_rsp_valid,
+    input logic        tcm_req_valid,
+    input logic        tcm_req_ready,
+    input tcm_op_e     tcm_req_op,
+    input logic        tcm_rsp_valid,
+    input logic        hold_valid,
+    input logic        rsp_keep,
+    input logic        hold_taken,
+    input logic [2:0]  tcm_outstanding,
+    input logic        stopped,
+    input logic        inval_req,
+    input logic        inval_ack
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  function automatic logic late(ctrl_t ctrl);
+    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr;
+  endfunction
+
+  // ==========================================================================
+  // Retirement
+  // ==========================================================================
+  a_retire_valid: assert property (w_retire |-> w_valid_q && !w_trap && !halted_q);
+  a_trap_valid: assert property (w_trap |-> w_valid_q);
+  a_flush_clears: assert property (w_flush |=> !d_valid_q && !x_valid_q && !m_valid_q && !w_valid_q);
+
+  // ==========================================================================
+  // Bypass and interlock
+  // ==========================================================================
+  // A late result is never forwarded from M or W to an instruction in X
+  a_no_late_from_m: assert property (
+    !(x_valid_q && m_valid_q && m_ctrl_q.rd_we && late(m_ctrl_q) &&
+      ((x_ctrl_q.rs1_used && x_ctrl_q.rs1 == m_ctrl_q.rd) ||
+       (x_ctrl_q.rs2_used && x_ctrl_q.rs2 == m_ctrl_q.rd)))
+  );
+  a_no_late_from_w: assert property (
+    !(x_valid_q && w_valid_q && w_ctrl_q.rd_we && late(w_ctrl_q) &&
+      ((x_ctrl_q.rs1_used && x_ctrl_q.rs1 == w_ctrl_q.rd) ||
+       (x_ctrl_q.rs2_used && x_ctrl_q.rs2 == w_ctrl_q.rd)))
+  );
+
+  // ==========================================================================
+  // No side effect from a faulting or cancelled access
+  // ==========================================================================
+  a_tcm_write_commits: assert property (
+    tcm_req_valid && tcm_req_op != TOP_READ |-> w_valid_q && w_go && !w_exc_q.valid
+  );
+  a_remote_commits: assert property (dmem_req_valid |-> w_valid_q && w_go && !w_exc_q.valid);
+
+  // ==========================================================================
+  // Port handshakes
+  // ==========================================================================
+  a_imem_hold: assert property (
+    imem_req_valid && !imem_req_ready |=> imem_req_valid && $stable(imem_req_addr)
+  );
+  a_imem_aligned: assert property (imem_req_valid |-> imem_req_addr[5:0] == 6'd0);
+  a_dmem_hold: assert property (
+    dmem_req_valid && !dmem_req_ready |=>
+      dmem_req_valid && $stable(dmem_req_addr) && $stable(dmem_req_op) && $stable(dmem_req_wdata)
+  );
+
+  // Refill beats arrive in order
+  logic [1:0] beat_expect_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      beat_expect_q <= '0;
+    end else if (imem_rsp_valid && imem_rsp_ready) begin
+      beat_expect_q <= imem_rsp_last ? 2'd0 : beat_expect_q + 2'd1;
+    end
+  end
+
+  a_imem_beat_order: assert property (imem_rsp_valid && imem_rsp_ready |-> imem_rsp_beat == beat_expect_q);
+
+  // At most four remote requests outstanding
+  logic [3:0] remote_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      remote_count_q <= '0;
+    end else begin
+      remote_count_q <= remote_count_q + 4'(dmem_req_valid && dmem_req_ready) - 4'(dmem_rsp_valid);
+    end
+  end
+
+  a_remote_limit: assert property (remote_count_q <= 4'd4);
+  a_no_stray_response: assert property (dmem_rsp_valid |-> remote_count_q != 4'd0);
+
+  // TCM responses match requests, and early load data never overwrites a
+  // held response that W has not taken
+  a_tcm_no_stray: assert property (tcm_rsp_valid |-> tcm_outstanding != 3'd0);
+  a_tcm_bound: assert property (tcm_outstanding <= 3'd4);
+  a_hold_single: assert property (hold_valid && rsp_keep |-> hold_taken);
+
+  // ==========================================================================
+  // Control handshakes
+  // ==========================================================================
+  a_stopped_quiet: assert property (stopped |-> !dmem_req_valid && !imem_req_valid && remote_count_q == '0);
+  a_inval_ack_needs_req: assert property (!inval_req && !inval_ack |=> !inval_ack);
+  a_inval_ack_holds: assert property (inval_req && inval_ack |=> inval_ack);
+
+endmodule
+
+bind jv_core jv_core_chk u_core_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .d_valid_q     (d_valid_q),
+    .x_valid_q     (x_valid_q),
+    .m_valid_q     (m_valid_q),
+    .w_valid_q     (w_valid_q),
+    .x_ctrl_q      (x_ctrl_q),
+    .m_ctrl_q      (m_ctrl_q),
+    .w_ctrl_q      (w_ctrl_q),
+    .w_exc_q       (w_exc_q),
+    .w_retire      (w_retire),
+    .w_trap        (w_trap),
+    .w_flush       (w_flush),
+    .w_go          (w_go),
+    .halted_q      (halted_q),
+    .imem_req_valid(imem.req_valid),
+    .imem_req_ready(imem.req_ready),
+    .imem_req_addr (imem.req_addr),
+    .imem_rsp_valid(imem.rsp_valid),
+    .imem_rsp_ready(imem.rsp_ready),
+    .imem_rsp_beat (imem.rsp_beat),
+    .imem_rsp_last (imem.rsp_last),
+    .dmem_req_valid(dmem.req_valid),
+    .dmem_req_ready(dmem.req_ready),
+    .dmem_req_addr (dmem.req_addr),
+    .dmem_req_op   (dmem.req_op),
+    .dmem_req_wdata(dmem.req_wdata),
+    .dmem_rsp_valid(dmem.rsp_valid),
+    .tcm_req_valid (tcm.req_valid),
+    .tcm_req_ready (tcm.req_ready),
+    .tcm_req_op    (tcm.req_op),
+    .tcm_rsp_valid (tcm.rsp_valid),
+    .hold_valid    (u_lsu.hold_valid_q),
+    .rsp_keep      (u_lsu.rsp_keep),
+    .hold_taken    (u_lsu.w_tcm_consumer),
+    .tcm_outstanding(u_lsu.tq_count_q),
+    .stopped       (tcfg.stopped),
+    .inval_req     (tcfg.inval_req),
+    .inval_ack     (tcfg.inval_ack)
+);

@@ -1,0 +1,865 @@
+// ============================================================================
+// jv_core.sv : Six-stage RV64IMA scalar core
+// ============================================================================
+
+module jv_core
+  import jv_pkg::*;
+  import jv_core_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic [63:0]        hart_id_i,
+    jv_mem_if.requester        imem,
+    jv_mem_if.requester        dmem,
+    jv_tcm_if.requester        tcm,
+    jv_tcfg_if.core            tcfg,
+    jv_vdisp_if.core           vdisp,
+    input  logic               irq_ext_i
+);
+
+  localparam int unsigned N_PMP = 8;
+
+  // ==========================================================================
+  // Shared state
+  // ==========================================================================
+  logic [1:0]             priv;
+  logic                   priv_data_m;
+  logic                   mstatus_tw;
+  // Read by the bound retirement trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [63:0]            mstatus;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [N_PMP-1:0][7:0]  pmp_cfg;
+  logic [N_PMP-1:0][53:0] pmp_addr;
+
+  // Redirects, oldest first
+  logic        w_redirect;
+  logic [63:0] w_redirect_pc;
+  logic        w_flush;
+  logic        x_redirect;
+  logic [63:0] x_redirect_pc;
+  logic        d_redirect;
+  logic [63:0] d_redirect_pc;
+  logic        fetch_redirect;
+  logic [63:0] fetch_redirect_pc;
+  logic        fence_i_flush;
+
+  // Stage handshakes
+  logic        w_retire;
+  logic        w_free;
+  logic        m_advance;
+  logic        m_free;
+  logic        x_advance;
+  logic        x_free;
+  logic        d_advance;
+  logic        d_free;
+  logic        d_load;
+
+  // Registered control inputs
+  part_cfg_t   cfg_q;
+  logic        stop_q;
+  logic        irq_ext_q;
+
+  // Run control
+  logic        halted_q;
+  logic        sleeping_q;
+  logic        start_redirect;
+
+  // ==========================================================================
+  // Control inputs
+  // ==========================================================================
+  // Configuration, stop and the external interrupt are sampled once, so no
+  // input port reaches the stage handshakes in the same cycle. Only the
+  // window fields of the configuration are kept.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cfg_q     <= '0;
+      stop_q    <= 1'b1;
+      irq_ext_q <= 1'b0;
+    end else begin
+      cfg_q           <= '0;
+      cfg_q.valid     <= tcfg.cfg.valid;
+      cfg_q.bank_log2 <= tcfg.cfg.bank_log2;
+      cfg_q.dram_en   <= tcfg.cfg.dram_en;
+      cfg_q.dram_log2 <= tcfg.cfg.dram_log2;
+      stop_q          <= tcfg.stop;
+      irq_ext_q       <= irq_ext_i;
+    end
+  end
+
+  // ==========================================================================
+  // F1 and F2
+  // ==========================================================================
+  logic        f2_valid;
+  logic        f2_busy;
+  logic [63:0] f2_pc;
+  logic [31:0] f2_instr;
+  logic        f2_fault;
+  // D uses the direction bit of the counter only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0]  f2_counter;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        refill_busy;
+  logic [63:0] f1_pc;
+  logic        bht_update;
+  logic [63:0] x_pc_q;
+  logic        x_taken;
+
+  jv_core_fetch #(
+      .N_PMP(N_PMP)
+  ) u_fetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_q),
+      .pmp_cfg_i    (pmp_cfg),
+      .pmp_addr_i   (pmp_addr),
+      .priv_m_i     (priv == PRIV_M),
+      .redirect_i   (fetch_redirect),
+      .redirect_pc_i(fetch_redirect_pc),
+      .hold_i       (halted_q || sleeping_q),
+      .d_ready_i    (d_free),
+      .flush_all_i  (fence_i_flush),
+      .f2_valid_o   (f2_valid),
+      .f2_busy_o    (f2_busy),
+      .f2_pc_o      (f2_pc),
+      .f2_instr_o   (f2_instr),
+      .f2_fault_o   (f2_fault),
+      .f2_counter_o (f2_counter),
+      .refill_busy_o(refill_busy),
+      .f1_pc_o      (f1_pc),
+      .bht_update_i (bht_update),
+      .bht_pc_i     (x_pc_q),
+      .bht_taken_i  (x_taken),
+      .inval_req_i  (tcfg.inval_req),
+      .inval_ack_o  (tcfg.inval_ack),
+      .imem         (imem)
+  );
+
+  // ==========================================================================
+  // D stage
+  // ==========================================================================
+  logic        d_valid_q;
+  logic [63:0] d_pc_q;
+  logic [31:0] d_instr_q;
+  logic        d_fault_q;
+  logic        d_counter_q;
+
+  ctrl_t       d_ctrl;
+  logic [63:0] d_imm;
+  exc_t        d_exc;
+  logic [63:0] d_rs1;
+  logic [63:0] d_rs2;
+  logic        d_hazard;
+  logic        d_pred_taken;
+  logic [63:0] d_target;
+  logic [63:0] d_pc4;
+
+  assign d_load = f2_valid && d_free && !fetch_redirect;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      d_valid_q   <= 1'b0;
+      d_pc_q      <= '0;
+      d_instr_q   <= '0;
+      d_fault_q   <= 1'b0;
+      d_counter_q <= 1'b0;
+    end else begin
+      if (w_flush || x_redirect || d_redirect) begin
+        d_valid_q <= 1'b0;
+      end else if (d_load) begin
+        d_valid_q <= 1'b1;
+      end else if (d_advance) begin
+        d_valid_q <= 1'b0;
+      end
+      if (d_load) begin
+        d_pc_q      <= f2_pc;
+        d_instr_q   <= f2_instr;
+        d_fault_q   <= f2_fault;
+        d_counter_q <= f2_counter[1];
+      end
+    end
+  end
+
+  jv_core_decode u_decode (
+      .instr_i(d_instr_q),
+      .priv_i (priv),
+      .tw_i   (mstatus_tw),
+      .ctrl_o (d_ctrl),
+      .imm_o  (d_imm)
+  );
+
+  always_comb begin
+    d_exc      = '0;
+    d_exc.tval = d_pc_q;
+    if (d_fault_q) begin
+      d_exc.valid = 1'b1;
+      d_exc.cause = EXC_IACCESS;
+    end else if (d_ctrl.illegal) begin
+      d_exc.valid = 1'b1;
+      d_exc.cause = EXC_ILLEGAL;
+      d_exc.tval  = {32'd0, d_instr_q};
+    end else if (d_ctrl.ecall) begin
+      d_exc.valid = 1'b1;
+      d_exc.cause = (priv == PRIV_M) ? EXC_ECALL_M : EXC_ECALL_U;
+      d_exc.tval  = '0;
+    end else if (d_ctrl.ebreak) begin
+      d_exc.valid = 1'b1;
+      d_exc.cause = EXC_BREAKPOINT;
+    end
+  end
+
+  // Static prediction for jal and backward branches, counters otherwise
+  assign d_target     = d_pc_q + d_imm;
+  assign d_pc4        = d_pc_q + 64'd4;
+  assign d_pred_taken = !d_exc.valid &&
+                        (d_ctrl.jal || (d_ctrl.branch && (d_imm[63] || d_counter_q)));
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+  logic        rf_we;
+  logic [4:0]  rf_waddr;
+  logic [63:0] rf_wdata;
+
+  jv_core_regfile u_regfile (
+      .clk_i     (clk_i),
+      .rs1_addr_i(d_ctrl.rs1),
+      .rs2_addr_i(d_ctrl.rs2),
+      .rs1_data_o(d_rs1),
+      .rs2_data_o(d_rs2),
+      .we_i      (rf_we),
+      .rd_addr_i (rf_waddr),
+      .rd_data_i (rf_wdata)
+  );
+
+  // ==========================================================================
+  // X stage registers
+  // ==========================================================================
+  logic        x_valid_q;
+  logic [31:0] x_instr_q;
+  ctrl_t       x_ctrl_q;
+  logic [63:0] x_imm_q;
+  logic [63:0] x_rs1_q;
+  logic [63:0] x_rs2_q;
+  logic        x_pred_taken_q;
+  logic [63:0] x_target_q;
+  exc_t        x_exc_q;
+
+  logic        x_late;
+  logic        m_late;
+  logic        m_valid_q;
+  ctrl_t       m_ctrl_q;
+  logic        w_valid_q;
+  ctrl_t       w_ctrl_q;
+  logic [63:0] m_result_q;
+  logic [63:0] w_result_q;
+
+  // Results that appear only in W: loads, AMOs, multiplies, CSR reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic late_result(ctrl_t ctrl);
+    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign x_late = late_result(x_ctrl_q);
+  assign m_late = late_result(m_ctrl_q);
+
+  // Load-use and multiplier interlock
+  always_comb begin
+    d_hazard = 1'b0;
+    if (x_valid_q && x_late && x_ctrl_q.rd_we) begin
+      if ((d_ctrl.rs1_used && d_ctrl.rs1 == x_ctrl_q.rd) ||
+          (d_ctrl.rs2_used && d_ctrl.rs2 == x_ctrl_q.rd)) begin
+        d_hazard = 1'b1;
+      end
+    end
+    if (m_valid_q && m_late && m_ctrl_q.rd_we) begin
+      if ((d_ctrl.rs1_used && d_ctrl.rs1 == m_ctrl_q.rd) ||
+          (d_ctrl.rs2_used && d_ctrl.rs2 == m_ctrl_q.rd)) begin
+        d_hazard = 1'b1;
+      end
+    end
+    // A late result still waiting in W reaches D through the register file
+    if (w_valid_q && late_result(w_ctrl_q) && w_ctrl_q.rd_we && !w_retire) begin
+      if ((d_ctrl.rs1_used && d_ctrl.rs1 == w_ctrl_q.rd) ||
+          (d_ctrl.rs2_used && d_ctrl.rs2 == w_ctrl_q.rd)) begin
+        d_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign d_advance = d_valid_q && x_free && !d_hazard;
+  assign d_free    = !d_valid_q || d_advance;
+
+  assign d_redirect    = d_advance && d_pred_taken && !x_redirect && !w_flush;
+  assign d_redirect_pc = d_target;
+
+  // X operands with bypass from M and W
+  logic [63:0] x_op1;
+  logic [63:0] x_op2;
+
+  always_comb begin
+    x_op1 = x_rs1_q;
+    x_op2 = x_rs2_q;
+    if (w_valid_q && w_ctrl_q.rd_we && !late_result(w_ctrl_q)) begin
+      if (x_ctrl_q.rs1_used && x_ctrl_q.rs1 == w_ctrl_q.rd) x_op1 = w_result_q;
+      if (x_ctrl_q.rs2_used && x_ctrl_q.rs2 == w_ctrl_q.rd) x_op2 = w_result_q;
+    end
+    if (m_valid_q && m_ctrl_q.rd_we && !m_late) begin
+      if (x_ctrl_q.rs1_used && x_ctrl_q.rs1 == m_ctrl_q.rd) x_op1 = m_result_q;
+      if (x_ctrl_q.rs2_used && x_ctrl_q.rs2 == m_ctrl_q.rd) x_op2 = m_result_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      x_valid_q      <= 1'b0;
+      x_pc_q         <= '0;
+      x_instr_q      <= '0;
+      x_ctrl_q       <= '0;
+      x_imm_q        <= '0;
+      x_rs1_q        <= '0;
+      x_rs2_q        <= '0;
+      x_pred_taken_q <= 1'b0;
+      x_target_q     <= '0;
+      x_exc_q        <= '0;
+    end else begin
+      if (w_flush || x_redirect) begin
+        x_valid_q <= 1'b0;
+      end else if (d_advance) begin
+        x_valid_q <= 1'b1;
+      end else if (x_advance) begin
+        x_valid_q <= 1'b0;
+      end
+      if (d_advance) begin
+        x_pc_q         <= d_pc_q;
+        x_instr_q      <= d_instr_q;
+        x_ctrl_q       <= d_ctrl;
+        x_imm_q        <= d_imm;
+        x_rs1_q        <= d_rs1;
+        x_rs2_q        <= d_rs2;
+        x_pred_taken_q <= d_pred_taken;
+        x_target_q     <= d_pred_taken ? d_pc4 : d_target;
+        x_exc_q        <= d_exc;
+      end else if (x_valid_q) begin
+        // Operands held in X keep following their producers
+        x_rs1_q <= x_op1;
+        x_rs2_q <= x_op2;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // X stage: ALU, AGU, branch resolve, divider
+  // ==========================================================================
+  logic [63:0] alu_a;
+  logic [63:0] alu_b;
+  logic [63:0] alu_result;
+  logic [63:0] agu_sum;
+  logic [63:0] x_pc4;
+  logic        branch_cond;
+  logic [63:0] x_actual_target;
+  logic [63:0] x_result;
+  exc_t        x_exc;
+  logic        div_busy;
+  logic        div_done;
+  logic [63:0] div_result;
+  logic        div_wait;
+
+  always_comb begin
+    unique case (x_ctrl_q.opa_sel)
+      OPA_PC:   alu_a = x_pc_q;
+      OPA_ZERO: alu_a = '0;
+      default:  alu_a = x_op1;
+    endcase
+  end
+
+  assign alu_b = x_ctrl_q.opb_imm ? x_imm_q : x_op2;
+
+  jv_core_alu u_alu (
+      .op_i    (x_ctrl_q.alu_op),
+      .word_i  (x_ctrl_q.word),
+      .a_i     (alu_a),
+      .b_i     (alu_b),
+      .result_o(alu_result)
+  );
+
+  assign agu_sum = x_op1 + x_imm_q;
+  assign x_pc4   = x_pc_q + 64'd4;
+
+  always_comb begin
+    unique case (x_instr_q[14:12])
+      3'b000:  branch_cond = (x_op1 == x_op2);
+      3'b001:  branch_cond = (x_op1 != x_op2);
+      3'b100:  branch_cond = ($signed(x_op1) < $signed(x_op2));
+      3'b101:  branch_cond = ($signed(x_op1) >= $signed(x_op2));
+      3'b110:  branch_cond = (x_op1 < x_op2);
+      default: branch_cond = (x_op1 >= x_op2);
+    endcase
+  end
+
+  assign x_taken = x_ctrl_q.jal || x_ctrl_q.jalr || (x_ctrl_q.branch && branch_cond);
+
+  // x_target_q holds the path D did not take
+  always_comb begin
+    if (x_ctrl_q.jalr) begin
+      x_actual_target = {agu_sum[63:1], 1'b0};
+    end else if (x_pred_taken_q) begin
+      x_actual_target = x_pc_q + x_imm_q;
+    end else begin
+      x_actual_target = x_target_q;
+    end
+  end
+
+  always_comb begin
+    x_exc = x_exc_q;
+    if (!x_exc_q.valid && x_taken && x_actual_target[1]) begin
+      x_exc.valid = 1'b1;
+      x_exc.cause = EXC_IADDR_MISALIGN;
+      x_exc.tval  = x_actual_target;
+    end
+  end
+
+  assign x_redirect = x_advance && !x_exc.valid && !w_flush &&
+                      (x_ctrl_q.jalr || (x_ctrl_q.branch && (branch_cond != x_pred_taken_q)));
+  assign x_redirect_pc = x_taken ? x_actual_target : x_pc4;
+  assign bht_update    = x_advance && x_ctrl_q.branch && !x_exc_q.valid;
+
+  jv_core_div u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (x_valid_q && x_ctrl_q.div && !x_exc_q.valid && !div_busy),
+      .kill_i  (w_flush),
+      .ack_i   (x_advance),
+      .op_i    (x_ctrl_q.div_op),
+      .word_i  (x_ctrl_q.word),
+      .a_i     (x_op1),
+      .b_i     (x_op2),
+      .busy_o  (div_busy),
+      .done_o  (div_done),
+      .result_o(div_result)
+  );
+
+  assign div_wait = x_ctrl_q.div && !x_exc_q.valid && !div_done;
+
+  always_comb begin
+    if (x_ctrl_q.jal || x_ctrl_q.jalr) begin
+      x_result = x_pc4;
+    end else if (x_ctrl_q.div) begin
+      x_result = div_result;
+    end else if (x_ctrl_q.mul) begin
+      x_result = x_op1;
+    end else if (x_ctrl_q.csr) begin
+      x_result = x_instr_q[14] ? x_imm_q : x_op1;
+    end else begin
+      x_result = alu_result;
+    end
+  end
+
+  assign x_advance = x_valid_q && m_free && !div_wait;
+  assign x_free    = !x_valid_q || x_advance;
+
+  // ==========================================================================
+  // M stage
+  // ==========================================================================
+  logic [63:0] m_pc_q;
+  logic [31:0] m_instr_q;
+  logic [63:0] m_addr_q;
+  logic [63:0] m_store_q;
+  exc_t        m_exc_q;
+  region_e     m_region;
+  exc_t        m_lsu_exc;
+  exc_t        m_exc;
+  logic        m_stall;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      m_valid_q  <= 1'b0;
+      m_pc_q     <= '0;
+      m_instr_q  <= '0;
+      m_ctrl_q   <= '0;
+      m_result_q <= '0;
+      m_addr_q   <= '0;
+      m_store_q  <= '0;
+      m_exc_q    <= '0;
+    end else begin
+      if (w_flush) begin
+        m_valid_q <= 1'b0;
+      end else if (x_advance) begin
+        m_valid_q <= 1'b1;
+      end else if (m_advance) begin
+        m_valid_q <= 1'b0;
+      end
+      if (x_advance) begin
+        m_pc_q     <= x_pc_q;
+        m_instr_q  <= x_instr_q;
+        m_ctrl_q   <= x_ctrl_q;
+        m_result_q <= x_result;
+        m_addr_q   <= agu_sum;
+        m_store_q  <= x_op2;
+        m_exc_q    <= x_exc;
+      end
+    end
+  end
+
+  assign m_exc     = m_exc_q.valid ? m_exc_q : m_lsu_exc;
+  assign m_advance = m_valid_q && w_free && !m_stall;
+  assign m_free    = !m_valid_q || m_advance;
+
+  // ==========================================================================
+  // W stage registers
+  // ==========================================================================
+  logic [63:0] w_pc_q;
+  logic [31:0] w_instr_q;
+  logic [63:0] w_addr_q;
+  logic [63:0] w_store_q;
+  region_e     w_region_q;
+  exc_t        w_exc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_valid_q  <= 1'b0;
+      w_pc_q     <= '0;
+      w_instr_q  <= '0;
+      w_ctrl_q   <= '0;
+      w_result_q <= '0;
+      w_addr_q   <= '0;
+      w_store_q  <= '0;
+      w_region_q <= RGN_NONE;
+      w_exc_q    <= '0;
+    end else begin
+      if (w_flush) begin
+        w_valid_q <= 1'b0;
+      end else if (m_advance) begin
+        w_valid_q <= 1'b1;
+      end else if (w_free) begin
+        w_valid_q <= 1'b0;
+      end
+      // Fields hold across bubbles, so the trace reads a CSR after its write
+      if (m_advance && !w_flush) begin
+        w_pc_q     <= m_pc_q;
+        w_instr_q  <= m_instr_q;
+        w_ctrl_q   <= m_ctrl_q;
+        w_result_q <= m_result_q;
+        w_addr_q   <= m_addr_q;
+        w_store_q  <= m_store_q;
+        w_region_q <= m_region;
+        w_exc_q    <= m_exc;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Multiplier, M and W stages
+  // ==========================================================================
+  logic [63:0] mul_result;
+
+  jv_core_mul u_mul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .en_i    (m_advance),
+      .op_i    (m_ctrl_q.mul_op),
+      .word_i  (m_ctrl_q.word),
+      .a_i     (m_result_q),
+      .b_i     (m_store_q),
+      .result_o(mul_result)
+  );
+
+  // ==========================================================================
+  // Load-store unit
+  // ==========================================================================
+  logic        w_go;
+  logic        lsu_done;
+  logic        lsu_started;
+  logic        lsu_error;
+  logic        lsu_retry;
+  logic [63:0] lsu_rdata;
+  logic        posted_empty;
+  logic        lsu_idle;
+  logic        buserr;
+  logic [63:0] buserr_addr;
+  logic        mtip;
+  logic        msip;
+  logic [63:0] mtime;
+  logic        clear_reservation;
+
+  jv_core_lsu #(
+      .N_PMP(N_PMP)
+  ) u_lsu (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_q),
+      .pmp_cfg_i          (pmp_cfg),
+      .pmp_addr_i         (pmp_addr),
+      .priv_data_m_i      (priv_data_m),
+      .flush_i            (w_flush),
+      .m_valid_i          (m_valid_q && !m_exc_q.valid),
+      .m_kind_i           (m_ctrl_q.mem),
+      .m_size_i           (m_ctrl_q.mem_size),
+      .m_addr_i           (m_addr_q),
+      .m_advance_i        (m_advance),
+      .m_region_o         (m_region),
+      .m_exc_o            (m_lsu_exc),
+      .m_stall_o          (m_stall),
+      .w_go_i             (w_go),
+      .w_kind_i           (w_ctrl_q.mem),
+      .w_region_i         (w_region_q),
+      .w_size_i           (w_ctrl_q.mem_size),
+      .w_unsigned_i       (w_ctrl_q.mem_unsigned),
+      .w_amo_op_i         (w_ctrl_q.amo_op),
+      .w_addr_i           (w_addr_q),
+      .w_store_data_i     (w_store_q),
+      .w_advance_i        (w_free),
+      .w_done_o           (lsu_done),
+      .w_started_o        (lsu_started),
+      .w_error_o          (lsu_error),
+      .w_retry_o          (lsu_retry),
+      .w_rdata_o          (lsu_rdata),
+      .clear_reservation_i(clear_reservation),
+      .posted_empty_o     (posted_empty),
+      .idle_o             (lsu_idle),
+      .buserr_o           (buserr),
+      .buserr_addr_o      (buserr_addr),
+      .mtip_o             (mtip),
+      .msip_o             (msip),
+      .mtime_o            (mtime),
+      .tcm                (tcm),
+      .dmem               (dmem)
+  );
+
+  // ==========================================================================
+  // W stage: commit, traps and run control
+  // ==========================================================================
+  logic [63:0] csr_rdata;
+  logic        csr_illegal;
+  logic        csr_write;
+  logic        irq_take;
+  logic [5:0]  irq_cause;
+  logic        wake;
+  logic [63:0] trap_vector;
+  logic [63:0] mepc;
+  logic        w_stop;
+  logic        w_irq;
+  logic        w_exception;
+  logic        w_trap;
+  logic [5:0]  w_trap_cause;
+  logic [63:0] w_trap_tval;
+  logic        w_mem;
+  logic        w_exec_done;
+  logic        w_abandon;
+  logic        w_halt;
+  logic        empty_halt;
+  logic [63:0] w_wb_data;
+  logic        pipe_empty;
+
+  assign csr_write = (w_instr_q[13:12] == 2'b01) || (w_instr_q[19:15] != 5'd0);
+
+  assign w_stop      = w_valid_q && !lsu_started && stop_q && !halted_q;
+  assign w_irq       = w_valid_q && !lsu_started && irq_take && !w_stop;
+  assign w_exception = w_valid_q && !w_stop && !w_irq &&
+                       (w_exc_q.valid || (w_ctrl_q.csr && csr_illegal));
+  assign w_go        = w_valid_q && !w_stop && !w_irq && !w_exception;
+  assign w_mem       = (w_ctrl_q.mem != MEM_NONE);
+
+  always_comb begin
+    if (w_mem) begin
+      w_exec_done = lsu_done;
+    end else if (w_ctrl_q.fence || w_ctrl_q.fence_i) begin
+      w_exec_done = posted_empty;
+    end else begin
+      w_exec_done = 1'b1;
+    end
+  end
+
+  assign w_retire  = w_go && w_exec_done;
+  assign w_abandon = w_go && lsu_retry;
+  assign w_trap    = w_irq || w_exception || (w_go && lsu_error);
+  assign w_halt    = w_stop || (w_abandon && stop_q);
+  assign w_free    = !w_valid_q || w_retire || w_trap || w_halt || w_abandon;
+
+  always_comb begin
+    w_trap_cause = w_exc_q.cause;
+    w_trap_tval  = w_exc_q.tval;
+    if (w_irq) begin
+      w_trap_cause = irq_cause;
+      w_trap_tval  = '0;
+    end else if (w_exception && !w_exc_q.valid) begin
+      w_trap_cause = EXC_ILLEGAL;
+      w_trap_tval  = {32'd0, w_instr_q};
+    end else if (!w_exception) begin
+      w_trap_cause = ((w_ctrl_q.mem == MEM_LOAD) || (w_ctrl_q.mem == MEM_LR)) ?
+                     EXC_LACCESS : EXC_SACCESS;
+      w_trap_tval  = w_addr_q;
+    end
+  end
+
+  // Every CSR access, fence.i, mret and wfi refetch after themselves
+  assign pipe_empty = !w_valid_q && !m_valid_q && !x_valid_q && !d_valid_q && !f2_busy &&
+                      !refill_busy;
+  assign empty_halt = stop_q && !halted_q && pipe_empty;
+
+  always_comb begin
+    w_flush       = 1'b0;
+    w_redirect    = 1'b0;
+    w_redirect_pc = w_pc_q + 64'd4;
+    if (w_trap) begin
+      w_flush       = 1'b1;
+      w_redirect    = 1'b1;
+      w_redirect_pc = trap_vector;
+    end else if (w_halt || w_abandon) begin
+      w_flush       = 1'b1;
+      w_redirect    = 1'b1;
+      w_redirect_pc = w_pc_q;
+    end else if (w_retire && w_ctrl_q.mret) begin
+      w_flush       = 1'b1;
+      w_redirect    = 1'b1;
+      w_redirect_pc = mepc;
+    end else if (w_retire && (w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi)) begin
+      w_flush    = 1'b1;
+      w_redirect = 1'b1;
+    end
+  end
+
+  assign fence_i_flush     = w_retire && w_ctrl_q.fence_i;
+  assign clear_reservation = w_trap || (w_retire && w_ctrl_q.mret);
+
+  // Fetch redirect, oldest source first
+  always_comb begin
+    fetch_redirect    = 1'b1;
+    fetch_redirect_pc = w_redirect_pc;
+    if (w_redirect) begin
+      fetch_redirect_pc = w_redirect_pc;
+    end else if (start_redirect) begin
+      fetch_redirect_pc = tcfg.start_pc;
+    end else if (x_redirect) begin
+      fetch_redirect_pc = x_redirect_pc;
+    end else if (d_redirect) begin
+      fetch_redirect_pc = d_redirect_pc;
+    end else begin
+      fetch_redirect    = empty_halt;
+      fetch_redirect_pc = f1_pc;
+    end
+  end
+
+  // Run control: halt at a boundary, start and resume, wfi sleep
+  assign start_redirect = halted_q && tcfg.start;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      halted_q   <= 1'b1;
+      sleeping_q <= 1'b0;
+    end else begin
+      if (w_halt || empty_halt) begin
+        halted_q   <= 1'b1;
+        sleeping_q <= 1'b0;
+      end else if (halted_q && !stop_q) begin
+        halted_q <= 1'b0;
+      end
+      if (w_retire && w_ctrl_q.wfi && !wake) begin
+        sleeping_q <= 1'b1;
+      end else if (sleeping_q && wake) begin
+        sleeping_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tcfg.stopped = halted_q && lsu_idle && !refill_busy;
+
+  // Write-back
+  always_comb begin
+    if (w_ctrl_q.mul) begin
+      w_wb_data = mul_result;
+    end else if (w_ctrl_q.csr) begin
+      w_wb_data = csr_rdata;
+    end else if (w_mem) begin
+      w_wb_data = lsu_rdata;
+    end else begin
+      w_wb_data = w_result_q;
+    end
+  end
+
+  assign rf_we    = w_retire && w_ctrl_q.rd_we;
+  assign rf_waddr = w_ctrl_q.rd;
+  assign rf_wdata = w_wb_data;
+
+  // ==========================================================================
+  // CSRs
+  // ==========================================================================
+  logic [63:0] vstart;
+  logic [1:0]  vxrm;
+  logic [63:0] vl;
+  logic [63:0] vtype;
+
+  jv_core_csr #(
+      .N_PMP(N_PMP)
+  ) u_csr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hart_id_i     (hart_id_i),
+      .addr_i        (w_instr_q[31:20]),
+      .op_i          (w_instr_q[13:12]),
+      .write_i       (csr_write),
+      .operand_i     (w_result_q),
+      .commit_i      (w_retire && w_ctrl_q.csr),
+      .rdata_o       (csr_rdata),
+      .illegal_o     (csr_illegal),
+      .trap_i        (w_trap),
+      .trap_irq_i    (w_irq),
+      .trap_cause_i  (w_trap_cause),
+      .trap_pc_i     (w_pc_q),
+      .trap_tval_i   (w_trap_tval),
+      .trap_vector_o (trap_vector),
+      .mret_i        (w_retire && w_ctrl_q.mret),
+      .mepc_o        (mepc),
+      .retire_i      (w_retire),
+      .irq_ext_i     (irq_ext_q),
+      .mtip_i        (mtip),
+      .msip_i        (msip),
+      .buserr_i      (buserr || vdisp.bus_err),
+      .buserr_cause_i(buserr ? 2'd1 : 2'd2),
+      .buserr_addr_i (buserr ? buserr_addr : vdisp.bus_err_addr),
+      .mtime_i       (mtime),
+      .irq_take_o    (irq_take),
+      .irq_cause_o   (irq_cause),
+      .wake_o        (wake),
+      .priv_o        (priv),
+      .priv_data_m_o (priv_data_m),
+      .tw_o          (mstatus_tw),
+      .mstatus_o     (mstatus),
+      .pmp_cfg_o     (pmp_cfg),
+      .pmp_addr_o    (pmp_addr),
+      .vstart_o      (vstart),
+      .vxrm_o        (vxrm),
+      .vl_o          (vl),
+      .vtype_o       (vtype)
+  );
+
+  // ==========================================================================
+  // Vector dispatch
+  // ==========================================================================
+  // Vector instructions trap in D for now; the port carries the CSR state
+  // the vector unit needs and dispatches nothing.
+  assign vdisp.valid    = 1'b0;
+  assign vdisp.instr    = w_instr_q;
+  assign vdisp.pc       = w_pc_q;
+  assign vdisp.vtype    = vtype;
+  assign vdisp.vl       = vl;
+  assign vdisp.vstart   = vstart;
+  assign vdisp.vxrm     = vxrm;
+  assign vdisp.rs1      = w_result_q;
+  assign vdisp.rs2      = w_store_q;
+  assign vdisp.range_ok = 1'b0;
+  assign vdisp.pmp_cfg  = pmp_cfg;
+  assign vdisp.pmp_addr = pmp_addr;
+  assign vdisp.priv_m   = (priv == PRIV_M);
+
+  // Completion and ordering inputs are not used until dispatch exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic vector_unused;
+  assign vector_unused = ^{vdisp.ready, vdisp.mem_done, vdisp.mem_fault, vdisp.mem_fault_vstart,
+                           vdisp.mem_fault_addr, vdisp.mem_fault_cause, vdisp.xres_valid,
+                           vdisp.xres, vdisp.vxsat_set, vdisp.idle, vdisp.vload_unsent,
+                           vdisp.vstore_unsent, vdisp.remote_below_limit};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
