@@ -5,3 +5,4 @@ dv/checkers/jv_fifo_chk.sv
 -f dv/checkers/ni_chk.f
 -f dv/checkers/core_chk.f
 -f dv/checkers/sysport_chk.f
+-f dv/checkers/partctrl_chk.f

@@ -1,0 +1,210 @@
+========================
+Julier-VPU Design Review
+========================
+
+1 Findings
+==========
+
+The plan of the array was reviewed against concrete cases before design work,
+and reviewed again once the partition controller and the bank were planned in
+detail. Every fault found is listed below with its failing case, its severity,
+the fix taken into the specification and what covers it. A covering test is
+named as it appears in the test list, or as planned and marked "not yet
+built" when it does not exist yet. ``make model`` names the Murphi runs of the
+Julier-VPU Partitioning and Reconfiguration chapter, section 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A U-mode ``vlse32`` (base 0x1000_0000, stride 64, vl 16) has both ends
+       in a 1 MiB read-write PMP region while a 64-byte no-access NAPOT entry
+       at 0x1000_01C0 sits inside the range. The range check passes and
+       element 7 is read from the guard.
+     - Critical
+     - A range passes only if both ends match one entry, no lower-numbered
+       entry overlaps it, and it neither wraps nor leaves the low 4 GiB.
+       Otherwise elements are checked one by one.
+     - ``vlsu_pmp_inner_entry`` and ``vlsu_pmp_na4_lmul8`` (not yet built)
+   * - 2
+     - Mailbox 0 holds 6 of 8 words and a tile posts four sends back to back.
+       The fourth finds the mailbox full and the pending entry of the tile
+       taken, so the sync unit must drop it or stall, and a stall blocks the
+       receive that would free space.
+     - Critical
+     - Every sync-region access is non-posted, one outstanding per tile.
+     - ``sync_mbox_backpressure`` (not yet built). ``make model`` assumes
+       one sync access per tile and flags a second.
+   * - 3
+     - A partition changes its bank set while three members wait at barrier
+       0 and the fourth has stopped before arriving. The drain waits for the
+       three parked tags and times out on every retry. A tile reset of a
+       parked tile hangs the same way.
+     - Critical
+     - Every affected tile is marked draining. Its parked operation is
+       withdrawn and answered with retry, and the core re-executes it after
+       release.
+     - ``make model`` run ``reconfig_swap`` (bank swaps with barriers,
+       clean). The reset case is in ``reconfig_reset``, which does not yet
+       finish. ``partctrl_drain_barrier`` (not yet built)
+   * - 4
+     - Quiesce and leave go out while the leaving tile's barrier load is in
+       the mesh. The late arrival completes a generation early or parks
+       forever, and an abort leaves the tile removed.
+     - Critical
+     - Membership changes only at the switch. A draining tile is answered
+       with retry at once. An abort only clears the draining marks.
+     - ``make model`` run ``reconfig_move`` (arrivals in flight at quiesce,
+       clean). Drain timeouts are in ``reconfig_reset``, which does not yet
+       finish. ``partctrl_leave_race`` (not yet built)
+   * - 5
+     - A chained unit-stride ``vle64`` from DRAM retires at dispatch, younger
+       instructions retire, then a read returns SLVERR. A precise trap would
+       resume with wrong registers and chained consumers would wait forever.
+     - Major
+     - The error raises the machine bus-error local interrupt with the
+       address in a custom CSR, and failed elements are written as zero.
+     - ``top_vld_slverr`` (not yet built)
+   * - 6
+     - ``vse32 v1,(a0)`` waits on a chained multiply while a younger
+       ``vle32 v4,(a0)`` reads memory first. An older ``vle`` behind a slow
+       strided load lets a younger scalar load of the same remote address
+       read first.
+     - Critical
+     - The ordering rules of the core and vector contract, with the NI
+       injecting in acceptance order.
+     - ``top_vec_scalar_order`` (not yet built)
+   * - 7
+     - A tile caches code of partition A at 0x1000_0000, moves to B, starts
+       at the same address and runs A's stale lines.
+     - Critical
+     - A configuration that changes partition, bank list or DRAM window
+       invalidates the whole instruction cache before the epoch is
+       acknowledged.
+     - ``top_move_icache`` (not yet built)
+   * - 8
+     - Tiles 4 to 7 move from A to B while a channel of A copies 128 KiB.
+       Both partitions count as affected and the move waits for the DMA.
+     - Major
+     - DMA channels are affected only when the bank set or DRAM window of
+       their partition changes.
+     - ``make model`` run ``reconfig_move`` (a move never holds the DMA
+       channel, clean). ``top_move_target`` (not yet built)
+   * - 9
+     - With one load in flight per tile the bandwidth target is out of reach,
+       and with one request VC per destination a read to a busy bank blocks
+       reads to idle banks.
+     - Critical
+     - Four loads in flight per group, 16 request headers queued per bank,
+       responses on either VC.
+     - ``top_bandwidth`` (not yet built)
+   * - 10
+     - Four moving tiles each queue five LMUL 8 indexed loads, 1,280 element
+       reads per tile, and the drain takes 2,864 cycles.
+     - Critical
+     - A vector memory instruction is dispatched only while fewer than 64
+       committed remote requests are unsent. Stopping a running instruction
+       at an element boundary was not taken, because younger scalar
+       instructions may already have retired.
+     - ``top_move_target`` and ``top_move_indexed_store`` (not yet built)
+   * - 11
+     - Bypass, 64-bit add, PMP compares and priority in the X stage need
+       about 2.8 ns against 2.5 ns.
+     - Major
+     - PMP and window checks get the M stage, prediction and the target add
+       move to D, the vector range length is formed in D.
+     - ``make synth`` core setup slack (not yet run)
+   * - 12
+     - Dependent ``vwmacc`` instructions issued one at a time reach 73% of
+       the MAC rate against 85%.
+     - Major
+     - The arithmetic group issues the next instruction's first element group
+       in the cycle after the previous one's last.
+     - ``top_fir_tcm`` (not yet built)
+   * - 13
+     - Flattened, the 2x2 build is about 960,000 cells, some 32 hours of
+       layout.
+     - Major
+     - Per-unit cell budgets, and the 2x2 build assembles hardened units.
+     - ``make synth`` cell report and ``make pnr`` (not yet run)
+   * - 14
+     - A commit moves or powers up a gated tile. The switch waits for an
+       acknowledge a gated tile cannot give, or the power-up reset wipes the
+       configuration just loaded.
+     - Major
+     - The controller keeps a gated tile's configuration, loads it after the
+       power-up reset, and times out a missing power acknowledge.
+     - ``make model`` run ``reconfig_gating`` (gating and wake, invariants
+       hold, progress check not yet finishing, moves of a gated tile not
+       modelled). ``partctrl_gated_move`` (not yet built)
+   * - 15
+     - DMA read data waits for request-network space while tile DRAM reads
+       share the AXI R channel, so RREADY low couples tile reads to DMA.
+     - Minor
+     - An AXI read is issued only when its whole burst fits the buffer.
+     - ``sysport_dma_backpressure`` (not yet built)
+   * - 16
+     - A vector register written at one element width and read at another
+       gives wrong data, because element i lives in lane i mod 4.
+     - Critical
+     - Each vector register carries an element-width tag. A read at another
+       width is rearranged by the cross-lane unit, and the scoreboard tracks
+       the rearrangement.
+     - ``top_vec_eew_reinterpret`` (not yet built)
+   * - 17
+     - A vector store overwrites memory before an older vector load to the
+       same bytes has read it.
+     - Critical
+     - A vector store accesses memory only after every older vector load has
+       sent all its requests, unless both are unit-stride or strided with
+       byte ranges that do not overlap.
+     - ``top_vec_store_after_load`` (not yet built)
+   * - 18
+     - DRAM backpressure in one partition blocks shared-memory reads of
+       another partition, because system-port and bank 0 requests shared a
+       request VC.
+     - Major
+     - Request VC 1 carries only system-port traffic (already in the shared
+       package).
+     - ``top_dram_backpressure_isolation`` (not yet built)
+   * - 19
+     - A tile joins a partition whose barrier has no arrivals waiting. Under
+       the rule that a joining tile takes part from the next generation, the
+       old members complete the open generation without it and the tile stays
+       one generation behind until it hangs.
+     - Critical
+     - A joining tile is a participant of the open generation, and a
+       partition that receives its first members starts every barrier with
+       all of them.
+     - ``make model`` (``plan_join_next_gen`` reproduces the fault,
+       ``reconfig_move`` is clean with the fix). ``partctrl_join_barrier``
+       (not yet built)
+   * - 20
+     - Thread 1 holds an LR on a lock in bank 0. A context switch cancels
+       with an SC to a scratch word in bank 1, which leaves bank 0's
+       reservation in place, and a later SC to the lock succeeds without a
+       valid reservation.
+     - Critical
+     - The core keeps one reservation address and valid bit, set by every LR
+       and cleared by every SC. An SC to another address fails in the core
+       without reaching a bank.
+     - ``make model`` (``plan_bank_only_resv`` reproduces the fault, the
+       run ``bank_rmw`` with the fix does not yet finish). ``smem_stale_sc``
+       (not yet built)
+   * - 21
+     - A power-up acknowledge never comes after the epoch has switched. The
+       sequence ends with the other affected tiles still quiesced and the
+       failed tile counted as a barrier member.
+     - Critical
+     - Power-up acknowledges are collected before quiesce, and a timeout
+       rejects the commit with the old table. Running tiles are released
+       before any gate handshake.
+     - ``make model`` (``plan_pwrup_at_switch`` reproduces the fault,
+       ``reconfig_gating`` with the fix holds its invariants, progress check
+       not yet finishing). ``partctrl_pwrup_timeout`` (not yet built)

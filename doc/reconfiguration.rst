@@ -1,0 +1,722 @@
+===========================================
+Julier-VPU Partitioning and Reconfiguration
+===========================================
+
+The partition controller (``jv_part_ctrl``) owns the active partition table of
+the array and is the only block that changes it. It reaches every tile, every
+bank, the synchronization unit and the system port through point-to-point
+sideband interfaces. The host reads and writes its registers through the
+AXI4-Lite block of the system port. This chapter specifies the table, the
+commit sequence that changes it, the gate handshakes, the tile control
+registers, the rules the synchronization unit applies at a switch, and the
+protocol models behind these rules. Port lists and the register map of the
+other blocks are in the Julier-VPU Interface Specification, the block
+structure in the Julier-VPU Architecture Specification.
+
+1 Partition table
+=================
+
+1.1 Contents
+------------
+
+The table has ``N_PARTITIONS`` entries (8 at 4x4, 4 at 2x2) of type
+``part_cfg_t`` and a record per tile. The fields are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - The entry describes a partition.
+   * - ``part``
+     - 3
+     - Partition number, equal to the entry index.
+   * - ``bank_log2``
+     - 3
+     - Log2 of the bank count (0 to log2 of the node count).
+   * - ``bank_list``
+     - 16 x 4
+     - Banks in interleave order. Entries at and above ``1 << bank_log2`` are ignored.
+   * - ``dram_en``
+     - 1
+     - The partition has a DRAM window.
+   * - ``dram_base``
+     - 40
+     - AXI address of the window, aligned to its size.
+   * - ``dram_log2``
+     - 5
+     - Log2 of the window size in bytes (6 to 31).
+   * - tile member
+     - 1 + 3
+     - Per tile, whether it belongs to a partition and to which.
+   * - tile power
+     - 2
+     - Per tile, ``PWR_ON``, ``PWR_CLOCK`` (clock-gated) or ``PWR_POWER`` (power-gated).
+   * - tile action
+     - 1
+     - Per tile, resume or stay halted after the tile is released by a commit.
+
+1.2 Reset table
+---------------
+
+After array reset the active table holds the values below, and the controller
+drives them with epoch 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reset value
+   * - Partition 0
+     - Valid, every tile a member, ``bank_log2`` = log2 of the node count,
+       ``bank_list[i]`` = i, DRAM window enabled at ``RESET_DRAM_BASE`` with
+       size ``1 << RESET_DRAM_LOG2``.
+   * - Partitions 1 and up
+     - Invalid, every other field 0 except ``part``.
+   * - Tiles
+     - Powered on, action resume, halted (tile control, section 5).
+   * - Banks
+     - Owned by partition 0.
+   * - Epoch
+     - 0.
+
+1.3 Epochs and acknowledges
+---------------------------
+
+Every configuration sent to a receiver carries the epoch. A receiver applies
+the configuration it holds on its inputs and returns the epoch of what it has
+applied on ``ack_epoch``. Every receiver also resets ``ack_epoch`` to 0, so the
+controller keeps these rules:
+
+* Epoch 0 is the reset epoch. An accepted commit advances the epoch by one,
+  and the counter goes from 255 to 1, never back to 0. A receiver held in
+  reset or just out of reset therefore never acknowledges a live epoch by
+  accident.
+* The reset configuration counts as acknowledged when every registered
+  ``ack_epoch`` reads 0 after ``ACK_SETTLE`` (4) cycles out of reset. The
+  settle time covers the input and output registers of the sideband, so a
+  value read after it reflects the driven configuration.
+* At the switch the next epoch is the first value after the current one,
+  skipping 0, that no awaited receiver reports on its ``ack_epoch``. A
+  receiver left out of many commits still reports the epoch of its last
+  configuration, and once the counter wraps to that value it would otherwise
+  acknowledge a configuration it has not taken. With 255 live values and at
+  most two receivers per node plus two a free value always exists. The search
+  takes one cycle per skipped value.
+* The controller ignores the acknowledge of a tile while it holds that tile in
+  reset.
+* While acknowledges are awaited, the driven configuration does not change.
+
+The receivers that must acknowledge a commit are the affected powered tiles,
+the banks whose owner changes, the synchronization unit and the system port.
+
+2 Commit sequence
+=================
+
+2.1 Overview
+------------
+
+The host writes the shadow table (section 6) and then writes ``COMMIT``. The
+steps below are the only way the active table changes. Each commit ends with
+exactly one interrupt pulse: ``irq_o[0]`` when the new table is in force,
+``irq_o[1]`` when the commit was rejected or aborted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Step
+     - Name
+     - Action
+   * - 1
+     - Validate
+     - Check the shadow table (section 2.2). On failure: result ``INVALID``,
+       nothing changes.
+   * - 2
+     - Classify
+     - Mark affected tiles and DMA channels (section 2.3).
+   * - 3
+     - Power-up
+     - For every tile going from ``PWR_POWER`` to on: keep isolation, hold the
+       tile domain in reset, drop ``tile_pwr_req_o``, wait for
+       ``tile_pwr_ack_i`` low. On timeout: raise the request again, result
+       ``PWR_TIMEOUT``, nothing else changes.
+   * - 4
+     - Quiesce
+     - Raise ``quiesce`` to affected powered tiles, set the draining mark of
+       every affected tile in the synchronization unit, hold new starts on
+       affected DMA channels.
+   * - 5
+     - Drain
+     - Wait until every affected powered tile reports ``quiesced`` and every
+       affected DMA channel reports idle. On timeout: abort (section 2.5).
+   * - 6
+     - Switch
+     - Advance the epoch, make the shadow table active, send the new
+       configurations and wait for their acknowledges (section 2.6).
+   * - 7
+     - Release
+     - Release the affected tiles that stay powered, clear the draining marks,
+       release the DMA holds.
+   * - 8
+     - Gate
+     - Run the gate handshakes of the tiles that leave ``PWR_ON``
+       (section 3). Then report the result.
+
+Unaffected tiles, banks, partitions and DMA channels see no change at any
+step: their quiesce, clock enable, isolation, reset and configuration stay as
+they were. A ``COMMIT`` written while a sequence runs is answered normally on
+the register bus, leaves the running sequence alone and sets the result
+``BUSY`` with an error interrupt once the running sequence has ended.
+
+2.2 Validation rules
+--------------------
+
+A commit is rejected when any of these holds in the shadow table:
+
+* Two valid partitions list the same bank, a bank list holds a bank twice
+  within its first ``1 << bank_log2`` entries, or lists a bank at or above the
+  node count.
+* ``bank_log2`` exceeds log2 of the node count, or a valid partition owns no
+  bank.
+* A tile is a member of an invalid partition.
+* A DRAM window is not aligned to its size, or ``dram_log2`` is outside 6 to 31.
+* A tile has power state 3, or a reset is requested for a tile that is not
+  powered on in the active or the shadow table.
+
+2.3 Affected tiles and channels
+-------------------------------
+
+A tile is affected when its partition, power state or reset request changes,
+or when the bank set or DRAM window of its old or new partition changes. A
+tile that stays gated and only changes partition is affected but is neither
+quiesced nor asked to acknowledge, because the controller keeps its
+configuration and sends it at power-up. A DMA channel is affected when the
+bank set or DRAM window of its partition changes or the partition becomes
+invalid. A change of members alone affects no DMA channel.
+
+2.4 Quiesce and drain
+---------------------
+
+A quiesced tile stops fetching at the next instruction boundary, lets its
+dispatched instructions finish and reports ``quiesced`` once no tag is
+outstanding, posted store acknowledges included. The draining mark makes the
+synchronization unit withdraw the parked operation of the tile and answer it
+with retry, and answer every new request of the tile with retry at once.
+
+Both the quiesce level and the quiesced report pass through the registered
+sideband. After raising ``quiesce`` the controller ignores ``quiesced`` for
+``QUIESCE_RT`` (6) cycles, the sideband round trip plus one, and likewise
+ignores ``dma_idle`` after raising ``dma_hold``. A report older than that may
+still show the state from before a previous release, when the tile was idle.
+
+A tile that is clock-gated or power-gated keeps ``quiesce`` raised from the
+commit that gated it until the release step of the commit that wakes it.
+
+2.5 Abort
+---------
+
+The drain timeout is ``DRAIN_TIMEOUT`` cycles from the end of step 4. On
+timeout the controller lowers ``quiesce`` on the affected tiles that are
+powered in the active table, clears the draining marks, releases the DMA holds,
+powers down again any tile it powered up in step 3 (request raised, no wait),
+keeps the old epoch and table, and sets the result ``DRAIN_TIMEOUT``. Nothing
+was withdrawn that a retry does not restore.
+
+2.6 Switch
+----------
+
+The epoch advances and the shadow table becomes the active table in one cycle.
+The controller then drives:
+
+* to every affected tile that is powered in the new table, its partition entry
+  and the epoch;
+* to every bank whose owner changes, the new owner and the epoch;
+* to the synchronization unit, ``tile_valid`` (member of a valid partition and
+  powered on), ``tile_part``, the draining marks (still set) and the epoch;
+* to the system port, every partition entry and the epoch.
+
+A tile that is reset or powered up by the commit is held in reset for 16
+cycles with its clock running, then released. It comes out halted, takes its
+configuration and acknowledges. The controller waits for every acknowledge of
+section 1.3. A powered receiver out of reset acknowledges within 8 cycles, and
+the controller has no timeout for this wait.
+
+2.7 Release and result
+----------------------
+
+Release comes before any gate handshake, so a slow power switch never holds
+the other tiles. Affected tiles that stay powered leave quiesce, and each
+resumes or stays halted as its action says. A tile that was reset or powered
+up leaves isolation and stays halted until the host starts it. The result is
+set after the gate handshakes of step 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Result
+     - Meaning
+   * - 0
+     - ``OK``
+     - The new table is in force.
+   * - 1
+     - ``INVALID``
+     - Rejected by validation. Nothing changed.
+   * - 2
+     - ``BUSY``
+     - Written while a sequence ran. Nothing changed.
+   * - 3
+     - ``DRAIN_TIMEOUT``
+     - Aborted in step 5. The old table and epoch are in force.
+   * - 4
+     - ``PWR_TIMEOUT``
+     - A power-up acknowledge did not come in step 3. Nothing changed.
+   * - 5
+     - ``GATE_TIMEOUT``
+     - A power-down acknowledge did not come in step 8. The new table is in
+       force, the tile is isolated with its clock stopped.
+
+3 Gate handshakes
+=================
+
+Clock gating requires the tile to be quiesced. The controller drops
+``clk_en`` and the tile keeps its state. Power gating follows clock gating:
+the controller raises ``iso``, then ``tile_pwr_req_o[t]``, and waits up to
+``PWR_TIMEOUT`` cycles for ``tile_pwr_ack_i[t]``. Power-up is step 3 of a
+commit: the controller drops the request and waits for the acknowledge to
+fall, with the tile isolated and in reset. The switch and release steps then
+run the 16-cycle reset with the clock on, deliver the configuration and drop
+isolation. The controller keeps the configuration of a gated tile and sends it
+at power-up. A gated tile is never a member for the synchronization unit
+(``tile_valid`` is 0), so no barrier waits for it.
+
+No response can reach a gated tile, because gating needs the tile quiesced
+and quiesce waits for every tag.
+
+4 Synchronization membership
+============================
+
+The synchronization unit applies a new configuration in one cycle when it sees
+a new epoch. At that cycle:
+
+* The participants of the open generation of every barrier of a partition
+  become the powered members of the partition. A joining tile is a
+  participant of the open generation, whether or not arrivals are waiting,
+  and a partition that receives its first members starts every barrier with
+  all of them.
+* No arrival of a tile that is not a participant remains, because every
+  affected tile was draining and its arrival was withdrawn.
+* A barrier whose participants have all arrived completes, once.
+* When a completion and a withdrawal meet in one cycle, the completion wins
+  and the tile's load completes normally.
+
+Mailbox contents stay with their partition. A withdrawn send was not
+enqueued, and a withdrawn receive took nothing.
+
+5 Tile control registers
+========================
+
+Each tile has a block of four registers at ``0x1000 + 32 * t`` on the host
+register bus. Accesses to the other offsets of a block, to blocks of tiles
+beyond the node count and to any address from ``0x2000`` to ``0x2FFF`` not
+listed in section 6 are answered with an error and have no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 15 10 65
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x00
+     - ``START_LO``
+     - RW
+     - Start address bits 31:0, byte strobes honoured. Reset 0.
+   * - 0x04
+     - ``START_HI``
+     - RW
+     - Start address bits 63:32. Reset 0.
+   * - 0x08
+     - ``CTRL``
+     - W1
+     - Bit 0 ``START``: the tile loads the start address and runs
+       (one-cycle ``start`` with ``start_pc``, ``halt`` dropped). Bit 1
+       ``HALT``: raise ``halt``. Bit 2 ``RESUME``: drop ``halt``, the pc is
+       kept. Reads return 0.
+   * - 0x0C
+     - ``STATUS``
+     - RO
+     - Bit 0 halted (``halt`` raised and the tile reports ``stopped``), bit 1
+       quiesced, bit 2 in reset, bits 5:4 power state. Writes are errors.
+
+A ``CTRL`` write is refused with an error and no effect when ``HALT`` is
+combined with ``START`` or ``RESUME``, when byte 0 is not strobed, or when the
+tile is in reset or gated. After array reset every tile is halted.
+
+The register bus accepts one request at a time and answers it in the next
+cycle with exactly one response. ``req_ready`` is low during reset and in the
+first cycle after it.
+
+6 Partition registers
+=====================
+
+The partition registers hold the shadow table and the commit control. Unless
+stated, fields are read/write and reset to the reset table of section 1.2. The
+commit sequence is not part of the current RTL release, which answers every
+access in this range with an error (section 9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x2000 + 0x40 p, +0x00
+     - ``PART_CTRL``
+     - Bit 0 valid, bits 6:4 ``bank_log2``, bit 8 ``dram_en``, bits 20:16
+       ``dram_log2``.
+   * - +0x04
+     - ``PART_MEMBERS``
+     - Member tile mask, one bit per tile.
+   * - +0x08, +0x0C
+     - ``PART_BANKS0/1``
+     - ``bank_list`` entries 0 to 7 and 8 to 15, four bits each.
+   * - +0x10, +0x14
+     - ``PART_DRAM_LO/HI``
+     - ``dram_base`` bits 31:0 and 39:32.
+   * - 0x2400 + 4 t
+     - ``TILE_CFG``
+     - Bits 1:0 power state, bit 4 action (1 stay halted), bit 8 reset
+       request (cleared by the commit).
+   * - 0x2800
+     - ``COMMIT``
+     - Write bit 0 to start a commit.
+   * - 0x2804
+     - ``PART_STATUS``
+     - RO. Bit 0 busy, bit 1 acknowledges awaited, bits 6:4 result of the
+       last commit, bits 15:8 epoch.
+   * - 0x2808
+     - ``DRAIN_TIMEOUT``
+     - Drain timeout in cycles. Reset 4096.
+   * - 0x280C
+     - ``PWR_TIMEOUT``
+     - Power acknowledge timeout in cycles. Reset 1024.
+   * - 0x2810
+     - ``SHADOW_LOAD``
+     - Write bit 0 to copy the active table into the shadow.
+
+A write to the shadow while a sequence runs is an error and has no effect.
+
+7 Protocol models
+=================
+
+7.1 Models
+----------
+
+Two Murphi models were written before the controller RTL and are run by
+``make model`` (``dv/bin/run_murphi``), which compiles each with rumur and
+fails unless the verifier finishes within five minutes without error. A
+message or event that a state does not expect is an error in both.
+
+``jv_reconfig.m`` is the message model. It holds two tiles (one moves, is
+gated or is reset, one stays in partition 0), two partitions, two banks with
+one word each, one barrier and one mailbox of depth one per partition, and
+one DMA channel bound to partition 0, which a move leaves unaffected and a
+bank swap affects. Requests travel in a FIFO per source and destination,
+responses in a slot per tag delivered in any order, and every sideband level
+is sampled by its receiver after an arbitrary delay. It checks:
+
+* no request, response, sync answer or AMO lost or duplicated, and no access
+  overtaking an older store of the same tile to the same bank;
+* the ownership check of a bank never fires, for tiles and for DMA;
+* an SC succeeds only if the tile's latest LR was to that bank and no write or
+  owner change came since;
+* every sync request gets exactly one answer, and a barrier completes with
+  exactly the powered members of its partition;
+* mailbox contents match the sends and receives that were answered;
+* unaffected tiles and channels are never quiesced, held or reset;
+* no flit is in flight to or from a tile that is gated or in reset;
+* progress: once the host stops committing, every powered tile can run
+  freely again, the controller returns to idle and DMA can proceed (rumur
+  liveness), and no state is without a successor.
+
+``jv_bank_rmw.m`` models bank 0 cycle by cycle: input queue, SRAM read stage
+(the queue is bypassed when empty), merge stage with the AMO unit, write-back
+stage on the single SRAM port, one response flit per cycle with
+backpressure, a younger request to a word waiting while an RMW to it is in
+the merge or write-back stage, and per-tile LR reservations set in the read
+stage and cleared by any write as it reaches the SRAM and by an owner change.
+Bank 1 holds one scratch word as an atomic server. Each core keeps the single
+reservation address and valid bit of section 8. Every response is compared
+with a reference memory updated in arrival order, every SC result with the
+reservation rules, and every successful SC with the ISA rule that the hart's
+latest LR was to the same word with no write since.
+
+7.2 Results
+-----------
+
+The results below were reported by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 15 30
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``reconfig_move``
+     - 159,112
+     - 82 s
+     - No error
+   * - ``reconfig_swap``
+     - 2,015,544
+     - 491 s
+     - No error, past the five-minute limit
+   * - ``reconfig_reset``
+     - over 7,300,000, not finished
+     - stopped
+     - No verdict
+   * - ``reconfig_gating``
+     - about 3,140,000, all explored
+     - stopped in the liveness check
+     - No invariant or assertion error, no liveness verdict
+   * - ``bank_rmw``
+     - over 18,000,000, not finished
+     - stopped
+     - No verdict
+   * - ``plan_join_next_gen``
+     - 14,095
+     - 1 s
+     - Counterexample D2, as expected
+   * - ``plan_pwrup_at_switch``
+     - 2,420
+     - under 1 s
+     - Counterexample D3, as expected
+   * - ``plan_no_round_trip``
+     - 8,382
+     - under 1 s
+     - Counterexample D4, as expected
+   * - ``plan_bank_only_resv``
+     - 17,964
+     - 1 s
+     - Counterexample D6, as expected
+   * - ``plan_no_word_wait``
+     - 124
+     - under 1 s
+     - Counterexample D7, as expected
+
+The runs were made on a shared machine under heavy load, several at a time.
+``reconfig_swap`` took longer than the five-minute limit of ``make model``,
+and ``reconfig_reset``, ``reconfig_gating`` and ``bank_rmw`` gave no verdict
+within 20 minutes, so ``make model`` does not pass yet and these three runs
+must be cut down further. Up to the point where they were stopped they had
+reported no error. ``reconfig_gating`` had explored its whole state space, so
+its invariants and assertions hold, but its progress check did not finish. An earlier, larger form of the bank model (three access
+kinds per tile and two outstanding accesses) was also stopped without a
+verdict. ``plan_epoch_plus_one`` (D5) had explored 830,000 states without
+reproducing D5 when it was stopped. D5 needs six commits that leave one tile
+out, and it was found while the model's epoch counter had two live values.
+
+7.3 What the models leave out
+-----------------------------
+
+To keep each run within minutes the reconfiguration model is checked in four
+runs, each with a subset of the commits and of the traffic: tile moves with
+DMA, AMO, LR/SC, barriers and posted stores; bank swaps with DMA, AMO, LR/SC
+and barriers but no stores; moves and tile resets with mailboxes, barriers,
+stores and drain timeouts; clock gating, power gating and wake with barriers
+and stores. Sequences that mix commits of different runs are not explored,
+and drain timeouts are explored only in the run with resets, so an abort that
+meets a gated tile (D1) was found but is not explored after its fix. In every
+run tile 0 makes AMOs and posts stores and tile 1 makes LR/SC, and the host
+serves a mailbox only to release a parked tile. Also left out are DRAM window
+changes (classified like bank set changes), invalid commits and commits
+written while busy (they change no state), host halt and the halt action
+after a move, moves of a gated tile, more than one DMA channel, mailboxes
+deeper than one, routers and virtual channels (the network is a FIFO per
+source and destination), and the exact sideband latency (a receiver may
+sample late, and may skip a value). The epoch counter of the model has six
+live values instead of 255. The bank model has one access outstanding per tile, two words in bank 0 and an atomic bank 1.
+
+8 Decisions forced by the models
+================================
+
+Each decision below came from a counterexample. D1 and D5 were found by the
+model itself before the fix was made. The others are reproduced by a variant
+of a model that restores the rule of the original plan, run by
+``dv/bin/run_murphi --plan``, and the variant's name is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 50
+
+   * - No.
+     - Counterexample
+     - Decision
+   * - D1
+     - A tile is clock-gated, a bank swap aborts on its drain timeout and
+       lowers quiesce on every affected tile, then a wake turns the clock on
+       and the tile runs and issues a sync request before its configuration
+       is acknowledged.
+     - An abort lowers quiesce only on tiles powered in the active table. A
+       gated tile keeps quiesce until the release of the commit that wakes it
+       (section 2.4).
+   * - D2
+     - With the plan's rule that a joining tile takes part from the next
+       generation: tile 0 moves to partition 1 and back while barrier 0 of
+       partition 0 has no arrivals. Tile 1 arrives alone and the barrier
+       completes without tile 0, a member (``plan_join_next_gen``).
+     - A joining tile is a participant of the open generation of every
+       barrier (section 4).
+   * - D3
+     - With power-up inside the switch: tile 0 is power-gated with a missing
+       power-down acknowledge, then woken, and the power-up acknowledge
+       times out after the epoch has switched. The sequence ends with
+       quiesce and draining marks left on a tile that no commit is handling,
+       while the new table counts the failed tile as a powered member
+       (``plan_pwrup_at_switch``).
+     - Power-up runs before quiesce and a timeout rejects the commit with the
+       old table (step 3). For the same reason release comes before the gate
+       handshakes (step 7), a choice the model has no variant for.
+   * - D4
+     - Without the round-trip wait: tile 0 is moved and released, and a
+       second move is written before its quiesced report has fallen. The
+       drain completes on the stale report while tile 0 runs, and its
+       configuration changes under it (``plan_no_round_trip``).
+     - The quiesced and idle reports are ignored for the sideband round trip
+       after quiesce or hold rises (section 2.4).
+   * - D5
+     - With two live epoch values in the model: tile 0 is reset, then tile 1
+       is reset, then tile 0 is moved. Tile 0
+       was left out of the second commit and still reports the epoch of the
+       first, which the counter has wrapped back to, so the switch is taken
+       as acknowledged and tile 0 is released before it loads its new
+       partition. The same happens to a tile woken after many commits.
+     - The next epoch skips every value an awaited receiver reports
+       (section 1.3).
+   * - D6
+     - With reservations only in the banks: tile 0 makes an LR to the
+       scratch word in bank 1, then an LR to a word in bank 0, then an SC to
+       the scratch word. Bank 1 still holds the first reservation and the SC
+       succeeds, although the hart's latest LR was to another word
+       (``plan_bank_only_resv``).
+     - One reservation in the core, set by every LR and cleared by every SC.
+       An SC whose address differs fails in the core and never reaches a bank.
+   * - D7
+     - Without the word wait: a partial store of tile 1 to word 1 is
+       followed in the queue by an LR of tile 0 to word 1. The LR reads and
+       sets its reservation while the store is in the merge stage, and the
+       store's write-back then clears it, although in arrival order the LR
+       came after the store (``plan_no_word_wait``).
+     - A younger access to a word waits while an RMW to that word is in the
+       merge or write-back stage. An LR sets its reservation in the read stage.
+
+9 Implementation status
+=======================
+
+The current RTL of ``jv_part_ctrl`` holds the active table with its reset
+state, delivers the reset configuration with epoch 0 and waits for its
+acknowledges, drives the power, clock, isolation and reset controls of powered
+tiles, and implements the tile control registers of section 5. The partition
+registers of section 6 and the commit sequence of section 2 are specified here
+but not yet built, so every access to ``0x2000`` to ``0x2FFF`` is answered
+with an error and ``irq_o`` stays low.
+
+10 Test plan
+============
+
+10.1 Unit tests
+---------------
+
+The unit testbench (``dv/partctrl``) surrounds the controller with models of
+the tiles, banks, system port and synchronization unit that register their
+configuration and acknowledge after random delays. The tests are run by
+``dv/bin/run_tests --bench partctrl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and expected outcome
+   * - ``partctrl_reset_table``
+     - Reset. Every tile, bank, the system port and the synchronization unit
+       hold the reset table of section 1.2 with epoch 0, before and after the
+       acknowledges are collected.
+   * - ``partctrl_ack_wait``
+     - One tile, bank, the system port or the synchronization unit reports a
+       stale epoch. The controller keeps waiting with its configuration
+       unchanged, and stops waiting once the receiver acknowledges. The wait
+       lasts at least the settle time after reset.
+   * - ``partctrl_tile_ctrl``
+     - Start address read back and byte strobes, ``START`` pulses
+       ``start`` once with the address and drops ``halt``, ``HALT`` and
+       ``RESUME``, ``STATUS`` halted and quiesced bits.
+   * - ``partctrl_unmapped``
+     - Unused tile offsets, tiles beyond the node count, the partition range
+       and writes to ``STATUS`` answer with an error. Refused ``CTRL`` writes
+       have no effect.
+   * - ``partctrl_reset_traffic``
+     - Reset lands while a register access waits or its response is due. No
+       response comes in reset, the table returns to its reset state, and an
+       access presented in the first cycle after reset is answered once.
+   * - ``partctrl_random_regs``
+     - Random register accesses checked against a register reference.
+
+10.2 Tests from counterexamples
+-------------------------------
+
+Each counterexample becomes a test of the commit sequence. These tests need
+the commit sequence and are not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test (planned)
+     - Stimulus and expected outcome
+   * - ``partctrl_abort_gated``
+     - Clock-gate tile 1, then commit a bank change of its partition with a
+       drain timeout of a few cycles while another member holds a long
+       access, then wake tile 1. Tile 1 keeps ``quiesce`` raised through the
+       abort and leaves it only in the release step of the wake (D1).
+   * - ``partctrl_join_barrier``
+     - Tile 4 joins a partition whose barrier 0 has no arrivals. The old
+       members arrive. The barrier completes only after tile 4 arrives, once,
+       with every member (D2). A second case joins while arrivals wait.
+   * - ``partctrl_pwrup_timeout``
+     - Wake a power-gated tile together with a bank change of a running
+       partition, with ``tile_pwr_ack_i`` held high. The commit ends with
+       ``PWR_TIMEOUT``, the old table and epoch stay, no tile was quiesced,
+       and the synchronization unit never counts the tile (D3).
+   * - ``partctrl_gate_timeout``
+     - Power-gate a tile together with a move of another tile, with the power
+       acknowledge withheld. The moved tile is released before the gate
+       handshake ends, and the result is ``GATE_TIMEOUT`` (D3).
+   * - ``partctrl_stale_quiesced``
+     - Commit, release, and commit again within the sideband round trip while
+       the tile model issues a request in between. The drain waits for the
+       new ``quiesced`` (D4).
+   * - ``partctrl_epoch_wrap``
+     - Run 300 commits that reset tile 1, with tile 0 left out, then move
+       tile 0 with its acknowledge delayed. The epoch goes from 255 to 1,
+       skips the value tile 0 still reports, and the controller never takes
+       the reset acknowledge of 0 (section 1.3, D5).
+   * - ``smem_stale_sc`` (bank and core)
+     - LR to a lock word in bank 0, SC to a scratch word in bank 1, another
+       tile writes the lock word, LR and SC from a second thread on the same
+       hart are interleaved. The stale SC fails in the core (D6).
+   * - ``smem_rmw_same_word``
+     - A partial write or AMO followed at once by a read, LR or SC to the same
+       word from another tile, with the response port stalled. Every result
+       matches the arrival order (D7).

@@ -1,0 +1,1 @@
+dv/checkers/jv_part_ctrl_chk.sv

@@ -1,0 +1,1 @@
+rtl/partctrl/jv_part_ctrl.sv
