@@ -51,11 +51,17 @@ mutants:
 # ----------------------------------------------------------------------------
 # ASAP7 synthesis and layout, outside CI
 # ----------------------------------------------------------------------------
+# TOP, FILELIST and PARAMS pick one block, e.g.
+# make synth TOP=jv_core FILELIST=rtl/core/core.f
+TOP      ?= jv_array
+FILELIST ?= rtl/jv_array_4x4.f
+PARAMS   ?=
+
 synth:
-	syn/run_flow.sh synth $(BUILD)/flow
+	syn/run_flow.sh synth $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
 
 pnr:
-	syn/run_flow.sh pnr $(BUILD)/flow
+	syn/run_flow.sh pnr $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,41 @@
+# ============================================================================
+# config.mk : OpenROAD flow configuration for every Julier-VPU block
+# ============================================================================
+# JV_TOP names the block (a unit top or jv_array), JV_SOURCES its files and
+# JV_PARAMS its top-level parameters; syn/run_flow.sh sets all three.
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(JV_TOP)
+export DESIGN_NICKNAME     = $(JV_TOP)
+export VERILOG_FILES       = $(JV_SOURCES)
+export VERILOG_DEFINES     = -D JV_ASAP7
+export VERILOG_TOP_PARAMS  = $(JV_PARAMS)
+export SDC_FILE            = $(JV_ROOT)/syn/constraint.sdc
+
+# Front end and synthesis
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE     :=
+
+# Unit tops keep their interface ports, which slang then splits into plain
+# ports, so a unit is synthesized without a wrapper
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+
+# SRAM macros behind jv_sram_sp
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 2 2
+
+# Slow and fast corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.60

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_flow.sh : Run the OpenROAD flow on one block
+# ============================================================================
+# Usage: syn/run_flow.sh synth|pnr BUILD_DIR [TOP FILELIST [PARAMS]]
+# Without TOP the whole 4x4 array is synthesized (synth) or the 2x2 array
+# laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
+# NUM_CORES (default 2) sets the threads of one run.
+set -euo pipefail
+
+step=$1
+build=$(realpath -m "$2")
+top=${3:-jv_array}
+filelist=${4:-rtl/jv_array_4x4.f}
+params=${5:-}
+
+if [[ $step == pnr && -z ${3:-} ]]; then
+  filelist=rtl/jv_array_2x2.f
+fi
+
+case $step in
+  synth) targets="synth synth-report" ;;
+  pnr)   targets="finish" ;;
+  *)     echo "run_flow.sh: unknown step $step" >&2; exit 2 ;;
+esac
+
+# Sources in file list order, -G options become top parameters
+expand() {
+  local line
+  while read -r line || [[ -n $line ]]; do
+    line=${line%%#*}
+    line=${line%%//*}
+    [[ -z ${line// /} ]] && continue
+    case $line in
+      -f\ *) expand "${line#-f }" ;;
+      -G*)   line=${line#-G}; echo "param ${line%%=*} ${line#*=}" ;;
+      -*)    ;;
+      *)     echo "file $(realpath "$line")" ;;
+    esac
+  done < "$1"
+}
+
+# Unit file lists leave out the common cells, so common.f always goes first
+entries=$(expand rtl/common/common.f; expand "$filelist")
+sources=$(awk '$1 == "file" && !seen[$2]++ { print $2 }' <<< "$entries" | tr '\n' ' ')
+params="$(awk '$1 == "param" { printf "%s %s ", $2, $3 }' <<< "$entries")$params"
+
+root=$(pwd)
+work="$build/$top"
+mkdir -p "$work"
+
+make -C "$work" -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$root/syn/config.mk" \
+  FLOW_VARIANT=jv \
+  WORK_HOME="$work" \
+  JV_ROOT="$root" \
+  JV_TOP="$top" \
+  JV_SOURCES="$sources" \
+  JV_PARAMS="$params" \
+  NUM_CORES="${NUM_CORES:-2}" \
+  $targets
+
+reports="$work/reports/asap7/$top/jv"
+echo "cells:  $reports/synth_stat.txt"
+[[ $step == synth ]] && echo "timing: $reports/1_Post_synthesis.rpt"
+exit 0
