@@ -12,7 +12,7 @@ the table below.
 
 Every input is sampled on the rising edge of ``clk``. Every output is driven
 directly from a flip-flop, so there is no combinational path from an input to
-an output. Reset values apply from the third rising edge after ``rst_ni`` falls
+an output. Reset values apply from the first rising edge after ``rst_ni`` falls
 (section 9.1).
 
 .. list-table:: Top-level ports
@@ -688,8 +688,10 @@ and power-gated tiles. ``mtime`` of a clock-gated tile stops.
 9.1 Array reset
 ---------------
 
-``rst_ni`` is synchronized inside the block. Reset takes effect two cycles
-after ``rst_ni`` falls and ends two cycles after it rises. The array reset
+``rst_ni`` is synchronized inside the block. Its assertion passes the
+synchronizer at once, so reset values apply from the first rising edge of
+``clk`` after ``rst_ni`` falls. Its release takes two edges, so the logic
+leaves reset two cycles after ``rst_ni`` is first sampled high. The array reset
 resets every control flip-flop of every domain. RAM contents (shared memory,
 TCM, instruction cache data, NI reorder buffers) are not reset. After reset
 the active partition table holds partition 0 with every tile, every bank in

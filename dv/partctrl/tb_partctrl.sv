@@ -482,7 +482,8 @@ module tb_partctrl;
         reg_read(tile_reg(t, 5'(offset)), data, 1'b1);
         reg_write(tile_reg(t, 5'(offset)), $urandom(), 1'b1);
       end
-      reg_write(tile_reg(t, TREG_STATUS), '1, 1'b1);
+      // STATUS is read only: a write answers OKAY and is ignored
+      reg_write(tile_reg(t, TREG_STATUS), '1, 1'b0);
     end
     if (N_TILES * TILE_REG_STRIDE < 16'h1000) begin
       reg_read(REG_TILE_BASE + REG_AW'(N_TILES * TILE_REG_STRIDE), data, 1'b1);
@@ -495,13 +496,19 @@ module tb_partctrl;
     reg_read(16'h0FFC, data, 1'b1);
     reg_read(16'h3000, data, 1'b1);
 
-    // HALT with START or RESUME is refused and changes nothing
+    // More than one action bit is refused and changes nothing
     reg_write(tile_reg(1, TREG_CTRL), 32'((1 << TCTRL_START) | (1 << TCTRL_HALT)), 1'b1);
     reg_write(tile_reg(1, TREG_CTRL), 32'((1 << TCTRL_RESUME) | (1 << TCTRL_HALT)), 1'b1);
+    reg_write(tile_reg(1, TREG_CTRL), 32'((1 << TCTRL_START) | (1 << TCTRL_RESUME)), 1'b1);
     if (tile_halt_now[1] !== 1'b1 || start_count[1] != 0) fail("refused CTRL write had effect");
 
-    // A CTRL write without byte 0 is refused
-    reg_write(tile_reg(2, TREG_CTRL), 32'(1 << TCTRL_START), 1'b1, 4'b1110);
+    // RESUME before the first START has no effect
+    reg_write(tile_reg(1, TREG_CTRL), 32'(1 << TCTRL_RESUME), 1'b0);
+    repeat (4) @(posedge clk);
+    if (tile_halt_now[1] !== 1'b1) fail("RESUME before START released the tile");
+
+    // Action bits act only with their byte strobe
+    reg_write(tile_reg(2, TREG_CTRL), 32'(1 << TCTRL_START), 1'b0, 4'b1110);
     if (start_count[2] != 0) fail("CTRL write without byte 0 had effect");
 
     // Nothing above changed the tables
@@ -571,11 +578,13 @@ module tb_partctrl;
     logic [31:0] data;
     logic [63:0] start_ref[N_TILES];
     logic        halt_ref [N_TILES];
+    logic        started_ref[N_TILES];
     apply_reset(3);
     wait_acked(100);
     for (int unsigned t = 0; t < N_TILES; t++) begin
-      start_ref[t] = '0;
-      halt_ref[t]  = 1'b1;
+      start_ref[t]   = '0;
+      halt_ref[t]    = 1'b1;
+      started_ref[t] = 1'b0;
     end
     repeat (600) begin
       automatic int unsigned t = $urandom_range(0, N_TILES - 1);
@@ -599,12 +608,20 @@ module tb_partctrl;
         end
         3: begin
           automatic logic [2:0] bits = 3'($urandom_range(1, 7));
-          automatic logic refused = bits[TCTRL_HALT] && (bits[TCTRL_START] || bits[TCTRL_RESUME]);
+          automatic logic multiple = (bits & (bits - 3'd1)) != '0;
+          automatic logic refused;
           automatic int unsigned pulses_before = start_count[t];
+          // Let the tile settle, so halted follows the halt level
+          repeat (12) @(posedge clk);
+          refused = multiple || (bits[TCTRL_START] && !halt_ref[t]);
           reg_write(tile_reg(t, TREG_CTRL), 32'(bits), refused);
           if (!refused) begin
             if (bits[TCTRL_HALT]) halt_ref[t] = 1'b1;
-            if (bits[TCTRL_START] || bits[TCTRL_RESUME]) halt_ref[t] = 1'b0;
+            if (bits[TCTRL_START]) begin
+              halt_ref[t]    = 1'b0;
+              started_ref[t] = 1'b1;
+            end
+            if (bits[TCTRL_RESUME] && started_ref[t]) halt_ref[t] = 1'b0;
           end
           repeat (2) @(posedge clk);
           if (start_count[t] != pulses_before + ((!refused && bits[TCTRL_START]) ? 1 : 0)) begin

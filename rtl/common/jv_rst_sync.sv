@@ -1,5 +1,5 @@
 // ============================================================================
-// jv_rst_sync.sv : Reset synchronizer
+// jv_rst_sync.sv : Reset synchronizer, asynchronous assertion
 // ============================================================================
 
 module jv_rst_sync #(
@@ -10,12 +10,18 @@ module jv_rst_sync #(
     output logic rst_no
 );
 
-  // Assertion and release both take STAGES clocks. Every flip-flop in the
-  // design resets synchronously, so no asynchronous path is needed here.
+  // The only asynchronous reset of the design. Assertion passes at once, so
+  // the synchronous resets behind it are active from the first clock edge
+  // after rst_ni falls, even while the stages still hold power-up values.
+  // Release takes STAGES edges.
   logic [STAGES-1:0] sync_q;
 
-  always_ff @(posedge clk_i) begin
-    sync_q <= {sync_q[STAGES-2:0], rst_ni};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
   end
 
   assign rst_no = sync_q[STAGES-1];

@@ -257,8 +257,16 @@ module jv_part_ctrl
   logic                         ctrl_conflict;
   logic                         tile_blocked;
 
-  assign ctrl_conflict = reg_bus.req_wdata[TCTRL_HALT]
-                         && (reg_bus.req_wdata[TCTRL_START] || reg_bus.req_wdata[TCTRL_RESUME]);
+  logic [2:0]                   ctrl_action;
+  logic [N_TILES-1:0]           started_q;
+  logic                         tile_halted;
+  logic                         start_refused;
+
+  // At most one action per write, and START only on a halted tile
+  assign ctrl_action   = reg_bus.req_wdata[2:0] & {3{reg_bus.req_wstrb[0]}};
+  assign ctrl_conflict = (ctrl_action & (ctrl_action - 3'd1)) != '0;
+  assign tile_halted   = halt_q[reg_tile] && tile_stopped_q[reg_tile];
+  assign start_refused = ctrl_action[TCTRL_START] && !tile_halted;
   assign tile_blocked = tile_rst_q[reg_tile] || (pwr_q[reg_tile] != PWR_ON);
 
   always_comb begin
@@ -275,12 +283,11 @@ module jv_part_ctrl
           read_data = start_addr_q[reg_tile][63:32];
         end
         TREG_CTRL: begin
-          access_ok = !reg_bus.req_write
-                      || (!ctrl_conflict && !tile_blocked && reg_bus.req_wstrb[0]);
+          access_ok = !reg_bus.req_write || (!ctrl_conflict && !tile_blocked && !start_refused);
         end
         TREG_STATUS: begin
-          access_ok = !reg_bus.req_write;
-          read_data[TSTAT_HALTED]   = halt_q[reg_tile] && tile_stopped_q[reg_tile];
+          access_ok = 1'b1;
+          read_data[TSTAT_HALTED]   = tile_halted;
           read_data[TSTAT_QUIESCED] = tile_quiesced_q[reg_tile];
           read_data[TSTAT_RESET]    = tile_rst_q[reg_tile];
           read_data[TSTAT_PWR_LSB+:2] = pwr_q[reg_tile];
@@ -314,6 +321,7 @@ module jv_part_ctrl
       start_pc_q   <= '0;
       start_q      <= '0;
       halt_q       <= '1;
+      started_q    <= '0;
     end else begin
       start_q <= '0;
       for (int unsigned t = 0; t < N_TILES; t++) begin
@@ -327,15 +335,16 @@ module jv_part_ctrl
             end
           end
           if (reg_offset == TREG_CTRL) begin
-            if (reg_bus.req_wdata[TCTRL_START]) begin
+            if (ctrl_action[TCTRL_START]) begin
               start_q[t]    <= 1'b1;
               start_pc_q[t] <= start_addr_q[t];
               halt_q[t]     <= 1'b0;
+              started_q[t]  <= 1'b1;
             end
-            if (reg_bus.req_wdata[TCTRL_RESUME]) begin
+            if (ctrl_action[TCTRL_RESUME] && started_q[t]) begin
               halt_q[t] <= 1'b0;
             end
-            if (reg_bus.req_wdata[TCTRL_HALT]) begin
+            if (ctrl_action[TCTRL_HALT]) begin
               halt_q[t] <= 1'b1;
             end
           end
