@@ -1,0 +1,9 @@
+-f rtl/jv_array_4x4.f
+-f dv/checkers/all_chk.f
+-f dv/model/model.f
+dv/top/tb_axi_dram.sv
+dv/top/tb_axil_host.sv
+dv/top/tb_pwr_switch.sv
+dv/top/tb_fetch_latency.sv
+dv/top/tb_array.sv
+--top-module tb_array
