@@ -6,7 +6,7 @@ BUILD   ?= build
 BUILDS  := jv_array_4x4 jv_array_2x2
 SEEDS   ?=
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab formal model mutants synth pnr clean
 
 all: lint elab test
 
@@ -35,6 +35,12 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	dv/bin/run_tests --build $(BUILD)/sim
+
+# ----------------------------------------------------------------------------
+# SymbiYosys proofs at small sizes
+# ----------------------------------------------------------------------------
+formal:
+	dv/bin/run_formal $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -28,7 +28,15 @@ module jv_router_chk
     input logic          [N_PORTS-1:0]           out_tail,
     input jv_pkg::dest_t                         out_dst   [N_PORTS],
     input logic          [N_PORTS-1:0][N_VC-1:0] out_credit,
+    input logic          [PAYLOAD_W-1:0]         in_payload [N_PORTS],
+    input logic          [PAYLOAD_W-1:0]         out_payload[N_PORTS],
 
+    input logic [N_PORTS-1:0][  N_VC-1:0]               cand_valid,
+    input logic [N_PORTS-1:0][  N_VC-1:0][  PORT_W-1:0] cand_port,
+    input logic [N_PORTS-1:0]                           grant,
+    input logic [N_PORTS-1:0]                           grant_vc,
+    input logic [N_PORTS-1:0]                           xbar_valid_q,
+    input logic [N_PORTS-1:0]                           xbar_vc_q,
     input logic [N_PORTS-1:0][  N_VC-1:0]               cand_head,
     input logic [N_PORTS-1:0][  N_VC-1:0]               cand_tail,
     input logic [N_PORTS-1:0]                           in_pick_vc,
@@ -189,6 +197,181 @@ module jv_router_chk
       assert property (!out_valid[port] && (in_credit[port] == '0))
       else $error("router(%0d,%0d): edge port %0d active", X, Y, port);
     end
+  end
+
+  // ==========================================================================
+  // Flit order, integrity and count
+  // ==========================================================================
+  // A model of every input VC buffer holds the flits in arrival order. The
+  // flit taken from a VC must be its oldest, and the output link must carry
+  // it unchanged two cycles later.
+  localparam int unsigned MODEL_DEPTH = VC_DEPTH + 1;
+
+  typedef struct packed {
+    logic                 head;
+    logic                 tail;
+    jv_pkg::dest_t        dst;
+    logic [PAYLOAD_W-1:0] payload;
+  } flit_t;
+
+  flit_t                      model_q   [N_PORTS][N_VC][MODEL_DEPTH];
+  int unsigned                model_rd_q[N_PORTS][N_VC];
+  int unsigned                model_cnt_q[N_PORTS][N_VC];
+  flit_t                      arriving  [N_PORTS];
+  flit_t                      front     [N_PORTS][N_VC];
+  logic [N_PORTS-1:0][N_VC-1:0] taken;
+  logic [N_PORTS-1:0][N_VC-1:0] hit;
+
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_model
+    assign arriving[port] = '{
+            head: in_head[port],
+            tail: in_tail[port],
+            dst: in_dst[port],
+            payload: in_payload[port]
+        };
+
+    for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
+      assign hit[port][vc]   = in_valid[port] && (in_vc[port] == 1'(vc));
+      assign taken[port][vc] = grant[port] && (grant_vc[port] == 1'(vc));
+      assign front[port][vc] = (model_cnt_q[port][vc] == 0) ? arriving[port]
+                             : model_q[port][vc][model_rd_q[port][vc]];
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni) begin
+          model_rd_q[port][vc]  <= 0;
+          model_cnt_q[port][vc] <= 0;
+        end else begin
+          if (hit[port][vc] && !(taken[port][vc] && (model_cnt_q[port][vc] == 0))) begin
+            model_q[port][vc][(model_rd_q[port][vc] + model_cnt_q[port][vc]) % MODEL_DEPTH]
+                <= arriving[port];
+          end
+          if (taken[port][vc] && (model_cnt_q[port][vc] != 0)) begin
+            model_rd_q[port][vc] <= (model_rd_q[port][vc] + 1) % MODEL_DEPTH;
+          end
+          model_cnt_q[port][vc] <= model_cnt_q[port][vc] + int'(hit[port][vc])
+                                   - int'(taken[port][vc]);
+        end
+      end
+
+      if (PORT_EN[port]) begin : g_on
+        a_buffer_bound :
+        assert property (model_cnt_q[port][vc] <= VC_DEPTH)
+        else $error("router(%0d,%0d): input %0d VC %0d holds more than VC_DEPTH flits", X, Y, port,
+                    vc);
+
+        a_buffer_matches :
+        assert property (cand_valid[port][vc] == ((model_cnt_q[port][vc] != 0) || hit[port][vc]))
+        else $error("router(%0d,%0d): input %0d VC %0d lost or invented a flit", X, Y, port, vc);
+
+        a_take_oldest :
+        assert property (
+          taken[port][vc] |->
+              cand_valid[port][vc] && (cand_head[port][vc] == front[port][vc].head) &&
+              (cand_tail[port][vc] == front[port][vc].tail))
+        else $error("router(%0d,%0d): input %0d VC %0d sent a flit out of order", X, Y, port, vc);
+      end
+    end
+  end
+
+  // Taken flits by output, checked on the link two cycles later
+  flit_t      expect_q [N_PORTS][2];
+  logic [1:0] expect_vc_q [N_PORTS];
+
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_expect
+    if (PORT_EN[out]) begin : g_on
+      logic [PORT_W-1:0] winner;
+      logic              winner_vc;
+
+      assign winner    = out_grant_idx[out];
+      assign winner_vc = in_pick_vc[winner];
+
+      always_ff @(posedge clk_i) begin
+        expect_q[out][0]    <= front[winner][winner_vc];
+        expect_q[out][1]    <= expect_q[out][0];
+        expect_vc_q[out][0] <= winner_vc;
+        expect_vc_q[out][1] <= expect_vc_q[out][0];
+      end
+
+      a_flit_intact :
+      assert property (
+        out_valid[out] |->
+            (out_payload[out] == expect_q[out][1].payload) && (out_dst[out] == expect_q[out][1].dst)
+            && (out_vc[out] == expect_vc_q[out][1]))
+      else $error("router(%0d,%0d): output %0d flit differs from the flit taken", X, Y, out);
+    end
+  end
+
+  // Progress: a head whose output VC is free and has a credit is granted
+  // within PROGRESS_BOUND cycles while it stays so. The bound is the one the
+  // formal progress run checks at the 2x2 corner.
+  localparam int unsigned PROGRESS_BOUND = 8;
+
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_progress
+    for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
+      if (PORT_EN[port]) begin : g_on
+        logic [PORT_W-1:0] target;
+        logic              ready_head;
+        int unsigned       wait_q;
+
+        assign target     = cand_port[port][vc];
+        assign ready_head = cand_valid[port][vc] && cand_head[port][vc] &&
+            ((credit_cnt_q[target][vc] != '0) || out_credit[target][vc]) &&
+            !vc_owned_q[target][vc];
+
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni || !ready_head || taken[port][vc]) begin
+            wait_q <= 0;
+          end else begin
+            wait_q <= wait_q + 1;
+          end
+        end
+
+        a_progress :
+        assert property (wait_q < PROGRESS_BOUND)
+        else $error("router(%0d,%0d): head on input %0d VC %0d waited %0d cycles", X, Y, port, vc,
+                    wait_q);
+      end
+    end
+  end
+
+  // Flits in minus flits out equals flits buffered or in the switch
+  int vc_held_q[N_VC];
+  int vc_stored[N_VC];
+  int vc_arrived[N_VC];
+  int vc_left[N_VC];
+
+  always_comb begin
+    for (int v = 0; v < N_VC; v++) begin
+      vc_stored[v]  = 0;
+      vc_arrived[v] = 0;
+      vc_left[v]    = 0;
+      for (int port = 0; port < N_PORTS; port++) begin
+        if (PORT_EN[port]) begin
+          vc_stored[v] += int'(model_cnt_q[port][v]);
+        end
+        vc_stored[v]  += int'(xbar_valid_q[port] && (xbar_vc_q[port] == 1'(v)));
+        vc_stored[v]  += int'(out_valid[port] && (out_vc[port] == 1'(v)));
+        vc_arrived[v] += int'(in_valid[port] && (in_vc[port] == 1'(v)));
+        vc_left[v]    += int'(out_valid[port] && (out_vc[port] == 1'(v)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int v = 0; v < N_VC; v++) begin
+      if (!rst_ni) begin
+        vc_held_q[v] <= 0;
+      end else begin
+        vc_held_q[v] <= vc_held_q[v] + vc_arrived[v] - vc_left[v];
+      end
+    end
+  end
+
+  for (genvar vc = 0; vc < N_VC; vc++) begin : g_count
+    a_flits_conserved :
+    assert property (vc_held_q[vc] == vc_stored[vc])
+    else $error("router(%0d,%0d): VC %0d holds %0d flits, buffers and switch %0d", X, Y, vc,
+                vc_held_q[vc], vc_stored[vc]);
   end
 
 endmodule

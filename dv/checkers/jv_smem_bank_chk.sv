@@ -65,7 +65,14 @@ module jv_smem_bank_chk
     input logic                        sram_en,
     input logic                        sram_we,
     input logic [BANK_ROW_W-1:0]       sram_row,
-    input logic                        wb_valid
+    input logic                        wb_valid,
+    input logic                        s1_rmw,
+    input logic [BANK_ROW_W-1:0]       s1_row,
+    input logic                        s2_rmw,
+    input logic [BANK_ROW_W-1:0]       s2_row,
+    input logic                        egress_valid,
+    input logic                        egress_vc,
+    input logic [WORD_BYTES-1:0]       wdata_mask
 );
 
   default clocking cb @(posedge clk_i);
@@ -192,6 +199,7 @@ module jv_smem_bank_chk
     dest_t            dst;
     logic [TAG_W-1:0] tag;
     logic             wide;
+    logic             err;
   } expect_t;
 
   expect_t     expect_q[$];
@@ -235,10 +243,46 @@ module jv_smem_bank_chk
       end
       if (issue) begin
         expect_q.push_back('{dst: cand.src, tag: cand.tag,
-                             wide: !issue_err && (cand.op == OP_READ) && (cand.size > SZ_16)});
+                             wide: !issue_err && (cand.op == OP_READ) && (cand.size > SZ_16),
+                             err: issue_err});
       end
     end
   end
+
+  // A malformed or foreign request is answered with an error
+  logic front_err;
+
+  always_comb begin
+    front_err = (expect_q.size() != 0) && expect_q[0].err;
+  end
+
+  a_rsp_error: assert property (
+    rsp_valid && front_err |-> rsp_payload.status == ST_ERR
+  ) else $error("smem: malformed or foreign request answered without an error");
+
+  // One response per request: issued minus answered equals the slots held
+  logic [7:0] issued_q;
+  logic [7:0] answered_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      issued_q   <= '0;
+      answered_q <= '0;
+    end else begin
+      issued_q   <= issued_q + 8'(issue);
+      answered_q <= answered_q + 8'(rsp_valid && rsp_tail);
+    end
+  end
+
+  a_rsp_per_request: assert property (
+    issued_q - answered_q == 8'(rsp_used)
+  ) else $error("smem: %0d requests issued, %0d answered, %0d slots held", issued_q, answered_q,
+                rsp_used);
+
+  // A response with a credit on its VC leaves at once
+  a_rsp_no_stall: assert property (
+    egress_valid && (rsp_credits[egress_vc] != '0) |-> rsp_valid
+  ) else $error("smem: response held with a credit available");
 
   a_rsp_head_flag: assert property (
     rsp_valid |-> rsp_head == !out_pkt_q
@@ -288,6 +332,13 @@ module jv_smem_bank_chk
 
   a_rmw_depth: assert property (rmw_row_q.size() <= 3);
 
+  // No SRAM access to a word between the read and the write-back of its
+  // read-modify-write
+  a_rmw_word_held: assert property (
+    sram_en && !wb_valid |->
+        !(s1_valid && s1_rmw && (s1_row == sram_row)) && !(s2_valid && s2_rmw && (s2_row == sram_row))
+  ) else $error("smem: access to row %0d inside a read-modify-write", sram_row);
+
   // ==========================================================================
   // Ownership and configuration
   // ==========================================================================
@@ -297,6 +348,13 @@ module jv_smem_bank_chk
                 cfg_q.owner, cfg_q.owned);
 
   a_no_issue_pending: assert property (issue |-> !cfg_pending);
+
+  // A foreign request writes nothing, neither at issue nor at write-back
+  a_owner_no_write: assert property (issue && !own_ok |-> !(sram_en && sram_we))
+    else $error("smem: foreign request wrote the SRAM at issue");
+
+  a_owner_no_writeback: assert property (issue && !own_ok |-> ##3 !wb_valid)
+    else $error("smem: foreign request wrote the SRAM at write-back");
 
   // A configuration is applied only with stages R, X and W empty
   a_cfg_point: assert property (cfg_apply |-> !s1_valid && !s2_valid && !wb_valid)
@@ -311,6 +369,11 @@ module jv_smem_bank_chk
   ) else $error("smem: configuration not applied within 16 cycles");
 
   a_data_ready: assert property (issue && c_data |-> wdata_avail != '0);
+
+  // Every owned partial write and AMO takes the read-modify-write path
+  a_rmw_kind: assert property (
+    issue && !issue_err && (is_amo(cand.op) || ((cand.op == OP_WRITE) && !(&wdata_mask))) |-> c_rmw
+  ) else $error("smem: partial write or AMO issued without read-modify-write");
 
 endmodule
 
@@ -358,5 +421,12 @@ bind jv_smem_bank jv_smem_bank_chk #(
     .sram_en    (u_array.en_i),
     .sram_we    (u_array.we_i),
     .sram_row   (u_array.row_i),
-    .wb_valid   (s3_valid_q)
+    .wb_valid   (s3_valid_q),
+    .s1_rmw     (s1_q.rmw),
+    .s1_row     (s1_q.row),
+    .s2_rmw     (s2_q.rmw),
+    .s2_row     (s2_q.row),
+    .egress_valid(u_egress.cur_valid),
+    .egress_vc  (u_egress.vc),
+    .wdata_mask (wdata.mask)
 );
