@@ -495,7 +495,8 @@ privileged architecture. ``mtval`` holds the faulting address.
      - Store/AMO access fault (``mcause`` 7), load access fault (5) for LR
    * - Vector access to the tile registers or the synchronization unit
      - Access fault at that element, ``vstart`` set to it
-   * - PMP check fails
+   * - PMP check fails (eight entries, 4-byte granularity, so NA4 is
+       available)
      - Access fault (1, 5 or 7)
    * - Address not naturally aligned
      - Address-misaligned exception (0, 4 or 6)

@@ -138,12 +138,45 @@ built.
      - exists
    * - router
      - ``router_random``
-     - Random traffic on both VCs, nothing lost or duplicated, XY path
-     - planned
+     - Random traffic on every port and both VCs with random credit return,
+       nothing lost or duplicated, order per source and destination
+     - exists
    * - router
-     - ``router_backpressure``
-     - Credit stalls on every port, VC independence
-     - planned
+     - ``router_adversarial``
+     - Hot spot, all-to-one and five-flit packets under backpressure
+     - exists
+   * - router
+     - ``router_full_rate``
+     - One packet stream alone at one flit per cycle
+     - exists
+   * - router
+     - ``router_reset``
+     - Reset in mid-traffic and traffic in the first cycle after it
+     - exists
+   * - mesh
+     - ``mesh_pairs_4x4``, ``mesh_pairs_2x2``
+     - Every endpoint pair on both networks, two cycles per hop
+     - exists
+   * - mesh
+     - ``mesh_random_4x4``, ``mesh_random_2x2``
+     - Random traffic between all endpoints
+     - exists
+   * - mesh
+     - ``mesh_tile_reset_4x4``, ``mesh_tile_reset_2x2``
+     - Credit reload toward a tile leaving reset, isolation
+     - exists
+   * - partctrl
+     - ``partctrl_reset_table``, ``partctrl_ack_wait``
+     - Reset table and epoch-0 delivery with acknowledgement wait
+     - exists
+   * - partctrl
+     - ``partctrl_tile_ctrl``, ``partctrl_random_regs``, ``partctrl_unmapped``
+     - Tile control registers, refused writes, unmapped offsets
+     - exists
+   * - partctrl
+     - ``partctrl_reset_traffic``
+     - Reset in mid-access and an access in the first cycle after it
+     - exists
    * - part
      - ``part_commit``
      - Validation, classification and epoch delivery
@@ -205,9 +238,41 @@ built.
      - The same tests on the 2x2 build
      - exists
    * - top
+     - ``isa_pmp``
+     - PMP modes, TOR bounds, priority, locked entries in M mode, compared with Spike
+     - exists
+   * - top
+     - ``isa_icache``
+     - Refills per line under LRU and ``fence.i`` after rewritten code
+     - exists
+   * - top
+     - ``isa_interrupts``
+     - Timer, software and bus-error interrupts, ``wfi``, self-checking
+     - exists
+   * - top, top2x2
+     - ``tile_ctrl``
+     - Host HALT, RESUME, START and STATUS through AXI4-Lite
+     - exists
+   * - top
      - ``tile_reset``
      - One tile reset in mid-traffic of the others
-     - planned
+     - exists, fails until the commit sequence is built
+   * - top
+     - ``review_stale_sc``, ``review_stale_sc_tiles``
+     - An SC after a cancelling SC to another bank fails
+     - exists
+   * - top
+     - ``review_fetch_stale``
+     - No stale code after ``fence.i``
+     - exists
+   * - top
+     - ``review_pmp_inner``
+     - A PMP guard entry inside a larger region faults a scalar load
+     - exists
+   * - top
+     - ``review_dram_backpressure``
+     - Shared-memory reads progress while the AXI port stalls
+     - exists, needs a testbench stall feature
    * - top
      - ``icache_move``
      - Different code at one address in two partitions after a move
