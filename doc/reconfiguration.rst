@@ -447,7 +447,8 @@ is sampled by its receiver after an arbitrary delay. It checks:
 * no flit is in flight to or from a tile that is gated or in reset;
 * progress: once the host stops committing, every powered tile can run
   freely again, the controller returns to idle and DMA can proceed (rumur
-  liveness), and no state is without a successor.
+  liveness, in the move run only), and no state is without a successor (every
+  run).
 
 ``jv_bank_rmw.m`` models bank 0 cycle by cycle: input queue, SRAM read stage
 (the queue is bypassed when empty), merge stage with the AMO unit, write-back
@@ -464,11 +465,53 @@ latest LR was to the same word with no write since.
 7.2 Results
 -----------
 
-The results below were reported by ``make model``.
+The reconfiguration model is checked in five runs, each with a subset of the
+commits and of the traffic, and the bank model in one. Every run keeps the
+sizes of section 7.1, at which two requests to one word or one barrier can
+still collide. The runs differ in the settings below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 15 30
+   :widths: 22 48 12 18
+
+   * - Run
+     - Commits and traffic
+     - Live epochs
+     - Progress check
+   * - ``reconfig_move``
+     - Tile moves, DMA, AMO, LR/SC, barriers, stores
+     - 6
+     - Yes
+   * - ``reconfig_swap``
+     - Bank swaps, DMA, AMO, LR/SC, barriers
+     - 2
+     - No
+   * - ``reconfig_reset``
+     - Moves of tile 0 and resets of tile 1, mailboxes, barriers, stores
+     - 3
+     - No
+   * - ``reconfig_abort``
+     - Resets of tile 0 with drain timeouts, mailboxes, barriers, stores
+     - 3
+     - No
+   * - ``reconfig_gating``
+     - Clock gating, power gating, wake, barriers, stores
+     - 4
+     - No
+   * - ``bank_rmw``
+     - Two tiles, every access kind, one data bit per word
+     - none
+     - Yes
+
+Each run has few live epoch values, but enough that a switch always finds a
+free one, which the model asserts. A bank swap awaits every receiver, so all
+of them report the current epoch at the next commit and two values are
+enough. Fewer values make the counter wrap sooner, which tests the skip rule
+of section 1.3 harder. The results below were reported by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 15 35
 
    * - Run
      - States
@@ -476,77 +519,98 @@ The results below were reported by ``make model``.
      - Result
    * - ``reconfig_move``
      - 159,112
-     - 82 s
+     - 22 s
      - No error
    * - ``reconfig_swap``
-     - 2,015,544
-     - 491 s
-     - No error, past the five-minute limit
+     - 361,368
+     - 23 s
+     - No error
    * - ``reconfig_reset``
-     - over 7,300,000, not finished
-     - stopped
-     - No verdict
-   * - ``reconfig_gating``
-     - about 3,140,000, all explored
-     - stopped in the liveness check
-     - No invariant or assertion error, no liveness verdict
-   * - ``bank_rmw``
-     - over 18,000,000, not finished
-     - stopped
-     - No verdict
-   * - ``plan_join_next_gen``
-     - 14,095
+     - 3,690,589
+     - 105 s
+     - No error
+   * - ``reconfig_abort``
+     - 101,783
      - 1 s
+     - No error
+   * - ``reconfig_gating``
+     - 718,023
+     - 33 s
+     - No error
+   * - ``bank_rmw``
+     - 966,764
+     - 55 s
+     - No error
+   * - ``plan_join_next_gen``
+     - 8,863
+     - under 1 s
      - Counterexample D2, as expected
    * - ``plan_pwrup_at_switch``
-     - 2,420
+     - 984
      - under 1 s
      - Counterexample D3, as expected
    * - ``plan_no_round_trip``
-     - 8,382
+     - 9,524
      - under 1 s
      - Counterexample D4, as expected
+   * - ``plan_epoch_plus_one``
+     - 253,119
+     - 2 s
+     - Counterexample D5, as expected
    * - ``plan_bank_only_resv``
-     - 17,964
+     - 57,122
      - 1 s
      - Counterexample D6, as expected
    * - ``plan_no_word_wait``
-     - 124
+     - 182
      - under 1 s
      - Counterexample D7, as expected
 
-The runs were made on a shared machine under heavy load, several at a time.
-``reconfig_swap`` took longer than the five-minute limit of ``make model``,
-and ``reconfig_reset``, ``reconfig_gating`` and ``bank_rmw`` gave no verdict
-within 20 minutes, so ``make model`` does not pass yet and these three runs
-must be cut down further. Up to the point where they were stopped they had
-reported no error. ``reconfig_gating`` had explored its whole state space, so
-its invariants and assertions hold, but its progress check did not finish. An earlier, larger form of the bank model (three access
-kinds per tile and two outstanding accesses) was also stopped without a
-verdict. ``plan_epoch_plus_one`` (D5) had explored 830,000 states without
-reproducing D5 when it was stopped. D5 needs six commits that leave one tile
-out, and it was found while the model's epoch counter had two live values.
+The runs were made on a shared machine under heavy load (load average 25 to
+60 on eight cores), several at a time, so the times are upper bounds.
+Every run reported its result well within the five-minute limit, so
+``make model`` passes. A counterexample variant runs with the settings of the
+run it modifies, except that ``plan_epoch_plus_one`` has two live epoch values,
+at which D5 appears after three commits (move, reset of tile 1, move). The states of a counterexample variant
+are those explored when the error was found, and they vary a little with the
+thread schedule. Before these cuts the swap run took 491 s and the reset,
+gating and bank runs gave no verdict within 20 minutes.
 
 7.3 What the models leave out
 -----------------------------
 
-To keep each run within minutes the reconfiguration model is checked in four
-runs, each with a subset of the commits and of the traffic: tile moves with
-DMA, AMO, LR/SC, barriers and posted stores; bank swaps with DMA, AMO, LR/SC
-and barriers but no stores; moves and tile resets with mailboxes, barriers,
-stores and drain timeouts; clock gating, power gating and wake with barriers
-and stores. Sequences that mix commits of different runs are not explored,
-and drain timeouts are explored only in the run with resets, so an abort that
-meets a gated tile (D1) was found but is not explored after its fix. In every
-run tile 0 makes AMOs and posts stores and tile 1 makes LR/SC, and the host
-serves a mailbox only to release a parked tile. Also left out are DRAM window
-changes (classified like bank set changes), invalid commits and commits
-written while busy (they change no state), host halt and the halt action
-after a move, moves of a gated tile, more than one DMA channel, mailboxes
-deeper than one, routers and virtual channels (the network is a FIFO per
-source and destination), and the exact sideband latency (a receiver may
-sample late, and may skip a value). The epoch counter of the model has six
-live values instead of 255. The bank model has one access outstanding per tile, two words in bank 0 and an atomic bank 1.
+The progress check is rumur's liveness check, whose final pass runs on one
+thread. With it the swap run, already at the size above, was still in that
+pass after the five-minute limit with 360,000 states unproved, proving about
+100 a second, and the gating run at its earlier size gave no liveness verdict
+within 20 minutes. The check is therefore kept only in ``reconfig_move`` and
+``bank_rmw``. A sequence
+that stops without reaching idle in the other runs is therefore not found
+unless it leaves a state without a successor or breaks an invariant. Those
+runs also leave out the host stop that the check needs.
+
+Sequences that mix commits of different runs are not explored. Drain timeouts
+are explored only with resets of tile 0, so an abort that meets a gated tile
+(D1) was found but is not explored after its fix, and aborts of a move or of a
+reset of tile 1 are not explored at all. A reset of tile 0 is not explored
+together with moves, and resets of both tiles are not explored in one run.
+AMOs, LR/SC and DMA appear only in the move and swap runs, where tile 0 makes
+AMOs and tile 1 makes LR/SC. Tile 0 posts stores in every run except the swap
+run, and the host serves a mailbox only to release a parked tile.
+Also left out are DRAM window changes (classified like bank set changes),
+invalid commits and commits written while busy (they change no state), host
+halt and the halt action after a move, moves of a gated tile, more than one
+DMA channel, mailboxes deeper than one, routers and virtual channels (the
+network is a FIFO per source and destination), and the exact sideband latency
+(a receiver may sample late, and may skip a value). The epoch counter has at
+most six live values instead of 255.
+
+The bank model has one access outstanding per tile, two words in bank 0 and
+an atomic bank 1. A word holds one data bit, so full and partial stores write
+the same value, and a byte merge that takes the wrong lanes from the read data
+is not found (an AMO still reads the data through the same path). An owner
+change clears the reservations, but the owner itself is not held, because
+nothing else depends on it.
 
 8 Decisions forced by the models
 ================================

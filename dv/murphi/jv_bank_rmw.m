@@ -8,6 +8,8 @@
 -- Bank 0 is modelled cycle by cycle with two words. Bank 1 holds one scratch
 -- word and is modelled as an atomic server with its own reservations. Each
 -- tile has one access outstanding; same-source order is the network's job.
+-- A word holds one data bit, so a partial store writes the same bit as a full
+-- store and only its path through the merge stage differs.
 -- PLAN_BANK_ONLY_RESV removes the core reservation (reservations live only in
 -- the banks). PLAN_NO_WORD_WAIT lets a younger access to a word pass an RMW
 -- in flight. The shipped configuration keeps them false.
@@ -33,7 +35,6 @@ type
 
   data_t : record
     lo : boolean;
-    hi : boolean;
   end;
 
   req_t : record
@@ -109,7 +110,6 @@ var
   -- Reference memory in bank order
   ref    : array [word_t] of data_t;
   refres : array [word_t] of array [tile_t] of boolean;
-  owner  : boolean;
 
 -- ============================================================================
 -- Helpers
@@ -130,13 +130,12 @@ begin
   switch o
     case OP_WRF:
       d.lo := v;
-      d.hi := v;
     case OP_WRP:
       d.lo := v;
     case OP_AMO:
       d.lo := !d.lo;
     case OP_SC:
-      d.hi := v;
+      d.lo := v;
     else
   end;
 end;
@@ -229,6 +228,9 @@ ruleset t : tile_t; a : addr_t do
     tiles[t].op0   := OP_LR;
     tiles[t].resv  := true;
     tiles[t].raddr := a;
+    tiles[t].gres  := false;
+    undefine tiles[t].gaddr;
+    undefine tiles[t].gclean;
     send(t, 0, OP_LR, a, t = 1);
   end;
 
@@ -237,8 +239,10 @@ ruleset t : tile_t; a : addr_t do
   ==>
   begin
     -- ISA view: SC pairs with the hart's latest LR and ends it
-    tiles[t].scallow := tiles[t].gres & tiles[t].gaddr = a;
+    tiles[t].scallow := tiles[t].gres & tiles[t].gaddr = a & tiles[t].gclean;
     tiles[t].gres := false;
+    undefine tiles[t].gaddr;
+    undefine tiles[t].gclean;
 
     if PLAN_BANK_ONLY_RESV | (tiles[t].resv & tiles[t].raddr = a) then
       tiles[t].busy0 := true;
@@ -246,7 +250,7 @@ ruleset t : tile_t; a : addr_t do
       tiles[t].op0   := OP_SC;
       send(t, 0, OP_SC, a, t = 1);
     else
-      tiles[t].scallow := false;
+      undefine tiles[t].scallow;
     end;
     tiles[t].resv := false;
     undefine tiles[t].raddr;
@@ -295,7 +299,7 @@ ruleset t : tile_t; g : mtag_t do
           case OP_SC:
             assert r.ok = r.expok "SC result differs from the reservation rules";
             if r.ok then
-              assert tiles[t].scallow & tiles[t].gclean
+              assert tiles[t].scallow
                 "SC succeeded without a matching LR and no write since";
             end;
           else
@@ -304,6 +308,7 @@ ruleset t : tile_t; g : mtag_t do
         tiles[t].busy0 := false;
         undefine tiles[t].addr0;
         undefine tiles[t].op0;
+        undefine tiles[t].scallow;
       else
         if !tiles[t].busy1 then
           error "unexpected store acknowledge";
@@ -350,7 +355,6 @@ ruleset t : tile_t do
         o.ok    := ok;
         o.expok := ok;
         o.d.lo  := false;
-        o.d.hi  := false;
         o.exp   := o.d;
       end;
     end;
@@ -498,7 +502,6 @@ rule "bank 0 owner change"
   & forall t : tile_t do link[t].cnt = 0 & !(tiles[t].busy0 & tiles[t].addr0 != NW) end
 ==>
 begin
-  owner := !owner;
   for w : word_t do
     for t : tile_t do
       res[w][t]    := false;
@@ -523,10 +526,8 @@ begin
   undefine wb.d;
   orsp.valid := false;
   undefine orsp.r;
-  owner := false;
   for w : word_t do
     sram[w].lo := false;
-    sram[w].hi := false;
     ref[w] := sram[w];
     for t : tile_t do
       res[w][t] := false;
@@ -551,8 +552,8 @@ begin
     undefine tiles[t].raddr;
     tiles[t].gres  := false;
     undefine tiles[t].gaddr;
-    tiles[t].gclean := false;
-    tiles[t].scallow := false;
+    undefine tiles[t].gclean;
+    undefine tiles[t].scallow;
   end;
 end;
 

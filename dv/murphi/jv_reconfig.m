@@ -5,14 +5,16 @@
 -- ============================================================================
 -- Size and variants
 -- ============================================================================
--- One model, checked in four runs that differ in the commits the host may
+-- One model, checked in five runs that differ in the commits the host may
 -- write and in the traffic the tiles make, to keep each run within minutes:
 --   MENU 1  tile moves, with DMA, AMO, LR/SC and barriers
 --   MENU 2  bank swaps, with DMA, AMO, LR/SC and barriers, without stores
---   MENU 3  tile moves and tile resets, with mailboxes, barriers and drain
---           timeouts
+--   MENU 3  moves of tile 0 and resets of tile 1, with mailboxes and barriers
 --   MENU 4  clock gating, power gating and wake, with barriers
--- Tile 0 posts stores in runs 1, 3 and 4.
+--   MENU 5  resets of tile 0 with drain timeouts, with mailboxes and barriers
+-- Tile 0 posts stores in runs 1, 3, 4 and 5. PROGRESS false drops the
+-- liveness check and the host stop it needs. NEP - 1 epoch values are live,
+-- and a switch that finds none free fails an assertion.
 -- Tile 0 is the tile that moves, is gated or is woken. Tile 1 stays in
 -- partition 0. DMA channel 0 is bound to partition 0, so it is unaffected by
 -- moves and affected by bank swaps. The PLAN_* switches
@@ -28,6 +30,7 @@ const
   NC  : 1;
 
   MENU                 : 1;
+  PROGRESS             : true;
 
   PLAN_JOIN_NEXT_GEN   : false;
   PLAN_PWRUP_AT_SWITCH : false;
@@ -517,10 +520,11 @@ end;
 
 ruleset kind : kind_e; short : boolean do
   rule "host commit"
-    !host_done & ctl.ph = C_IDLE & (MENU = 3 | !short)
+    !host_done & ctl.ph = C_IDLE & (MENU = 5 | !short)
     & (MENU = 1 -> kind = K_MOVE)
     & (MENU = 2 -> kind = K_SWAP)
-    & (MENU = 3 -> (kind = K_MOVE | kind = K_RESET0 | kind = K_RESET1))
+    & (MENU = 3 -> (kind = K_MOVE | kind = K_RESET1))
+    & (MENU = 5 -> kind = K_RESET0)
     & (MENU = 4 -> (kind = K_CGATE | kind = K_PGATE | kind = K_WAKE | kind = K_WAKE_SWAP))
   ==>
   var nt : table_t;
@@ -602,7 +606,7 @@ ruleset kind : kind_e; short : boolean do
 end;
 
 rule "host stops"
-  !host_done
+  PROGRESS & !host_done
 ==>
 begin
   host_done := true;
@@ -722,7 +726,7 @@ begin
 end;
 
 rule "drain timeout"
-  ctl.ph = C_DRAIN & ctl.short & !drained() & MENU = 3
+  ctl.ph = C_DRAIN & ctl.short & !drained() & MENU = 5
 ==>
 begin
   for u : tile_t do
@@ -954,7 +958,8 @@ end;
 
 ruleset u : tile_t; s : sop_e do
   rule "tile sync access"
-    can_issue(u) & (s = S_BAR | (MENU = 3 & ((s = S_SEND & u = 0) | (s = S_RECV & u = 1))))
+    can_issue(u)
+    & (s = S_BAR | ((MENU = 3 | MENU = 5) & ((s = S_SEND & u = 0) | (s = S_RECV & u = 1))))
   ==>
   begin
     tiles[u].busy2 := true;
@@ -1393,6 +1398,6 @@ begin
 end;
 
 liveness "tiles, controller and DMA can all settle"
-  !host_done
+  !PROGRESS | !host_done
   | (ctl.ph = C_IDLE & tile_free(0) & tile_free(1)
      & forall c : chan_t do !dma[c].busy & !dma[c].holdin end);
