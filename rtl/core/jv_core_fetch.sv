@@ -84,7 +84,8 @@ module jv_core_fetch
                          (cfg_i.dram_en && pc_f1_q[31] && (pc_f1_q[30:0] & dram_limit) == '0));
 
   jv_pmp_check #(
-      .N_ENTRIES(N_PMP)
+      .N_ENTRIES  (N_PMP),
+      .ONE_GRANULE(1'b1)
   ) u_pmp (
       .cfg_i   (pmp_cfg_i),
       .addr_i  (pmp_addr_i),

@@ -153,8 +153,8 @@ module jv_core_lsu
         m_exc_o.valid = 1'b1;
       end else if (m_region == RGN_NONE ||
                    (m_atomic && m_region != RGN_TCM && m_region != RGN_SHARED)) begin
+        // LR outside its regions is a load access fault, AMO and SC a store one
         m_exc_o.valid = 1'b1;
-        m_exc_o.cause = m_atomic ? EXC_SACCESS : m_exc_o.cause;
       end
     end
   end

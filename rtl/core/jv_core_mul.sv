@@ -18,77 +18,99 @@ module jv_core_mul
 );
 
   // ==========================================================================
-  // M stage: four 32x32 partial products and the sign correction
+  // Radix-4 Booth rows
   // ==========================================================================
-  // The high half of a signed product is the unsigned high half minus b for a
-  // negative signed a and minus a for a negative signed b.
-  logic        a_signed;
-  logic        b_signed;
-  logic [63:0] pp_ll;
-  logic [63:0] pp_lh;
-  logic [63:0] pp_hl;
-  logic [63:0] pp_hh;
-  logic [63:0] correction;
+  // Both operands are extended to 65-bit signed values, so one encoding
+  // serves every signedness. The 33 digits of b select 0, a or 2a, and a
+  // negative digit inverts its row and adds one at the row's lowest bit.
+  localparam int unsigned DIGITS = 33;
+  localparam int unsigned ROW_W  = 66;
+  localparam int unsigned PROD_W = 128;
+
+  // Each row's sign extension is replaced by its inverted sign bit plus
+  // this constant, the sum of -2^(65+2j) over all rows.
+  function automatic logic [PROD_W-1:0] sign_constant();
+    logic [PROD_W-1:0] sum;
+    sum = '0;
+    for (int j = 0; j < DIGITS; j++) begin
+      if (ROW_W - 1 + 2 * j < PROD_W) begin
+        sum = sum - (PROD_W'(1) << (ROW_W - 1 + 2 * j));
+      end
+    end
+    return sum;
+  endfunction
+
+  localparam logic [PROD_W-1:0] SIGN_CONSTANT = sign_constant();
+
+  logic                          a_signed;
+  logic                          b_signed;
+  logic [ROW_W-1:0]              multiplicand;
+  logic [2*DIGITS:0]             multiplier;
+  logic [DIGITS-1:0][ROW_W-1:0]  row;
+  logic [PROD_W-1:0]             negate;
 
   assign a_signed = (op_i == MUL_HSS) || (op_i == MUL_HSU);
   assign b_signed = (op_i == MUL_HSS);
 
-  assign pp_ll = {32'd0, a_i[31:0]} * {32'd0, b_i[31:0]};
-  assign pp_lh = {32'd0, a_i[31:0]} * {32'd0, b_i[63:32]};
-  assign pp_hl = {32'd0, a_i[63:32]} * {32'd0, b_i[31:0]};
-  assign pp_hh = {32'd0, a_i[63:32]} * {32'd0, b_i[63:32]};
+  assign multiplicand = {{2{a_signed && a_i[63]}}, a_i};
+  assign multiplier   = {{2{b_signed && b_i[63]}}, b_i, 1'b0};
 
-  assign correction = ((a_signed && a_i[63]) ? b_i : 64'd0) +
-                      ((b_signed && b_i[63]) ? a_i : 64'd0);
+  always_comb begin
+    negate = '0;
+    for (int j = 0; j < DIGITS; j++) begin
+      logic [2:0]       digit;
+      logic             one;
+      logic             two;
+      logic             neg;
+      logic [ROW_W-1:0] magnitude;
+      digit     = multiplier[2*j+:3];
+      one       = digit[1] ^ digit[0];
+      two       = (digit == 3'b100) || (digit == 3'b011);
+      neg       = digit[2] && !(digit[1] && digit[0]);
+      magnitude = ({ROW_W{one}} & multiplicand) |
+                  ({ROW_W{two}} & {multiplicand[ROW_W-2:0], 1'b0});
+      row[j]    = magnitude ^ {ROW_W{neg}};
+      row[j][ROW_W-1] = !row[j][ROW_W-1];
+      negate[2*j] = neg;
+    end
+  end
+
+  // ==========================================================================
+  // M stage: sum and select
+  // ==========================================================================
+  logic [PROD_W-1:0] product;
+  logic [63:0]       result;
+
+  always_comb begin
+    product = SIGN_CONSTANT + negate;
+    for (int j = 0; j < DIGITS; j++) begin
+      product = product + (PROD_W'(row[j]) << (2 * j));
+    end
+  end
+
+  always_comb begin
+    if (word_i) begin
+      result = {{32{product[31]}}, product[31:0]};
+    end else if (op_i == MUL_LO) begin
+      result = product[63:0];
+    end else begin
+      result = product[127:64];
+    end
+  end
 
   // ==========================================================================
   // M to W register
   // ==========================================================================
-  logic [63:0] ll_q;
-  logic [63:0] lh_q;
-  logic [63:0] hl_q;
-  logic [63:0] hh_q;
-  logic [63:0] correction_q;
-  mul_op_e     op_q;
-  logic        word_q;
+  logic [63:0] result_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      op_q   <= MUL_LO;
-      word_q <= 1'b0;
+      result_q <= '0;
     end else if (en_i) begin
-      op_q   <= op_i;
-      word_q <= word_i;
+      result_q <= result;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      ll_q         <= pp_ll;
-      lh_q         <= pp_lh;
-      hl_q         <= pp_hl;
-      hh_q         <= pp_hh;
-      correction_q <= correction;
-    end
-  end
-
-  // ==========================================================================
-  // W stage: sum and select
-  // ==========================================================================
-  logic [127:0] product;
-  logic [63:0]  high;
-
-  assign product = {64'd0, ll_q} + {32'd0, lh_q, 32'd0} + {32'd0, hl_q, 32'd0} + {hh_q, 64'd0};
-  assign high    = product[127:64] - correction_q;
-
-  always_comb begin
-    if (word_q) begin
-      result_o = {{32{product[31]}}, product[31:0]};
-    end else if (op_q == MUL_LO) begin
-      result_o = product[63:0];
-    end else begin
-      result_o = high;
-    end
-  end
+  assign result_o = result_q;
 
 endmodule
