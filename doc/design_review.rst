@@ -31,7 +31,9 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - A range passes only if both ends match one entry, no lower-numbered
        entry overlaps it, and it neither wraps nor leaves the low 4 GiB.
        Otherwise elements are checked one by one.
-     - ``vlsu_pmp_inner_entry`` and ``vlsu_pmp_na4_lmul8`` (not yet built)
+     - ``review_pmp_inner`` (the same guard against scalar loads). The vector
+       forms ``vlsu_pmp_inner_entry`` and ``vlsu_pmp_na4_lmul8`` are not yet
+       built
    * - 2
      - Mailbox 0 holds 6 of 8 words and a tile posts four sends back to back.
        The fourth finds the mailbox full and the pending entry of the tile
@@ -87,7 +89,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - A configuration that changes partition, bank list or DRAM window
        invalidates the whole instruction cache before the epoch is
        acknowledged.
-     - ``top_move_icache`` (not yet built)
+     - ``top_move_icache`` (not yet built). The invalidate itself is
+       exercised by ``review_fetch_stale`` through ``fence.i``
    * - 8
      - Tiles 4 to 7 move from A to B while a channel of A copies 128 KiB.
        Both partitions count as affected and the move waits for the DMA.
@@ -172,7 +175,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Major
      - Request VC 1 carries only system-port traffic (already in the shared
        package).
-     - ``top_dram_backpressure_isolation`` (not yet built)
+     - ``review_dram_backpressure`` (four tiles write DRAM while the AXI port
+       stalls for 1,500 cycles, four others keep reading every bank)
    * - 19
      - A tile joins a partition whose barrier has no arrivals waiting. Under
        the rule that a joining tile takes part from the next generation, the
@@ -194,9 +198,9 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - The core keeps one reservation address and valid bit, set by every LR
        and cleared by every SC. An SC to another address fails in the core
        without reaching a bank.
-     - ``make model`` (``plan_bank_only_resv`` reproduces the fault, the
-       run ``bank_rmw`` with the fix does not yet finish). ``smem_stale_sc``
-       (not yet built)
+     - ``make model`` (``plan_bank_only_resv`` reproduces the fault,
+       ``bank_rmw`` is clean with the fix). ``review_stale_sc`` and
+       ``review_stale_sc_tiles``
    * - 21
      - A power-up acknowledge never comes after the epoch has switched. The
        sequence ends with the other affected tiles still quiesced and the
