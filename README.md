@@ -151,8 +151,14 @@ Verification gaps:
 
 - Of the 30 mutant rows the requirements ask for, 21 are drawn, three for
   each unit that is built (router and stop, bank, TCM, partition controller,
-  NI, system port, core). The rest wait for the units not yet built. One
-  router survivor is waived in `dv/mutants/waivers.tsv` with its reason.
+  NI, system port, core). The rest wait for the units not yet built. Two
+  survivors (one in the stop, one in the NI) are waived in
+  `dv/mutants/waivers.tsv` with their reasons. The core's row 19 (a sticky
+  instruction-fetch error) survives and is owed a test: it needs a DRAM
+  error that clears between two fetches of one line, which the DRAM model
+  cannot produce yet (`dv/mutants/known_survivors.tsv`). Row 11 first
+  survived its drawn test and is now assigned `partctrl_reset_traffic`,
+  which kills it.
 - The Murphi runs `reconfig_swap`, `reconfig_reset`, `reconfig_abort` and
   `reconfig_gating` check invariants and deadlock but not progress, which
   only `reconfig_move` and `bank_rmw` keep within the five-minute limit.
