@@ -53,8 +53,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        withdrawn and answered with retry, and the core re-executes it after
        release.
      - ``make model`` run ``reconfig_swap`` (bank swaps with barriers,
-       clean). The reset case is in ``reconfig_reset``, which does not yet
-       finish. ``partctrl_drain_barrier`` (not yet built)
+       clean). The reset case is in ``reconfig_reset`` (clean, without the
+       progress check). ``partctrl_drain_barrier`` (not yet built)
    * - 4
      - Quiesce and leave go out while the leaving tile's barrier load is in
        the mesh. The late arrival completes a generation early or parks
@@ -63,8 +63,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Membership changes only at the switch. A draining tile is answered
        with retry at once. An abort only clears the draining marks.
      - ``make model`` run ``reconfig_move`` (arrivals in flight at quiesce,
-       clean). Drain timeouts are in ``reconfig_reset``, which does not yet
-       finish. ``partctrl_leave_race`` (not yet built)
+       clean). Drain timeouts are in ``reconfig_abort`` (clean, without the
+       progress check). ``partctrl_leave_race`` (not yet built)
    * - 5
      - A chained unit-stride ``vle64`` from DRAM retires at dispatch, younger
        instructions retire, then a read returns SLVERR. A precise trap would
@@ -144,7 +144,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - The controller keeps a gated tile's configuration, loads it after the
        power-up reset, and times out a missing power acknowledge.
      - ``make model`` run ``reconfig_gating`` (gating and wake, invariants
-       hold, progress check not yet finishing, moves of a gated tile not
+       hold, run without the progress check, moves of a gated tile not
        modelled). ``partctrl_gated_move`` (not yet built)
    * - 15
      - DMA read data waits for request-network space while tile DRAM reads
@@ -210,5 +210,5 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        rejects the commit with the old table. Running tiles are released
        before any gate handshake.
      - ``make model`` (``plan_pwrup_at_switch`` reproduces the fault,
-       ``reconfig_gating`` with the fix holds its invariants, progress check
-       not yet finishing). ``partctrl_pwrup_timeout`` (not yet built)
+       ``reconfig_gating`` with the fix holds its invariants, run without the
+       progress check). ``partctrl_pwrup_timeout`` (not yet built)
