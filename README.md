@@ -31,7 +31,7 @@ ASAP7 at 400 MHz.
 
 ## 1 Status
 
-The list below says what this build contains. Everything not listed as built
+The table below gives the state of each unit in this build. Everything not built
 is specified in `doc/` and named in the known-issues list.
 
 | Unit | State |
