@@ -25,6 +25,8 @@ interface jv_vdisp_if;
   logic [jv_pkg::XLEN-1:0]       mem_fault_vstart;
   logic [jv_pkg::XLEN-1:0]       mem_fault_addr;
   logic [4:0]                    mem_fault_cause;
+  logic                          mem_trim;
+  logic [jv_pkg::XLEN-1:0]       mem_new_vl;
 
   // Scalar results (vmv.x.s, vcpop.m, vfirst.m)
   logic                          xres_valid;
@@ -49,7 +51,7 @@ interface jv_vdisp_if;
   modport core(output valid, output instr, output pc, output vtype, output vl, output vstart,
                output vxrm, output rs1, output rs2, output range_ok, input ready,
                input mem_done, input mem_fault, input mem_fault_vstart, input mem_fault_addr,
-               input mem_fault_cause, input xres_valid, input xres, input vxsat_set,
+               input mem_fault_cause, input mem_trim, input mem_new_vl, input xres_valid, input xres, input vxsat_set,
                input idle, input vload_unsent, input vstore_unsent, input remote_below_limit,
                input bus_err, input bus_err_addr,
                output pmp_cfg, output pmp_addr, output priv_m);
@@ -57,7 +59,7 @@ interface jv_vdisp_if;
   modport vec(input valid, input instr, input pc, input vtype, input vl, input vstart,
               input vxrm, input rs1, input rs2, input range_ok, output ready,
               output mem_done, output mem_fault, output mem_fault_vstart, output mem_fault_addr,
-              output mem_fault_cause, output xres_valid, output xres, output vxsat_set,
+              output mem_fault_cause, output mem_trim, output mem_new_vl, output xres_valid, output xres, output vxsat_set,
               output idle, output vload_unsent, output vstore_unsent, output remote_below_limit,
               output bus_err, output bus_err_addr,
               input pmp_cfg, input pmp_addr, input priv_m);

@@ -99,6 +99,8 @@ module jv_tile #(
   assign vdisp.mem_fault_vstart   = '0;
   assign vdisp.mem_fault_addr     = '0;
   assign vdisp.mem_fault_cause    = '0;
+  assign vdisp.mem_trim           = 1'b0;
+  assign vdisp.mem_new_vl         = '0;
   assign vdisp.xres_valid         = 1'b0;
   assign vdisp.xres               = '0;
   assign vdisp.vxsat_set          = 1'b0;

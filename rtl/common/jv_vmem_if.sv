@@ -1,0 +1,85 @@
+// ============================================================================
+// jv_vmem_if.sv : Sequencer to vector load-store unit
+// ============================================================================
+
+interface jv_vmem_if;
+
+  // Memory instructions in program order
+  logic                           cmd_valid;
+  logic                           cmd_ready;
+  jv_vec_pkg::vmem_cmd_t          cmd;
+
+  // Register access grants. The unit names the instruction and the register
+  // it wants to touch; it uses its VRF port in the cycle the grant is high.
+  // Load data write
+  logic                           lw_req;
+  logic [jv_vec_pkg::VID_W-1:0]   lw_id;
+  logic [jv_vec_pkg::VREG_W-1:0]  lw_reg;
+  logic                           lw_gnt;
+  // Store data read
+  logic                           sr_req;
+  logic [jv_vec_pkg::VID_W-1:0]   sr_id;
+  logic [jv_vec_pkg::VREG_W-1:0]  sr_reg;
+  logic                           sr_gnt;
+  // Index read, loads and stores
+  logic                           ix_req;
+  logic [jv_vec_pkg::VID_W-1:0]   ix_id;
+  logic [jv_vec_pkg::VREG_W-1:0]  ix_reg;
+  logic                           ix_gnt;
+
+  // Instruction finished with the VRF: every load element written, every
+  // store element read. Pulses once per instruction in program order.
+  logic                           done_valid;
+  logic [jv_vec_pkg::VID_W-1:0]   done_id;
+
+  // Check result of an instruction dispatched without range_ok, in program
+  // order: every element passed, or the first faulting element, or a
+  // fault-only-first trim of vl
+  logic                           chk_valid;
+  logic                           chk_fault;
+  logic                           chk_trim;
+  logic [jv_vec_pkg::VL_W-1:0]    chk_vstart;
+  logic [63:0]                    chk_addr;
+  logic [4:0]                     chk_cause;
+
+  // Ordering, throttle and idle state
+  logic                           ld_unsent;
+  logic                           st_unsent;
+  logic                           below_limit;
+  logic                           idle;
+
+  // Error on an access whose instruction has retired
+  logic                           bus_err;
+  logic [63:0]                    bus_err_addr;
+
+  modport seq(output cmd_valid, output cmd, input cmd_ready,
+              input lw_req, input lw_id, input lw_reg, output lw_gnt,
+              input sr_req, input sr_id, input sr_reg, output sr_gnt,
+              input ix_req, input ix_id, input ix_reg, output ix_gnt,
+              input done_valid, input done_id,
+              input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
+              input chk_addr, input chk_cause,
+              input ld_unsent, input st_unsent, input below_limit, input idle,
+              input bus_err, input bus_err_addr);
+
+  modport lsu(input cmd_valid, input cmd, output cmd_ready,
+              output lw_req, output lw_id, output lw_reg, input lw_gnt,
+              output sr_req, output sr_id, output sr_reg, input sr_gnt,
+              output ix_req, output ix_id, output ix_reg, input ix_gnt,
+              output done_valid, output done_id,
+              output chk_valid, output chk_fault, output chk_trim, output chk_vstart,
+              output chk_addr, output chk_cause,
+              output ld_unsent, output st_unsent, output below_limit, output idle,
+              output bus_err, output bus_err_addr);
+
+  modport mon(input cmd_valid, input cmd, input cmd_ready,
+              input lw_req, input lw_id, input lw_reg, input lw_gnt,
+              input sr_req, input sr_id, input sr_reg, input sr_gnt,
+              input ix_req, input ix_id, input ix_reg, input ix_gnt,
+              input done_valid, input done_id,
+              input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
+              input chk_addr, input chk_cause,
+              input ld_unsent, input st_unsent, input below_limit, input idle,
+              input bus_err, input bus_err_addr);
+
+endinterface
