@@ -235,7 +235,9 @@ package jv_vec_pkg;
   } xop_e;
 
   // Register groups are given as base and count. RELAYOUT rewrites vs2 in
-  // place from layout from_w to layout sew; MVNR copies using from_w.
+  // place from layout from_w to layout sew; MVNR copies using from_w. vlmax is
+  // LMUL * VLEN / SEW of the instruction, which bounds slide and gather
+  // sources when LMUL is fractional.
   typedef struct packed {
     logic [VID_W-1:0]      id;
     xop_e                  op;
@@ -248,6 +250,7 @@ package jv_vec_pkg;
     logic                  vm;
     logic [VL_W-1:0]       vl;
     logic [VL_W-1:0]       vstart;
+    logic [VL_W-1:0]       vlmax;
     logic [63:0]           scalar;
   } vxl_cmd_t;
 
