@@ -162,10 +162,6 @@ module jv_vxlane
   assign a_flat = a_buf_q;
   assign b_flat = b_buf_q;
 
-  function automatic int unsigned width_bits(ew_e w);
-    return 8 << int'(w);
-  endfunction
-
   // Element idx of a group at width w, zero-extended
   function automatic logic [63:0] group_elem(logic [GROUP_W-1:0] group, logic [VL_W-1:0] idx,
                                              ew_e w);
@@ -228,63 +224,66 @@ module jv_vxlane
   assign offset     = cmd_q.scalar;
   assign offset_big = (offset[63:VL_W] != '0);
 
-  // Permute: source element and whether the destination element is written
+  // One read of each buffer per cycle. The vs2 index depends on the
+  // operation, the vs1 element is always the current one.
+  logic [    63:0] b_elem;
+  logic [    63:0] gather_index;
+  logic [  VL_W:0] down_index;
+  logic [VL_W-1:0] a_index;
+  logic            a_in_range;
+  logic [    63:0] a_elem;
+
+  assign b_elem       = group_elem(b_flat, idx_q, b_w_q);
+  assign gather_index = (cmd_q.op == XOP_RGATHERX) ? cmd_q.scalar : b_elem;
+  assign down_index   = {1'b0, idx_q} + {1'b0, VL_W'(offset)};
+
+  always_comb begin
+    a_index    = idx_q;
+    a_in_range = 1'b1;
+    unique case (cmd_q.op)
+      XOP_SLIDEUP:    a_index = idx_q - VL_W'(offset);
+      XOP_SLIDE1UP:   a_index = idx_q - 1'b1;
+      XOP_SLIDE1DOWN: a_index = idx_q + 1'b1;
+      XOP_SLIDEDOWN: begin
+        a_index    = down_index[VL_W-1:0];
+        a_in_range = !offset_big && (down_index < {1'b0, cmd_q.vlmax});
+      end
+      XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16: begin
+        a_index    = gather_index[VL_W-1:0];
+        a_in_range = (gather_index < 64'(cmd_q.vlmax));
+      end
+      default:        a_index = idx_q;
+    endcase
+  end
+
+  assign a_elem = a_in_range ? group_elem(a_flat, a_index, cmd_q.sew) : '0;
+
+  // Permute result and whether the destination element is written
   logic [    63:0] perm_value;
   logic            perm_write;
   logic [VL_W-1:0] perm_dst;
-  logic [    63:0] gather_index;
-  logic [  VL_W:0] down_index;
+  logic            scalar_slot;
+
+  assign scalar_slot = (cmd_q.op == XOP_SLIDE1UP && idx_q == '0) ||
+                       (cmd_q.op == XOP_SLIDE1DOWN && idx_q == cmd_q.vl - 1'b1);
 
   always_comb begin
-    perm_value   = '0;
-    perm_write   = 1'b0;
-    perm_dst     = idx_q;
-    gather_index = '0;
-    down_index   = '0;
-
+    perm_dst   = idx_q;
+    perm_value = scalar_slot ? truncate(cmd_q.scalar, cmd_q.sew) : a_elem;
     unique case (cmd_q.op)
-      XOP_SLIDEUP: begin
+      XOP_SLIDEUP, XOP_SLIDEDOWN, XOP_SLIDE1UP, XOP_SLIDE1DOWN, XOP_RGATHER, XOP_RGATHERX,
+      XOP_RGATHER16: begin
         perm_write = active;
-        perm_value = group_elem(a_flat, idx_q - VL_W'(offset), cmd_q.sew);
-      end
-      XOP_SLIDEDOWN: begin
-        down_index = {1'b0, idx_q} + {1'b0, VL_W'(offset)};
-        perm_write = active;
-        perm_value = (!offset_big && (down_index < {1'b0, cmd_q.vlmax})) ?
-            group_elem(a_flat, down_index[VL_W-1:0], cmd_q.sew) : '0;
-      end
-      XOP_SLIDE1UP: begin
-        perm_write = active;
-        perm_value = (idx_q == '0) ? truncate(cmd_q.scalar, cmd_q.sew) :
-            group_elem(a_flat, idx_q - 1'b1, cmd_q.sew);
-      end
-      XOP_SLIDE1DOWN: begin
-        perm_write = active;
-        perm_value = (idx_q == cmd_q.vl - 1'b1) ? truncate(cmd_q.scalar, cmd_q.sew) :
-            group_elem(a_flat, idx_q + 1'b1, cmd_q.sew);
-      end
-      XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16: begin
-        if (cmd_q.op == XOP_RGATHERX) begin
-          gather_index = cmd_q.scalar;
-        end else begin
-          gather_index = group_elem(b_flat, idx_q, b_w_q);
-        end
-        perm_write = active;
-        perm_value = (gather_index < 64'(cmd_q.vlmax)) ?
-            group_elem(a_flat, gather_index[VL_W-1:0], cmd_q.sew) : '0;
       end
       XOP_COMPRESS: begin
         perm_write = b_buf_q[0][idx_q[7:0]];
         perm_dst   = dst_q;
-        perm_value = group_elem(a_flat, idx_q, cmd_q.sew);
       end
       XOP_IOTA: begin
         perm_write = active;
         perm_value = acc_q;
       end
-      default: begin
-        perm_write = 1'b0;
-      end
+      default: perm_write = 1'b0;
     endcase
   end
 
@@ -299,6 +298,13 @@ module jv_vxlane
   assign dst_bit    = dst_pos[7:0];
   assign need_flush = perm_write && (o_be_q != '0) && (dst_reg != o_reg_q);
 
+  // Bits and bytes of the destination element inside the output register
+  logic [ VLEN-1:0] o_field;
+  logic [VLENB-1:0] o_be_field;
+
+  assign o_field    = VLEN'(truncate('1, d_w_q)) << dst_bit;
+  assign o_be_field = VLENB'((64'd1 << (1 << int'(d_w_q))) - 1) << dst_bit[7:3];
+
   // Reduction step
   logic [63:0] red_elem;
   logic [63:0] red_next;
@@ -306,7 +312,7 @@ module jv_vxlane
   logic        red_less_u;
 
   always_comb begin
-    red_elem = group_elem(a_flat, idx_q, cmd_q.sew);
+    red_elem = a_elem;
     if (cmd_q.op == XOP_WREDSUM) begin
       red_elem = sign_extend(red_elem, cmd_q.sew);
     end
@@ -466,11 +472,7 @@ module jv_vxlane
               CL_PERMUTE, CL_MASKSCAN: begin
                 if (class_q == CL_PERMUTE && perm_write) begin
                   o_reg_q <= dst_reg;
-                  for (int unsigned b = 0; b < VLENB; b++) begin
-                    if (b * 8 >= int'(dst_bit) && b * 8 < int'(dst_bit) + width_bits(d_w_q)) begin
-                      o_be_q[b] <= 1'b1;
-                    end
-                  end
+                  o_be_q  <= o_be_q | o_be_field;
                 end
                 if (cmd_q.op == XOP_COMPRESS && perm_write) begin
                   dst_q <= dst_q + 1'b1;
@@ -478,12 +480,8 @@ module jv_vxlane
                 if (cmd_q.op == XOP_IOTA) begin
                   if (active) begin
                     o_reg_q <= dst_reg;
-                    for (int unsigned b = 0; b < VLENB; b++) begin
-                      if (b * 8 >= int'(dst_bit) && b * 8 < int'(dst_bit) + width_bits(d_w_q)) begin
-                        o_be_q[b] <= 1'b1;
-                      end
-                    end
-                    acc_q <= acc_q + 64'(src_bit);
+                    o_be_q  <= o_be_q | o_be_field;
+                    acc_q   <= acc_q + 64'(src_bit);
                   end
                 end else if (cmd_q.op == XOP_CPOP) begin
                   acc_q <= acc_q + 64'(active && src_bit);
@@ -547,11 +545,7 @@ module jv_vxlane
 
     if (state_q == ST_RUN && idx_q < end_q && !need_flush) begin
       if ((class_q == CL_PERMUTE && perm_write) || (cmd_q.op == XOP_IOTA && active)) begin
-        for (int unsigned b = 0; b < VLENB; b++) begin
-          if (b * 8 >= int'(dst_bit) && b * 8 < int'(dst_bit) + width_bits(d_w_q)) begin
-            o_buf_q[b*8+:8] <= perm_value[(b*8-int'(dst_bit))+:8];
-          end
-        end
+        o_buf_q <= (o_buf_q & ~o_field) | ((VLEN'(perm_value) << dst_bit) & o_field);
       end
       if (class_q == CL_MASKOUT && active) begin
         d_buf_q[idx_q[7:0]] <= mask_out;
@@ -585,7 +579,7 @@ module jv_vxlane
         final_mem = {
           {(VLEN - 64) {1'b0}}, (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : acc_q
         };
-        final_be = VLENB'((64'd1 << (width_bits(d_w_q) / 8)) - 1);
+        final_be = VLENB'((64'd1 << (1 << int'(d_w_q))) - 1);
       end else begin
         final_write = (o_be_q != '0);
       end

@@ -10,7 +10,8 @@ package jv_vxlane_layout_pkg;
   // Byte permutation
   // ==========================================================================
   // Lane byte that holds memory-order byte b of a register at width w (8 to
-  // 64 bits). Element j = b / wb sits in lane j mod 4 at slot j / 4.
+  // 64 bits). Element j = b / wb sits in lane j mod 4 at slot j / 4. Only
+  // called with constant arguments, so it folds to wiring.
   function automatic int unsigned lane_byte(int unsigned b, ew_e w);
     int unsigned wb;
     int unsigned elem;
@@ -26,9 +27,24 @@ package jv_vxlane_layout_pkg;
     logic [VLEN-1:0] mem;
     mem = '0;
     case (w)
-      EW_8, EW_16, EW_32, EW_64: begin
+      EW_8: begin
         for (int unsigned b = 0; b < VLENB; b++) begin
-          mem[b*8+:8] = lane[lane_byte(b, w)*8+:8];
+          mem[b*8+:8] = lane[lane_byte(b, EW_8)*8+:8];
+        end
+      end
+      EW_16: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          mem[b*8+:8] = lane[lane_byte(b, EW_16)*8+:8];
+        end
+      end
+      EW_32: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          mem[b*8+:8] = lane[lane_byte(b, EW_32)*8+:8];
+        end
+      end
+      EW_64: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          mem[b*8+:8] = lane[lane_byte(b, EW_64)*8+:8];
         end
       end
       EW_1: begin
@@ -45,9 +61,24 @@ package jv_vxlane_layout_pkg;
     logic [VLEN-1:0] lane;
     lane = '0;
     case (w)
-      EW_8, EW_16, EW_32, EW_64: begin
+      EW_8: begin
         for (int unsigned b = 0; b < VLENB; b++) begin
-          lane[lane_byte(b, w)*8+:8] = mem[b*8+:8];
+          lane[lane_byte(b, EW_8)*8+:8] = mem[b*8+:8];
+        end
+      end
+      EW_16: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_16)*8+:8] = mem[b*8+:8];
+        end
+      end
+      EW_32: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_32)*8+:8] = mem[b*8+:8];
+        end
+      end
+      EW_64: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_64)*8+:8] = mem[b*8+:8];
         end
       end
       EW_1: begin
@@ -65,9 +96,24 @@ package jv_vxlane_layout_pkg;
     logic [VLENB-1:0] lane;
     lane = '1;
     case (w)
-      EW_8, EW_16, EW_32, EW_64: begin
+      EW_8: begin
         for (int unsigned b = 0; b < VLENB; b++) begin
-          lane[lane_byte(b, w)] = be[b];
+          lane[lane_byte(b, EW_8)] = be[b];
+        end
+      end
+      EW_16: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_16)] = be[b];
+        end
+      end
+      EW_32: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_32)] = be[b];
+        end
+      end
+      EW_64: begin
+        for (int unsigned b = 0; b < VLENB; b++) begin
+          lane[lane_byte(b, EW_64)] = be[b];
         end
       end
       default: lane = '1;
