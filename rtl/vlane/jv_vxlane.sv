@@ -86,16 +86,10 @@ module jv_vxlane
         cmd_class = CL_PERMUTE;
       end
       XOP_RGATHER: begin
-        cmd_b_regs = ctrl.cmd.regs;
+        cmd_class = CL_PERMUTE;
       end
       XOP_RGATHER16: begin
         cmd_b_w = EW_16;
-        unique case (ctrl.cmd.sew)
-          EW_8:    cmd_b_regs = CNT_W'(ctrl.cmd.regs << 1);
-          EW_16:   cmd_b_regs = ctrl.cmd.regs;
-          EW_32:   cmd_b_regs = (ctrl.cmd.regs > 4'd1) ? CNT_W'(ctrl.cmd.regs >> 1) : 4'd1;
-          default: cmd_b_regs = (ctrl.cmd.regs > 4'd3) ? CNT_W'(ctrl.cmd.regs >> 2) : 4'd1;
-        endcase
       end
       XOP_COMPRESS: begin
         cmd_b_w    = EW_1;
@@ -151,16 +145,15 @@ module jv_vxlane
   // Operand buffers, memory byte order
   // ==========================================================================
   logic [MAX_REGS-1:0][VLEN-1:0] a_buf_q;
-  logic [MAX_REGS-1:0][VLEN-1:0] b_buf_q;
+  logic [    VLEN-1:0]           b_buf_q;
+  logic [    VLEN-1:0]           mask_q;
   logic [    VLEN-1:0]           d_buf_q;
   logic [    VLEN-1:0]           o_buf_q;
   logic [   VLENB-1:0]           o_be_q;
   logic [REGIDX_W-1:0]           o_reg_q;
 
   logic [ GROUP_W-1:0]           a_flat;
-  logic [ GROUP_W-1:0]           b_flat;
   assign a_flat = a_buf_q;
-  assign b_flat = b_buf_q;
 
   // Element idx of a group at width w, zero-extended
   function automatic logic [63:0] group_elem(logic [GROUP_W-1:0] group, logic [VL_W-1:0] idx,
@@ -218,7 +211,7 @@ module jv_vxlane
   logic [     63:0] offset;
   logic             offset_big;
 
-  assign mask_bit   = v0_i[(int'(idx_q)%N_LANES)*LANE_W+int'(idx_q)/N_LANES];
+  assign mask_bit   = mask_q[{idx_q[1:0], idx_q[7:2]}];
   assign active     = cmd_q.vm || mask_bit;
   assign src_bit    = a_buf_q[0][idx_q[7:0]];
   assign offset     = cmd_q.scalar;
@@ -226,15 +219,26 @@ module jv_vxlane
 
   // One read of each buffer per cycle. The vs2 index depends on the
   // operation, the vs1 element is always the current one.
-  logic [    63:0] b_elem;
+  logic [      63:0] b_elem_q;
+  logic              index_ready_q;
+  logic              index_wait;
+  logic [GBIT_W-1:0] index_pos;
+  logic [      63:0] index_word;
+  logic [       4:0] index_slot;
+
+  // vrgather.vv and vrgatherei16 read their index from the VRF one cycle
+  // ahead of the element, which keeps the vs1 group out of the buffers
+  assign index_wait = (cmd_q.op == XOP_RGATHER || cmd_q.op == XOP_RGATHER16) && !index_ready_q;
+  assign index_pos = GBIT_W'(idx_q) << (int'(b_w_q) + 3);
+  assign index_slot = 5'(index_pos[7:0] >> (int'(b_w_q) + 3));
+  assign index_word = vrf.rd_data[{index_slot[1:0], 6'd0}+:64] >> ({3'd0, index_slot[4:2]} << (int'(b_w_q) + 3));
   logic [    63:0] gather_index;
   logic [  VL_W:0] down_index;
   logic [VL_W-1:0] a_index;
   logic            a_in_range;
   logic [    63:0] a_elem;
 
-  assign b_elem       = group_elem(b_flat, idx_q, b_w_q);
-  assign gather_index = (cmd_q.op == XOP_RGATHERX) ? cmd_q.scalar : b_elem;
+  assign gather_index = (cmd_q.op == XOP_RGATHERX) ? cmd_q.scalar : b_elem_q;
   assign down_index   = {1'b0, idx_q} + {1'b0, VL_W'(offset)};
 
   always_comb begin
@@ -276,7 +280,7 @@ module jv_vxlane
         perm_write = active;
       end
       XOP_COMPRESS: begin
-        perm_write = b_buf_q[0][idx_q[7:0]];
+        perm_write = b_buf_q[idx_q[7:0]];
         perm_dst   = dst_q;
       end
       XOP_IOTA: begin
@@ -390,48 +394,50 @@ module jv_vxlane
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
-      cmd_q        <= '0;
-      class_q      <= CL_PERMUTE;
-      a_w_q        <= EW_8;
-      b_w_q        <= EW_8;
-      d_w_q        <= EW_8;
-      a_regs_q     <= '0;
-      b_regs_q     <= '0;
-      d_load_q     <= 1'b0;
-      idx_q        <= '0;
-      end_q        <= '0;
-      dst_q        <= '0;
-      acc_q        <= '0;
-      found_q      <= 1'b0;
-      load_q       <= '0;
-      copy_rd_q    <= '0;
-      copy_wr_q    <= '0;
-      copy_valid_q <= 1'b0;
-      o_be_q       <= '0;
-      o_reg_q      <= '0;
+      state_q       <= ST_IDLE;
+      cmd_q         <= '0;
+      class_q       <= CL_PERMUTE;
+      a_w_q         <= EW_8;
+      b_w_q         <= EW_8;
+      d_w_q         <= EW_8;
+      a_regs_q      <= '0;
+      b_regs_q      <= '0;
+      d_load_q      <= 1'b0;
+      idx_q         <= '0;
+      end_q         <= '0;
+      dst_q         <= '0;
+      acc_q         <= '0;
+      found_q       <= 1'b0;
+      index_ready_q <= 1'b0;
+      load_q        <= '0;
+      copy_rd_q     <= '0;
+      copy_wr_q     <= '0;
+      copy_valid_q  <= 1'b0;
+      o_be_q        <= '0;
+      o_reg_q       <= '0;
     end else begin
       unique case (state_q)
         ST_IDLE: begin
           if (ctrl.cmd_valid) begin
-            cmd_q        <= ctrl.cmd;
-            class_q      <= cmd_class;
-            a_w_q        <= cmd_a_w;
-            b_w_q        <= cmd_b_w;
-            d_w_q        <= cmd_d_w;
-            a_regs_q     <= cmd_a_regs;
-            b_regs_q     <= cmd_b_regs;
-            d_load_q     <= cmd_d_load;
-            load_q       <= '0;
-            copy_rd_q    <= '0;
-            copy_wr_q    <= '0;
-            copy_valid_q <= 1'b0;
-            o_be_q       <= '0;
-            o_reg_q      <= '0;
-            found_q      <= 1'b0;
-            dst_q        <= '0;
-            acc_q        <= '0;
-            state_q      <= (cmd_class == CL_COPY) ? ST_COPY : ST_LOAD;
+            cmd_q         <= ctrl.cmd;
+            class_q       <= cmd_class;
+            a_w_q         <= cmd_a_w;
+            b_w_q         <= cmd_b_w;
+            d_w_q         <= cmd_d_w;
+            a_regs_q      <= cmd_a_regs;
+            b_regs_q      <= cmd_b_regs;
+            d_load_q      <= cmd_d_load;
+            load_q        <= '0;
+            copy_rd_q     <= '0;
+            copy_wr_q     <= '0;
+            copy_valid_q  <= 1'b0;
+            o_be_q        <= '0;
+            o_reg_q       <= '0;
+            found_q       <= 1'b0;
+            index_ready_q <= 1'b0;
+            dst_q         <= '0;
+            acc_q         <= '0;
+            state_q       <= (cmd_class == CL_COPY) ? ST_COPY : ST_LOAD;
           end
         end
 
@@ -455,7 +461,7 @@ module jv_vxlane
           end else begin
             idx_q   <= run_start;
             end_q   <= cmd_q.vl;
-            acc_q   <= (class_q == CL_REDUCE) ? truncate(b_buf_q[0][63:0], d_w_q) : '0;
+            acc_q   <= (class_q == CL_REDUCE) ? truncate(b_buf_q[63:0], d_w_q) : '0;
             state_q <= (class_q == CL_SCALAR) ? ST_FLUSH : ST_RUN;
           end
         end
@@ -463,11 +469,14 @@ module jv_vxlane
         ST_RUN: begin
           if (idx_q >= end_q) begin
             state_q <= ST_FLUSH;
+          end else if (index_wait) begin
+            index_ready_q <= 1'b1;
           end else if (need_flush) begin
             o_be_q  <= '0;
             o_reg_q <= dst_reg;
           end else begin
-            idx_q <= idx_q + 1'b1;
+            idx_q         <= idx_q + 1'b1;
+            index_ready_q <= 1'b0;
             unique case (class_q)
               CL_PERMUTE, CL_MASKSCAN: begin
                 if (class_q == CL_PERMUTE && perm_write) begin
@@ -533,17 +542,25 @@ module jv_vxlane
       if (load_q < a_regs_q) begin
         a_buf_q[REGIDX_W'(load_q)] <= load_mem;
       end else if (load_q < a_regs_q + b_regs_q) begin
-        b_buf_q[REGIDX_W'(load_q-a_regs_q)] <= load_mem;
+        b_buf_q <= load_mem;
       end else begin
         d_buf_q <= load_mem;
       end
+    end
+
+    if (state_q == ST_IDLE && ctrl.cmd_valid) begin
+      mask_q <= v0_i;
     end
 
     if (state_q == ST_COPY && copy_rd_more) begin
       copy_data_q <= copy_mem;
     end
 
-    if (state_q == ST_RUN && idx_q < end_q && !need_flush) begin
+    if (state_q == ST_RUN && index_wait) begin
+      b_elem_q <= truncate(index_word, b_w_q);
+    end
+
+    if (state_q == ST_RUN && idx_q < end_q && !index_wait && !need_flush) begin
       if ((class_q == CL_PERMUTE && perm_write) || (cmd_q.op == XOP_IOTA && active)) begin
         o_buf_q <= (o_buf_q & ~o_field) | ((VLEN'(perm_value) << dst_bit) & o_field);
       end
@@ -610,7 +627,9 @@ module jv_vxlane
         vrf.rd_reg = load_reg;
       end
       ST_RUN: begin
-        if (need_flush) begin
+        vrf.rd_en  = index_wait;
+        vrf.rd_reg = cmd_q.vs1 + VREG_W'(index_pos[GBIT_W-1:8]);
+        if (need_flush && !index_wait) begin
           vrf.wr_en   = 1'b1;
           vrf.wr_reg  = cmd_q.vd + VREG_W'(o_reg_q);
           vrf.wr_data = mem_to_lane(o_buf_q, d_w_q);
