@@ -456,3 +456,120 @@ same tasks under heavier load took 152 s.
 The depths are set by run time. The framing check of the router grows about
 twofold per cycle past 12 cycles, and the tracked-request check of the bank
 did not finish its eighth cycle within five minutes, so neither goes deeper.
+
+6 Partition Controller
+======================
+
+6.1 Configuration
+-----------------
+
+``jv_part_ctrl`` is proved at 2x2 (four tiles) with two partitions
+(``PART_LIMIT`` = 2) and a tile reset of two cycles (``RESET_CYCLES`` = 2)
+instead of 16. The four DMA channels, the 8-bit epoch, the sideband round
+trip of 6 cycles and the acknowledge settle time of 4 cycles keep their
+array values. The harness is ``dv/formal/partctrl/jv_part_ctrl_formal.sv``.
+
+6.2 Environment
+---------------
+
+The register bus offers writes only, one per cycle when the harness chooses,
+to ``PART_CTRL``, ``PART_MEMBERS`` and ``PART_BANKS0`` of both partitions,
+every ``TILE_CFG``, ``COMMIT``, ``ABORT``, ``DRAIN_TIMEOUT`` and
+``PWR_TIMEOUT``, with any data and strobes. Reads, ``PART_BANKS1``, the DRAM
+registers and ``SHADOW_LOAD`` are not offered.
+
+In the ``bmc`` task every receiver input is free in every cycle: each
+acknowledge epoch, ``quiesced``, ``stopped``, ``dma_idle``, ``dma_part`` and
+``tile_pwr_ack_i``. Isolation clamps the tile outputs to zero, as the node
+does. In the ``progress`` task the receivers are fair: every acknowledge
+returns the epoch sent one cycle earlier, a tile reports ``quiesced`` two
+cycles after it sees ``quiesce`` (both reset by the tile reset and frozen
+while its clock is off), every DMA channel is idle and the power switch
+answers in one cycle.
+
+6.3 Properties
+--------------
+
+The properties are listed in the table below.
+
+.. list-table:: Partition controller properties
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_switch_drained``
+     - When the epoch changes, two cycles earlier (the drain check) every
+       tile the commit quiesces had ``quiesce`` raised for at least 6 cycles
+       and reported ``quiesced``, and every affected DMA channel had its hold
+       raised for at least 6 cycles and reported idle.
+   * - ``a_release_acked``
+     - In the cycle before the release step (the acknowledge check) every
+       awaited tile, every bank whose owner changes, the system port and the
+       synchronization unit report the new epoch, and no awaited tile is held
+       in reset.
+   * - ``a_abort_old_table``
+     - The cycle after an abort (drain timeout or ``ABORT``) the epoch and
+       the partition entries equal those at the start of the sequence, and
+       no draining mark or DMA hold is left.
+   * - ``a_reject_old_table``
+     - When an error interrupt reports ``INVALID``, ``DRAIN_TIMEOUT``,
+       ``PWR_TIMEOUT`` or ``ABORTED``, the epoch and the partition entries
+       equal those at the start of the sequence.
+   * - ``a_unaffected_no_quiesce``
+     - ``quiesce`` rises only on a tile the running commit marks affected.
+   * - ``a_unaffected_stable``
+     - A tile that is not affected in the current and the previous cycle
+       keeps its clock enable, isolation, reset and configuration.
+   * - ``a_progress``
+     - ``progress`` task only: a sequence is busy for fewer than 42 cycles.
+
+The same statements run as concurrent assertions in
+``dv/checkers/jv_part_ctrl_chk.sv`` in every simulation that contains the
+controller: ``a_switch_drained``, ``a_release_acked``,
+``a_abort_old_table``, ``a_reject_old_table``, ``a_unaffected_no_quiesce``
+and ``a_unaffected_stable``. ``a_progress`` has no simulation counterpart,
+because its bound holds only under the fair environment. The unit tests
+measure the time of a move and a tile reset against 64 cycles instead.
+
+6.4 Results
+-----------
+
+The results below are from runs of ``sby`` on ``jv_part_ctrl.sby`` on the
+shared project machine while it was short of memory, so the times are upper
+bounds. ``dv/bin/run_formal`` picks the file up as it does every ``.sby``
+under ``dv/formal``, but ``make formal`` was not run.
+
+.. list-table:: Partition controller task results
+   :header-rows: 1
+   :widths: 34 34 12 20
+
+   * - Task
+     - Reach
+     - Result
+     - Time
+   * - ``partctrl/jv_part_ctrl:bmc``
+     - Bounded, 40 cycles (the file sets 36)
+     - PASS
+     - 601 s
+   * - ``partctrl/jv_part_ctrl:progress``
+     - Bounded, 46 cycles
+     - not decided
+     - stopped
+
+The ``bmc`` run was made at depth 40 before the file was set to 36, and a
+bounded pass at 40 cycles includes every trace of 36. At the load of that run
+the task took longer than the 540 s limit of ``run_formal``, which is why the
+file now asks for 36 cycles. Before two harness timing fixes the same task
+found counterexamples at steps 20 (epoch switch) and 27 (release step), so
+both steps are reached within the depth. The ``progress`` task did not finish
+within the time available and counts as failed.
+
+6.5 Not covered
+---------------
+
+The proof does not cover the DRAM registers, ``PART_BANKS1``,
+``SHADOW_LOAD`` and register reads, more than two partitions, the 16-cycle
+tile reset (two cycles here) or the epoch wrap from 255, which needs more
+commits than the depth allows. No induction proof was attempted, so every
+result holds only for traces up to the stated depth.

@@ -172,7 +172,24 @@ Unaffected tiles, banks, partitions and DMA channels see no change at any
 step: their quiesce, clock enable, isolation, reset and configuration stay as
 they were. A ``COMMIT`` written while a sequence runs is answered normally on
 the register bus, leaves the running sequence alone and sets the result
-``BUSY`` with an error interrupt once the running sequence has ended.
+``BUSY`` with an error interrupt once the running sequence has ended. The
+running sequence still sets its own result and interrupt first, and the
+``BUSY`` result and its pulse follow two cycles later. Several ``COMMIT``
+writes during one sequence give one ``BUSY`` result. The epoch in
+``PART_STATUS`` shows whether the running commit took effect.
+
+The host can end a sequence with ``ABORT`` (section 6). An ``ABORT`` written
+after validation and before the switch takes effect in the drain step and
+ends the commit as a drain timeout does, with result ``ABORTED``. An
+``ABORT`` written while no sequence runs, during validation or after the
+switch has no effect, and the running commit completes.
+
+The time a commit spends outside the drain is at most 64 cycles. It is
+counted from the ``COMMIT`` write to the interrupt pulse, less the cycles in
+which the drain waits for ``quiesced`` or ``dma_idle`` after the round trip
+of section 2.4 and the cycles spent waiting for power acknowledges. The bound
+holds when every receiver acknowledges within 8 cycles and no epoch value is
+skipped, and it includes the 16-cycle reset of a tile reset or power-up.
 
 2.2 Validation rules
 --------------------
@@ -189,6 +206,11 @@ A commit is rejected when any of these holds in the shadow table:
 * A tile has power state 3, or a reset is requested for a tile that is not
   powered on in the active or the shadow table.
 
+The DRAM rule applies only to valid partitions with ``dram_en`` set. A
+rejected commit leaves the active table, the epoch and every sideband output
+unchanged. It sets the result and clears the reset requests of the shadow
+table.
+
 2.3 Affected tiles and channels
 -------------------------------
 
@@ -199,6 +221,12 @@ quiesced nor asked to acknowledge, because the controller keeps its
 configuration and sends it at power-up. A DMA channel is affected when the
 bank set or DRAM window of its partition changes or the partition becomes
 invalid. A change of members alone affects no DMA channel.
+
+Two entries of a partition are compared on ``valid``, ``bank_log2``, the
+first ``1 << bank_log2`` entries of ``bank_list``, ``dram_en``,
+``dram_base`` and ``dram_log2``. The bank list is compared in order, because
+the order sets the interleave. A DMA channel is classified by the
+``dma_part`` it reports when the commit passes validation.
 
 2.4 Quiesce and drain
 ---------------------
@@ -221,12 +249,16 @@ commit that gated it until the release step of the commit that wakes it.
 2.5 Abort
 ---------
 
-The drain timeout is ``DRAIN_TIMEOUT`` cycles from the end of step 4. On
-timeout the controller lowers ``quiesce`` on the affected tiles that are
+The drain timeout is ``DRAIN_TIMEOUT`` cycles from the end of step 4. The
+round trip of section 2.4 counts towards it, so a value below ``QUIESCE_RT``
+always ends in a timeout. On
+timeout, or on a host ``ABORT`` that reaches the drain step, the controller lowers ``quiesce`` on the affected tiles that are
 powered in the active table, clears the draining marks, releases the DMA holds,
 powers down again any tile it powered up in step 3 (request raised, no wait),
-keeps the old epoch and table, and sets the result ``DRAIN_TIMEOUT``. Nothing
-was withdrawn that a retry does not restore.
+keeps the old epoch and table, and sets the result ``DRAIN_TIMEOUT`` or
+``ABORTED``. A tile powered down again this way is left isolated and in reset
+with its clock stopped, so it is power-gated as before. Nothing was withdrawn
+that a retry does not restore.
 
 2.6 Switch
 ----------
@@ -241,9 +273,17 @@ The controller then drives:
   powered on), ``tile_part``, the draining marks (still set) and the epoch;
 * to the system port, every partition entry and the epoch.
 
+A tile that belongs to no valid partition receives the entry of partition 0
+with ``valid`` cleared. The sideband to a tile carries its own epoch, so an
+unaffected tile keeps the configuration and epoch of the last commit that
+affected it. Banks whose owner does not change likewise keep their epoch.
+
 A tile that is reset or powered up by the commit is held in reset for 16
-cycles with its clock running, then released. It comes out halted, takes its
-configuration and acknowledges. The controller waits for every acknowledge of
+cycles with its clock running, then released. A powered-up tile leaves
+isolation in the same cycle as reset, because the isolation cells also clamp
+its acknowledge. It comes out halted, takes its configuration and
+acknowledges. A tile that wakes from ``PWR_CLOCK`` gets its clock back at the
+switch, keeps ``quiesce`` and acknowledges without a reset. The controller waits for every acknowledge of
 section 1.3. A powered receiver out of reset acknowledges within 8 cycles, and
 the controller has no timeout for this wait.
 
@@ -251,10 +291,14 @@ the controller has no timeout for this wait.
 ----------------------
 
 Release comes before any gate handshake, so a slow power switch never holds
-the other tiles. Affected tiles that stay powered leave quiesce, and each
-resumes or stays halted as its action says. A tile that was reset or powered
-up leaves isolation and stays halted until the host starts it. The result is
-set after the gate handshakes of step 8.
+the other tiles. Affected tiles that stay powered leave quiesce. With action
+0 (resume) the ``halt`` level of the tile is left as it was, so a running
+tile runs on and a halted tile stays halted. With action 1 the controller
+raises ``halt``. A tile that was reset or powered up stays halted until the
+host writes ``START``, and ``RESUME`` has no effect on it. The reset requests
+are cleared when the sequence ends. The result is set after the gate
+handshakes of step 8, in the cycle of the interrupt pulse. ``OK`` pulses
+``irq_o[0]``, and every other result pulses ``irq_o[1]``.
 
 .. list-table::
    :header-rows: 1
@@ -281,15 +325,22 @@ set after the gate handshakes of step 8.
    * - 5
      - ``GATE_TIMEOUT``
      - A power-down acknowledge did not come in step 8. The new table is in
-       force, the tile is isolated with its clock stopped.
+       force, the tile is isolated with its clock stopped and its power
+       request raised.
+   * - 6
+     - ``ABORTED``
+     - Aborted by the host in step 5. The old table and epoch are in force.
 
 3 Gate handshakes
 =================
 
 Clock gating requires the tile to be quiesced. The controller drops
 ``clk_en`` and the tile keeps its state. Power gating follows clock gating:
-the controller raises ``iso``, then ``tile_pwr_req_o[t]``, and waits up to
-``PWR_TIMEOUT`` cycles for ``tile_pwr_ack_i[t]``. Power-up is step 3 of a
+the controller raises ``iso`` and holds the tile domain in reset, raises ``tile_pwr_req_o[t]`` one
+cycle later, and waits up to ``PWR_TIMEOUT`` cycles for ``tile_pwr_ack_i[t]``.
+The tiles gated by one commit run their handshakes together, and a missing
+acknowledge of one of them ends the wait at the timeout. A tile that goes from
+``PWR_CLOCK`` to ``PWR_POWER`` starts at the isolation step. Power-up is step 3 of a
 commit: the controller drops the request and waits for the acknowledge to
 fall, with the tile isolated and in reset. The switch and release steps then
 run the 16-cycle reset with the clock on, deliver the configuration and drop
@@ -303,8 +354,12 @@ and quiesce waits for every tag.
 4 Synchronization membership
 ============================
 
-The synchronization unit applies a new configuration in one cycle when it sees
-a new epoch. At that cycle:
+The synchronization unit registers ``tile_valid``, ``tile_part``, ``draining``
+and ``epoch``. It applies a new configuration in one cycle, two cycles after
+the registered epoch changes, so a table that settles one cycle after the
+epoch is still taken whole. It then returns the epoch on ``ack_epoch``. A
+request handled in the cycle of the switch already sees the new membership.
+At that cycle:
 
 * The participants of the open generation of every barrier of a partition
   become the powered members of the partition. A joining tile is a
@@ -313,7 +368,11 @@ a new epoch. At that cycle:
   all of them.
 * No arrival of a tile that is not a participant remains, because every
   affected tile was draining and its arrival was withdrawn.
-* A barrier whose participants have all arrived completes, once.
+* A barrier whose participants have all arrived, with at least one
+  arrival, completes once.
+* A parked access of a tile that is no longer a powered member of the same
+  partition is withdrawn and answered with retry. With correct sequencing
+  there is none, because such a tile was draining.
 * When a completion and a withdrawal meet in one cycle, the completion wins
   and the tile's load completes normally.
 
@@ -355,11 +414,16 @@ listed in section 6 are answered with an error and have no effect.
      - ``STATUS``
      - RO
      - Bit 0 halted (``halt`` raised and the tile reports ``stopped``), bit 1
-       quiesced, bit 2 in reset, bits 5:4 power state. Writes are errors.
+       quiesced, bit 2 in reset, bits 5:4 power state of the active table.
+       Bits 0 and 1 read as 1 while the tile is in reset or gated. Writes
+       answer without error and are ignored.
 
 A ``CTRL`` write is refused with an error and no effect when ``HALT`` is
-combined with ``START`` or ``RESUME``, when byte 0 is not strobed, or when the
-tile is in reset or gated. After array reset every tile is halted.
+combined with ``START`` or ``RESUME``, when the tile is in reset or gated, or
+when a running commit holds ``quiesce`` on it (a tile being moved or reset).
+``START`` is also refused on a tile that is not halted. A write whose byte 0
+is not strobed does nothing and answers without error. After array reset
+every tile is halted.
 
 The register bus accepts one request at a time and answers it in the next
 cycle with exactly one response. ``req_ready`` is low during reset and in the
@@ -368,53 +432,139 @@ first cycle after it.
 6 Partition registers
 =====================
 
-The partition registers hold the shadow table and the commit control. Unless
-stated, fields are read/write and reset to the reset table of section 1.2. The
-commit sequence is not part of the current RTL release, which answers every
-access in this range with an error (section 9).
+The partition registers hold the shadow table and the commit control. The
+shadow table is what the next ``COMMIT`` makes active. After array reset it
+equals the reset table of section 1.2, and ``SHADOW_LOAD`` copies the active
+table into it at any later time. The registers are listed below. Access types
+are those of the register map in the Julier-VPU Interface Specification
+(section 3.2), and every address is a byte offset on the AXI4-Lite port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 24 18 8 14 36
 
    * - Address
      - Name
+     - Access
+     - Reset
      - Fields
-   * - 0x2000 + 0x40 p, +0x00
+   * - 0x2000 + 0x40 p
      - ``PART_CTRL``
-     - Bit 0 valid, bits 6:4 ``bank_log2``, bit 8 ``dram_en``, bits 20:16
-       ``dram_log2``.
-   * - +0x04
+     - RW
+     - p = 0: 0x001F_0141 (4x4), 0x001F_0121 (2x2). Others: 0
+     - Bit 0 ``valid``, bits 6:4 ``bank_log2``, bit 8 ``dram_en``, bits
+       20:16 ``dram_log2``
+   * - 0x2004 + 0x40 p
      - ``PART_MEMBERS``
-     - Member tile mask, one bit per tile.
-   * - +0x08, +0x0C
-     - ``PART_BANKS0/1``
-     - ``bank_list`` entries 0 to 7 and 8 to 15, four bits each.
-   * - +0x10, +0x14
-     - ``PART_DRAM_LO/HI``
-     - ``dram_base`` bits 31:0 and 39:32.
+     - RW
+     - p = 0: every tile (0xFFFF at 4x4, 0x000F at 2x2). Others: 0
+     - Bit t: tile t is a member
+   * - 0x2008 + 0x40 p
+     - ``PART_BANKS0``
+     - RW
+     - p = 0: 0x7654_3210 (4x4), 0x0000_3210 (2x2). Others: 0
+     - ``bank_list`` entries 0 to 7, entry i in bits 4i+3:4i
+   * - 0x200C + 0x40 p
+     - ``PART_BANKS1``
+     - RW
+     - p = 0: 0xFEDC_BA98 (4x4), 0 (2x2). Others: 0
+     - ``bank_list`` entries 8 to 15
+   * - 0x2010 + 0x40 p
+     - ``PART_DRAM_LO``
+     - RW
+     - 0
+     - ``dram_base`` bits 31:0
+   * - 0x2014 + 0x40 p
+     - ``PART_DRAM_HI``
+     - RW
+     - 0
+     - ``dram_base`` bits 39:32 in bits 7:0
    * - 0x2400 + 4 t
      - ``TILE_CFG``
+     - RW
+     - 0
      - Bits 1:0 power state, bit 4 action (1 stay halted), bit 8 reset
-       request (cleared by the commit).
+       request
    * - 0x2800
      - ``COMMIT``
-     - Write bit 0 to start a commit.
+     - W1A
+     - 0
+     - Bit 0 starts a commit
    * - 0x2804
      - ``PART_STATUS``
-     - RO. Bit 0 busy, bit 1 acknowledges awaited, bits 6:4 result of the
-       last commit, bits 15:8 epoch.
+     - RO
+     - 0
+     - Bit 0 ``BUSY``, bit 1 ``ACK_WAIT``, bits 6:4 ``RESULT``, bits 15:8
+       ``EPOCH``
    * - 0x2808
      - ``DRAIN_TIMEOUT``
-     - Drain timeout in cycles. Reset 4096.
+     - RW
+     - 4096
+     - Drain timeout in cycles, bits 15:0
    * - 0x280C
      - ``PWR_TIMEOUT``
-     - Power acknowledge timeout in cycles. Reset 1024.
+     - RW
+     - 1024
+     - Power acknowledge timeout in cycles, bits 15:0
    * - 0x2810
      - ``SHADOW_LOAD``
-     - Write bit 0 to copy the active table into the shadow.
+     - W1A
+     - 0
+     - Bit 0 copies the active table into the shadow table
+   * - 0x2814
+     - ``ABORT``
+     - W1A
+     - 0
+     - Bit 0 aborts the running commit (section 2.1)
 
-A write to the shadow while a sequence runs is an error and has no effect.
+Bits not named above read as 0 and ignore writes. ``TILE_CFG`` exists for
+tiles below the node count, and the partition blocks for p below
+``N_PARTITIONS``. The ``part`` field of an entry always equals its index. A
+partition block holds six registers, and its offsets 0x18 to 0x3C are
+unmapped. Every other address from 0x2000 to 0x2FFF that is not listed, and
+every partition block or ``TILE_CFG`` beyond the built size, answers with an
+error, returns zero and has no effect.
+
+The fields of ``PART_STATUS`` are given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``BUSY``
+     - A sequence runs, from the cycle after its ``COMMIT`` is accepted to
+       the cycle of its last interrupt pulse (the ``BUSY`` pulse included)
+   * - 1
+     - ``ACK_WAIT``
+     - Acknowledges of the current epoch are awaited, after array reset or
+       in the switch step
+   * - 6:4
+     - ``RESULT``
+     - Result code of the last commit (section 2.7), 0 after array reset
+   * - 15:8
+     - ``EPOCH``
+     - Epoch of the active table
+
+The following rules apply while ``BUSY`` is set:
+
+* A write to ``PART_CTRL``, ``PART_MEMBERS``, ``PART_BANKS0/1``,
+  ``PART_DRAM_LO/HI``, ``TILE_CFG``, ``SHADOW_LOAD``, ``DRAIN_TIMEOUT`` or
+  ``PWR_TIMEOUT`` answers with an error and has no effect. Reads are
+  answered normally.
+* A ``COMMIT`` write answers without error and leads to the ``BUSY``
+  result of section 2.1.
+* An ``ABORT`` write answers without error and acts as section 2.1 states.
+
+A ``COMMIT``, ``SHADOW_LOAD`` or ``ABORT`` write whose bit 0 is zero, or
+whose byte 0 is not strobed, has no effect. ``SHADOW_LOAD`` clears every reset
+request. The reset request of a tile is cleared when the commit that reads it
+ends, whatever its result. A timeout value of 0 expires in the first cycle
+the counter is checked, so the step fails unless its condition already
+holds.
 
 7 Protocol models
 =================
@@ -688,13 +838,24 @@ of a model that restores the rule of the original plan, run by
 9 Implementation status
 =======================
 
-The current RTL of ``jv_part_ctrl`` holds the active table with its reset
-state, delivers the reset configuration with epoch 0 and waits for its
-acknowledges, drives the power, clock, isolation and reset controls of powered
-tiles, and implements the tile control registers of section 5. The partition
-registers of section 6 and the commit sequence of section 2 are specified here
-but not yet built, so every access to ``0x2000`` to ``0x2FFF`` is answered
-with an error and ``irq_o`` stays low.
+The RTL of ``jv_part_ctrl`` builds the partition registers of section 6 and
+the commit sequence of sections 2 and 3. It is split into the register block
+(``jv_part_regs``), the validator (``jv_part_check``), the sequencer with the
+active table (``jv_part_seq``) and the acknowledge and epoch search unit
+(``jv_part_ack``). Two items of the specification are not built:
+
+* The hold in reset after array reset of a tile whose ``tile_pwr_ack_i`` is
+  still high (Julier-VPU Interface Specification, section 9.1). Every tile
+  leaves array reset powered on.
+* A bank applies an owner change once its read, merge and write-back stages
+  are empty. Requests still in its header queue at that time are checked
+  against the new owner, so a request of the old owner that is queued but not
+  yet issued is answered with an ownership error. With correct sequencing no
+  such request exists, because the drain waits for every tag of the old
+  owner.
+
+The tests are listed in section 10 and the proofs in the Julier-VPU Formal
+Proofs, section 6.
 
 10 Test plan
 ============
@@ -727,21 +888,64 @@ configuration and acknowledge after random delays. The tests are run by
        ``start`` once with the address and drops ``halt``, ``HALT`` and
        ``RESUME``, ``STATUS`` halted and quiesced bits.
    * - ``partctrl_unmapped``
-     - Unused tile offsets, tiles beyond the node count, the partition range
-       and writes to ``STATUS`` answer with an error. Refused ``CTRL`` writes
-       have no effect.
+     - Unused tile offsets, tiles beyond the node count and the unmapped
+       offsets of the partition range answer with an error. Writes to
+       ``STATUS`` answer without error and change nothing. Refused ``CTRL``
+       writes have no effect.
    * - ``partctrl_reset_traffic``
      - Reset lands while a register access waits or its response is due. No
        response comes in reset, the table returns to its reset state, and an
        access presented in the first cycle after reset is answered once.
    * - ``partctrl_random_regs``
      - Random register accesses checked against a register reference.
+   * - ``partctrl_part_regs``
+     - Reset values and read back of every partition register, refusal of
+       shadow writes while busy, ``SHADOW_LOAD`` after a commit.
+   * - ``partctrl_validate``
+     - One commit per validation rule of section 2.2. Each ends with
+       ``INVALID`` and an error pulse, and no sideband output changes.
+   * - ``partctrl_move``
+     - Tiles move between partitions with unchanged bank sets. Only the moved
+       tiles see ``quiesce``, no DMA channel is held, the epoch advances by
+       one, the new configurations are acknowledged before release, and the
+       time outside the drain is at most 64 cycles.
+   * - ``partctrl_bank_swap``
+     - Two partitions exchange banks. Every member and the DMA channels of
+       both are affected, the banks that change owner receive it, and the
+       switch waits for every affected tile and channel.
+   * - ``partctrl_drain_timeout``
+     - A member never reports ``quiesced``. The commit ends with
+       ``DRAIN_TIMEOUT`` after the programmed time, with the old table and
+       epoch, quiesce released and the draining marks cleared.
+   * - ``partctrl_abort``
+     - ``ABORT`` during the drain ends the commit with ``ABORTED`` and the
+       old table. ``ABORT`` while idle has no effect.
+   * - ``partctrl_commit_busy``
+     - ``COMMIT`` during a sequence. The running commit completes, then the
+       result is ``BUSY`` with one error pulse.
+   * - ``partctrl_tile_reset``
+     - A reset request holds the tile domain in reset for at least 16
+       cycles with its clock on while no other tile sees a change, and the
+       tile comes out halted with its configuration acknowledged.
+   * - ``partctrl_power_cycle``
+     - Power-gate, clock-gate and wake tiles. The handshakes follow
+       section 3, release of a moved tile comes before the gate handshake,
+       and a woken tile is reset, configured and left halted.
+   * - ``partctrl_pwrup_timeout``
+     - Wake a power-gated tile with the power acknowledge held high. The
+       commit ends with ``PWR_TIMEOUT`` before any tile is quiesced, with the
+       old table and epoch (D3).
+   * - ``partctrl_gate_timeout``
+     - Power-gate a tile together with a move of another tile, with the
+       power acknowledge withheld. The moved tile is released before the gate
+       handshake ends, and the result is ``GATE_TIMEOUT`` (D3).
 
 10.2 Tests from counterexamples
 -------------------------------
 
-Each counterexample becomes a test of the commit sequence. These tests need
-the commit sequence and are not yet built.
+Each counterexample becomes a test of the commit sequence. The tests below
+are not yet built. ``partctrl_pwrup_timeout`` and ``partctrl_gate_timeout``
+(D3) are in section 10.1.
 
 .. list-table::
    :header-rows: 1
@@ -758,15 +962,6 @@ the commit sequence and are not yet built.
      - Tile 4 joins a partition whose barrier 0 has no arrivals. The old
        members arrive. The barrier completes only after tile 4 arrives, once,
        with every member (D2). A second case joins while arrivals wait.
-   * - ``partctrl_pwrup_timeout``
-     - Wake a power-gated tile together with a bank change of a running
-       partition, with ``tile_pwr_ack_i`` held high. The commit ends with
-       ``PWR_TIMEOUT``, the old table and epoch stay, no tile was quiesced,
-       and the synchronization unit never counts the tile (D3).
-   * - ``partctrl_gate_timeout``
-     - Power-gate a tile together with a move of another tile, with the power
-       acknowledge withheld. The moved tile is released before the gate
-       handshake ends, and the result is ``GATE_TIMEOUT`` (D3).
    * - ``partctrl_stale_quiesced``
      - Commit, release, and commit again within the sideband round trip while
        the tile model issues a request in between. The drain waits for the
