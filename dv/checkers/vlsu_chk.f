@@ -1,1 +1,2 @@
 dv/checkers/jv_tcm_chk.sv
+dv/checkers/jv_vlsu_chk.sv

@@ -15,7 +15,6 @@ package jv_vec_pkg;
   localparam int unsigned N_VREGS    = 32;
   localparam int unsigned VREG_W     = $clog2(N_VREGS);
   localparam int unsigned VL_W       = 9;
-  localparam int unsigned ELEM_W     = 8;
 
   // Instructions in flight between dispatch and completion
   localparam int unsigned SB_DEPTH   = 8;

@@ -1,0 +1,250 @@
+// ============================================================================
+// jv_vlsu_chk.sv : Bound assertions for jv_vlsu
+// ============================================================================
+
+module jv_vlsu_chk
+  import jv_vec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commands and completion
+    input logic             cmd_valid,
+    input logic             cmd_ready,
+    input logic [VID_W-1:0] cmd_id,
+    input logic             cmd_range_ok,
+    input logic             done_valid,
+    input logic [VID_W-1:0] done_id,
+    input logic             chk_valid,
+    input logic             idle,
+
+    // Register grants and VRF ports
+    input logic lw_req,
+    input logic lw_gnt,
+    input logic sr_req,
+    input logic sr_gnt,
+    input logic ix_req,
+    input logic ix_gnt,
+    input logic ld_wr_en,
+    input logic st_rd_en,
+    input logic ix_rd_en,
+
+    // Remote port
+    input logic                 mem_req_valid,
+    input logic                 mem_req_ready,
+    input jv_pkg::op_e          mem_req_op,
+    input jv_pkg::size_e        mem_req_size,
+    input logic          [31:0] mem_req_addr,
+    input logic                 mem_rsp_valid,
+    input logic                 mem_rsp_ready,
+    input logic                 mem_rsp_last,
+    input logic                 unit_head_store,
+    input logic          [31:0] unit_head_addr,
+
+    // TCM port
+    input logic tcm_req_valid,
+    input logic tcm_req_ready,
+    input logic tcm_rsp_valid,
+
+    // Issue stage
+    input logic            check_fault,
+    input logic            issue_load,
+    input logic [     1:0] issue_slot,
+    input logic            issue_end,
+    input logic [VL_W-1:0] issue_elem,
+    input logic            alloc,
+    input logic [     1:0] alloc_slot
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  localparam int unsigned DEPTH = REMOTE_OUTST;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // ==========================================================================
+  // Reference counts
+  // ==========================================================================
+  logic             req_fire;
+  logic             rsp_done;
+  logic [  PTR_W:0] outst_q;
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic             ref_store_q[DEPTH];
+  logic [     31:0] ref_addr_q [DEPTH];
+  logic [      3:0] tcm_q;
+  logic             accept;
+
+  assign req_fire = mem_req_valid && mem_req_ready;
+  assign rsp_done = mem_rsp_valid && mem_rsp_ready && mem_rsp_last;
+  assign accept   = cmd_valid && cmd_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      outst_q  <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      tcm_q    <= '0;
+    end else begin
+      outst_q <= outst_q + (PTR_W + 1)'(req_fire) - (PTR_W + 1)'(rsp_done);
+      if (req_fire) begin
+        ref_store_q[wr_ptr_q] <= (mem_req_op == jv_pkg::OP_WRITE);
+        ref_addr_q[wr_ptr_q]  <= {mem_req_addr[31:6], 6'd0};
+        wr_ptr_q              <= wr_ptr_q + 1'b1;
+      end
+      if (rsp_done) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      tcm_q <= tcm_q + 4'(tcm_req_valid && tcm_req_ready) - 4'(tcm_rsp_valid);
+    end
+  end
+
+  // Program order of accepted ids and of the checks owed
+  logic [VID_W-1:0] id_q     [8];
+  logic [      2:0] id_wr_q;
+  logic [      2:0] id_rd_q;
+  logic [      3:0] ids_q;
+  logic [      3:0] checks_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      id_wr_q  <= '0;
+      id_rd_q  <= '0;
+      ids_q    <= '0;
+      checks_q <= '0;
+    end else begin
+      if (accept) begin
+        id_q[id_wr_q] <= cmd_id;
+        id_wr_q       <= id_wr_q + 1'b1;
+      end
+      if (done_valid) begin
+        id_rd_q <= id_rd_q + 1'b1;
+      end
+      ids_q    <= ids_q + 4'(accept) - 4'(done_valid);
+      checks_q <= checks_q + 4'(accept && !cmd_range_ok) - 4'(chk_valid);
+    end
+  end
+
+  // First faulting element of each slot
+  logic [     3:0] faulted_q;
+  logic [VL_W-1:0] fault_elem_q[4];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      faulted_q <= '0;
+    end else begin
+      if (alloc) begin
+        faulted_q[alloc_slot] <= 1'b0;
+      end
+      if (check_fault) begin
+        faulted_q[issue_slot]    <= 1'b1;
+        fault_elem_q[issue_slot] <= issue_elem;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Remote requests
+  // ==========================================================================
+  a_outst_max :
+  assert property (outst_q <= (PTR_W + 1)'(DEPTH));
+
+  a_rsp_expected :
+  assert property (mem_rsp_valid && mem_rsp_ready |-> outst_q != '0);
+
+  a_rsp_in_order :
+  assert property (rsp_done |-> unit_head_store == ref_store_q[rd_ptr_q] &&
+                                unit_head_addr == ref_addr_q[rd_ptr_q]);
+
+  a_req_stable :
+  assert property (mem_req_valid && !mem_req_ready |=> mem_req_valid && $stable(
+      mem_req_op
+  ) && $stable(
+      mem_req_size
+  ) && $stable(
+      mem_req_addr
+  ));
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
+  a_lw_granted :
+  assert property (ld_wr_en |-> lw_req && lw_gnt);
+
+  a_sr_granted :
+  assert property (st_rd_en |-> sr_req && sr_gnt);
+
+  a_ix_granted :
+  assert property (ix_rd_en |-> ix_req && ix_gnt);
+
+  a_lw_used :
+  assert property (lw_req && lw_gnt |-> ld_wr_en);
+
+  // ==========================================================================
+  // Faults, completion and idle
+  // ==========================================================================
+  // Elements at or after a reported fault never reach the issue stage
+  a_no_access_after_fault :
+  assert property (issue_load && !issue_end && faulted_q[issue_slot] |->
+                   issue_elem < fault_elem_q[issue_slot]);
+
+  a_done_order :
+  assert property (done_valid |-> ids_q != '0 && done_id == id_q[id_rd_q]);
+
+  a_chk_owed :
+  assert property (chk_valid |-> checks_q != '0);
+
+  a_idle_empty :
+  assert property (idle |-> outst_q == '0 && tcm_q == '0 && ids_q == '0);
+
+  c_full_outst :
+  cover property (outst_q == (PTR_W + 1)'(DEPTH));
+
+  c_chk :
+  cover property (chk_valid);
+
+endmodule
+
+bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cmd_valid      (vmem.cmd_valid),
+    .cmd_ready      (vmem.cmd_ready),
+    .cmd_id         (vmem.cmd.id),
+    .cmd_range_ok   (vmem.cmd.range_ok),
+    .done_valid     (vmem.done_valid),
+    .done_id        (vmem.done_id),
+    .chk_valid      (vmem.chk_valid),
+    .idle           (vmem.idle),
+    .lw_req         (vmem.lw_req),
+    .lw_gnt         (vmem.lw_gnt),
+    .sr_req         (vmem.sr_req),
+    .sr_gnt         (vmem.sr_gnt),
+    .ix_req         (vmem.ix_req),
+    .ix_gnt         (vmem.ix_gnt),
+    .ld_wr_en       (vrf_ld.wr_en),
+    .st_rd_en       (vrf_st.rd_en),
+    .ix_rd_en       (vrf_ix.rd_en),
+    .mem_req_valid  (mem.req_valid),
+    .mem_req_ready  (mem.req_ready),
+    .mem_req_op     (mem.req_op),
+    .mem_req_size   (mem.req_size),
+    .mem_req_addr   (mem.req_addr),
+    .mem_rsp_valid  (mem.rsp_valid),
+    .mem_rsp_ready  (mem.rsp_ready),
+    .mem_rsp_last   (mem.rsp_last),
+    .unit_head_store(u_ret.head.store),
+    .unit_head_addr (u_ret.head.addr),
+    .tcm_req_valid  (tcm.req_valid),
+    .tcm_req_ready  (tcm.req_ready),
+    .tcm_rsp_valid  (tcm.rsp_valid),
+    .check_fault    (u_issue.a_fault),
+    .issue_load     (u_issue.a_pass),
+    .issue_slot     (u_issue.item_i.slot),
+    .issue_end      (u_issue.item_i.kind == jv_vlsu_pkg::IT_END),
+    .issue_elem     (u_issue.item_i.elem),
+    .alloc          (vmem.cmd_valid && vmem.cmd_ready),
+    .alloc_slot     (alloc_ptr_q)
+);

@@ -1,0 +1,387 @@
+// ============================================================================
+// jv_vlsu.sv : Vector load-store unit
+// ============================================================================
+
+module jv_vlsu
+  import jv_vec_pkg::*;
+  import jv_vlsu_pkg::*;
+#(
+    parameter int unsigned N_PMP = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+          jv_vmem_if.lsu            vmem,
+          jv_vrf_if.user            vrf_ld,
+          jv_vrf_if.user            vrf_st,
+          jv_vrf_if.user            vrf_ix,
+    input logic          [VLEN-1:0] v0_i,
+
+    jv_mem_if.requester mem,
+    jv_tcm_if.requester tcm,
+
+    input logic              [N_PMP-1:0][ 7:0] pmp_cfg_i,
+    input logic              [N_PMP-1:0][53:0] pmp_addr_i,
+    input logic                                priv_m_i,
+    input jv_pkg::part_cfg_t                   cfg_i
+);
+
+  import jv_pkg::*;
+
+  // ==========================================================================
+  // Command decode
+  // ==========================================================================
+  vmem_cmd_t                  cmd;
+  slot_cmd_t                  decoded;
+  logic      [           1:0] elem_log2;
+  logic      [           2:0] group_log2;
+  logic      [      VL_W-1:0] evl;
+  logic      [          63:0] start_byte;
+  logic      [          63:0] end_byte;
+  logic      [ESTIMATE_W-1:0] estimate;
+
+  assign cmd = vmem.cmd;
+
+  always_comb begin
+    ew_e  layout;
+    logic whole;
+    logic mask_mode;
+    whole     = (cmd.mode == VM_WHOLE);
+    mask_mode = (cmd.mode == VM_MASK);
+    if (mask_mode) begin
+      layout = EW_1;
+    end else if (cmd.mode inside {VM_IDX_UNO, VM_IDX_ORD}) begin
+      layout = cmd.sew;
+    end else begin
+      layout = cmd.eew;
+    end
+    elem_log2         = (layout == EW_1) ? 2'd0 : layout[1:0];
+    group_log2        = 3'd5 - 3'(elem_log2);
+    evl               = whole ? (VL_W'(cmd.nf) + VL_W'(1)) << group_log2 : cmd.vl;
+
+    decoded           = '0;
+    decoded.id        = cmd.id;
+    decoded.store     = cmd.store;
+    decoded.check     = !cmd.range_ok;
+    decoded.ff        = cmd.ff;
+    decoded.indexed   = cmd.mode inside {VM_IDX_UNO, VM_IDX_ORD};
+    decoded.strided   = (cmd.mode == VM_STRIDED);
+    decoded.layout    = layout;
+    decoded.elem_log2 = elem_log2;
+    decoded.idx_log2  = cmd.eew[1:0];
+    decoded.nf        = (whole || mask_mode) ? 3'd0 : cmd.nf;
+    unique case (cmd.data_regs)
+      4'd2:    decoded.regs_log2 = 2'd1;
+      4'd4:    decoded.regs_log2 = 2'd2;
+      4'd8:    decoded.regs_log2 = 2'd3;
+      default: decoded.regs_log2 = 2'd0;
+    endcase
+    decoded.vd     = cmd.vd;
+    decoded.vs2    = cmd.vs2;
+    decoded.vm     = cmd.vm || whole || mask_mode;
+    decoded.evl    = evl;
+    decoded.vstart = cmd.vstart;
+    decoded.empty  = (evl <= cmd.vstart);
+    decoded.base   = cmd.base;
+    unique case (cmd.mode)
+      VM_STRIDED:             decoded.stride = cmd.stride;
+      VM_IDX_UNO, VM_IDX_ORD: decoded.stride = '0;
+      default:                decoded.stride = (64'(decoded.nf) + 64'd1) << elem_log2;
+    endcase
+    decoded.row    = cmd.range_ok && (whole || mask_mode || (cmd.mode == VM_UNIT && cmd.nf == '0));
+    decoded.remote = !((cmd.base[63:32] == '0) && (cmd.base[31:16] == TCM_BASE[31:16]));
+    decoded.g0     = GROUP_IDX_W'(cmd.vstart >> group_log2);
+    decoded.glast  = GROUP_IDX_W'((evl - 1'b1) >> group_log2);
+  end
+
+  // Remote requests this command may still send. Unit-stride counts its
+  // words, every other access counts one request per element.
+  assign start_byte = cmd.base + (64'(cmd.vstart) << elem_log2);
+  assign end_byte   = cmd.base + (64'(evl) << elem_log2) - 64'd1;
+
+  always_comb begin
+    if (decoded.empty || (decoded.row && !decoded.remote)) begin
+      estimate = '0;
+    end else if (decoded.row) begin
+      estimate = ESTIMATE_W'(end_byte[31:6] - start_byte[31:6]) + 1'b1;
+    end else begin
+      estimate = ESTIMATE_W'(13'(evl - cmd.vstart) * 13'({1'b0, decoded.nf} + 4'd1));
+    end
+  end
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+  slot_cmd_t                               slots_q       [N_SLOTS];
+  logic      [N_SLOTS-1:0][      VLEN-1:0] masks_q;
+  logic      [N_SLOTS-1:0]                 valid_q;
+  logic      [N_SLOTS-1:0]                 issued_q;
+  logic      [N_SLOTS-1:0]                 returned_q;
+  logic      [N_SLOTS-1:0][ESTIMATE_W-1:0] remain_q;
+  slot_t                                   alloc_ptr_q;
+  slot_t                                   head_ptr_q;
+  slot_t                                   gen_ptr_q;
+  logic      [   SLOT_W:0]                 ungen_q;
+
+  logic                                    accept;
+  logic                                    retire;
+  logic                                    gen_start;
+  logic                                    gen_ready;
+  logic                                    issued;
+  slot_t                                   issued_slot;
+  logic                                    returned;
+  slot_t                                   returned_slot;
+  logic                                    sent;
+  slot_t                                   sent_slot;
+
+  assign vmem.cmd_ready = !valid_q[alloc_ptr_q];
+  assign accept = vmem.cmd_valid && vmem.cmd_ready;
+  assign retire         = valid_q[head_ptr_q] &&
+                          (slots_q[head_ptr_q].store ? issued_q[head_ptr_q] : returned_q[head_ptr_q]);
+  assign gen_start = (ungen_q != '0) && gen_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      issued_q    <= '0;
+      returned_q  <= '0;
+      remain_q    <= '0;
+      alloc_ptr_q <= '0;
+      head_ptr_q  <= '0;
+      gen_ptr_q   <= '0;
+      ungen_q     <= '0;
+    end else begin
+      if (accept) begin
+        valid_q[alloc_ptr_q]    <= 1'b1;
+        issued_q[alloc_ptr_q]   <= 1'b0;
+        returned_q[alloc_ptr_q] <= 1'b0;
+        remain_q[alloc_ptr_q]   <= estimate;
+        alloc_ptr_q             <= alloc_ptr_q + 1'b1;
+      end
+      if (retire) begin
+        valid_q[head_ptr_q] <= 1'b0;
+        head_ptr_q          <= head_ptr_q + 1'b1;
+      end
+      if (gen_start) begin
+        gen_ptr_q <= gen_ptr_q + 1'b1;
+      end
+      ungen_q <= ungen_q + (SLOT_W + 1)'(accept) - (SLOT_W + 1)'(gen_start);
+      if (sent && remain_q[sent_slot] != '0) begin
+        remain_q[sent_slot] <= remain_q[sent_slot] - 1'b1;
+      end
+      if (issued) begin
+        issued_q[issued_slot] <= 1'b1;
+        remain_q[issued_slot] <= '0;
+      end
+      if (returned) begin
+        returned_q[returned_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // The mask is taken with the command
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      slots_q[alloc_ptr_q] <= decoded;
+      masks_q[alloc_ptr_q] <= mask_linear(v0_i);
+    end
+  end
+
+  assign vmem.done_valid = retire;
+  assign vmem.done_id    = slots_q[head_ptr_q].id;
+
+  // ==========================================================================
+  // Order and throttle state
+  // ==========================================================================
+  logic [UNSENT_W-1:0] unsent;
+  logic                addr_busy;
+  logic                issue_busy;
+  logic                ret_busy;
+
+  always_comb begin
+    vmem.ld_unsent = 1'b0;
+    vmem.st_unsent = 1'b0;
+    unsent         = '0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      if (valid_q[s] && !issued_q[s]) begin
+        if (slots_q[s].store) begin
+          vmem.st_unsent = 1'b1;
+        end else begin
+          vmem.ld_unsent = 1'b1;
+        end
+        unsent = unsent + UNSENT_W'(remain_q[s]);
+      end
+    end
+  end
+
+  assign vmem.below_limit = (unsent < UNSENT_W'(REMOTE_UNSENT));
+  assign vmem.idle        = (valid_q == '0) && !addr_busy && !issue_busy && !ret_busy;
+
+  // ==========================================================================
+  // Address generation
+  // ==========================================================================
+  logic item_valid;
+  logic item_ready;
+  item_t item;
+  logic [N_SLOTS-1:0] stop;
+  logic ix_req;
+  logic sr_req;
+
+  jv_vlsu_addr u_addr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(ungen_q != '0),
+      .start_slot_i (gen_ptr_q),
+      .start_ready_o(gen_ready),
+      .cmds_i       (slots_q),
+      .masks_i      (masks_q),
+      .stop_i       (stop),
+      .ix_req_o     (ix_req),
+      .ix_id_o      (vmem.ix_id),
+      .ix_reg_o     (vmem.ix_reg),
+      .ix_gnt_i     (vmem.ix_gnt),
+      .ix_data_i    (vrf_ix.rd_data),
+      .item_valid_o (item_valid),
+      .item_ready_i (item_ready),
+      .item_o       (item)
+  );
+
+  assign addr_busy     = (ungen_q != '0) || !gen_ready || item_valid;
+  assign vmem.ix_req   = ix_req;
+  assign vrf_ix.rd_en  = ix_req && vmem.ix_gnt;
+  assign vrf_ix.rd_reg = vmem.ix_reg;
+
+  // ==========================================================================
+  // Checks and issue
+  // ==========================================================================
+  logic          ret_valid;
+  logic          ret_ready;
+  ret_t          ret_entry;
+  logic          outst_ready;
+  outst_t        outst;
+  logic          tcm_credit;
+  logic          tcm_accept;
+  logic   [31:0] mem_addr;
+
+  jv_vlsu_issue #(
+      .N_PMP(N_PMP)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmds_i       (slots_q),
+      .alloc_i      (accept),
+      .alloc_slot_i (alloc_ptr_q),
+      .pmp_cfg_i    (pmp_cfg_i),
+      .pmp_addr_i   (pmp_addr_i),
+      .priv_m_i     (priv_m_i),
+      .cfg_i        (cfg_i),
+      .item_valid_i (item_valid),
+      .item_ready_o (item_ready),
+      .item_i       (item),
+      .stop_o       (stop),
+      .chk_valid_o  (vmem.chk_valid),
+      .chk_fault_o  (vmem.chk_fault),
+      .chk_trim_o   (vmem.chk_trim),
+      .chk_vstart_o (vmem.chk_vstart),
+      .chk_addr_o   (vmem.chk_addr),
+      .chk_cause_o  (vmem.chk_cause),
+      .sr_req_o     (sr_req),
+      .sr_id_o      (vmem.sr_id),
+      .sr_reg_o     (vmem.sr_reg),
+      .sr_gnt_i     (vmem.sr_gnt),
+      .sr_data_i    (vrf_st.rd_data),
+      .tcm_valid_o  (tcm.req_valid),
+      .tcm_ready_i  (tcm.req_ready),
+      .tcm_op_o     (tcm.req_op),
+      .tcm_addr_o   (tcm.req_addr),
+      .tcm_wdata_o  (tcm.req_wdata),
+      .tcm_wmask_o  (tcm.req_wmask),
+      .tcm_credit_i (tcm_credit),
+      .mem_valid_o  (mem.req_valid),
+      .mem_ready_i  (mem.req_ready),
+      .mem_op_o     (mem.req_op),
+      .mem_size_o   (mem.req_size),
+      .mem_addr_o   (mem_addr),
+      .mem_wdata_o  (mem.req_wdata),
+      .mem_wmask_o  (mem.req_wmask),
+      .outst_ready_i(outst_ready),
+      .outst_o      (outst),
+      .ret_valid_o  (ret_valid),
+      .ret_ready_i  (ret_ready),
+      .ret_o        (ret_entry),
+      .issued_o     (issued),
+      .issued_slot_o(issued_slot),
+      .sent_o       (sent),
+      .sent_slot_o  (sent_slot),
+      .busy_o       (issue_busy)
+  );
+
+  assign vmem.sr_req   = sr_req;
+  assign vrf_st.rd_en  = sr_req && vmem.sr_gnt;
+  assign vrf_st.rd_reg = vmem.sr_reg;
+  assign mem.req_addr  = PADDR_W'(mem_addr);
+  assign tcm.req_size  = SZ_32;
+  assign tcm_accept    = tcm.req_valid && tcm.req_ready;
+
+  // ==========================================================================
+  // Responses and write-back
+  // ==========================================================================
+  logic lw_req;
+
+  jv_vlsu_ret u_ret (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmds_i         (slots_q),
+      .ret_valid_i    (ret_valid),
+      .ret_ready_o    (ret_ready),
+      .ret_i          (ret_entry),
+      .tcm_accept_i   (tcm_accept),
+      .tcm_read_i     (tcm.req_op == TOP_READ),
+      .tcm_rsp_valid_i(tcm.rsp_valid),
+      .tcm_rsp_data_i (tcm.rsp_rdata),
+      .tcm_credit_o   (tcm_credit),
+      .outst_valid_i  (mem.req_valid && mem.req_ready),
+      .outst_ready_o  (outst_ready),
+      .outst_i        (outst),
+      .rsp_valid_i    (mem.rsp_valid),
+      .rsp_ready_o    (mem.rsp_ready),
+      .rsp_status_i   (mem.rsp_status),
+      .rsp_beat_i     (mem.rsp_beat),
+      .rsp_last_i     (mem.rsp_last),
+      .rsp_data_i     (mem.rsp_data),
+      .lw_req_o       (lw_req),
+      .lw_id_o        (vmem.lw_id),
+      .lw_reg_o       (vmem.lw_reg),
+      .lw_gnt_i       (vmem.lw_gnt),
+      .wr_data_o      (vrf_ld.wr_data),
+      .wr_be_o        (vrf_ld.wr_be),
+      .returned_o     (returned),
+      .returned_slot_o(returned_slot),
+      .bus_err_o      (vmem.bus_err),
+      .bus_err_addr_o (vmem.bus_err_addr),
+      .busy_o         (ret_busy)
+  );
+
+  assign vmem.lw_req = lw_req;
+  assign vrf_ld.wr_en = lw_req && vmem.lw_gnt;
+  assign vrf_ld.wr_reg = vmem.lw_reg;
+
+  // The load port only writes and the store and index ports only read
+  assign vrf_ld.rd_en = 1'b0;
+  assign vrf_ld.rd_reg = '0;
+  assign vrf_st.wr_en = 1'b0;
+  assign vrf_st.wr_reg = '0;
+  assign vrf_st.wr_data = '0;
+  assign vrf_st.wr_be = '0;
+  assign vrf_ix.wr_en = 1'b0;
+  assign vrf_ix.wr_reg = '0;
+  assign vrf_ix.wr_data = '0;
+  assign vrf_ix.wr_be = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{vrf_ld.rd_data, cmd.pc, cmd.idx_regs, cmd.vl[VL_W-1],
+                           start_byte[63:32], start_byte[5:0], end_byte[63:32], end_byte[5:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,385 @@
+// ============================================================================
+// jv_vlsu_ret.sv : Responses and load write-back
+// ============================================================================
+
+module jv_vlsu_ret
+  import jv_vec_pkg::*;
+  import jv_vlsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input slot_cmd_t cmds_i[N_SLOTS],
+
+    input  logic ret_valid_i,
+    output logic ret_ready_o,
+    input  ret_t ret_i,
+
+    input  logic            tcm_accept_i,
+    input  logic            tcm_read_i,
+    input  logic            tcm_rsp_valid_i,
+    input  logic [VLEN-1:0] tcm_rsp_data_i,
+    output logic            tcm_credit_o,
+
+    input  logic   outst_valid_i,
+    output logic   outst_ready_o,
+    input  outst_t outst_i,
+
+    input  logic                                      rsp_valid_i,
+    output logic                                      rsp_ready_o,
+    input  jv_pkg::status_e                           rsp_status_i,
+    input  logic            [                    1:0] rsp_beat_i,
+    input  logic                                      rsp_last_i,
+    input  logic            [jv_pkg::FLIT_DATA_W-1:0] rsp_data_i,
+
+    output logic               lw_req_o,
+    output logic [  VID_W-1:0] lw_id_o,
+    output logic [ VREG_W-1:0] lw_reg_o,
+    input  logic               lw_gnt_i,
+    output logic [   VLEN-1:0] wr_data_o,
+    output logic [GROUP_B-1:0] wr_be_o,
+
+    output logic         returned_o,
+    output slot_t        returned_slot_o,
+    output logic         bus_err_o,
+    output logic  [63:0] bus_err_addr_o,
+    output logic         busy_o
+);
+
+  import jv_pkg::*;
+
+  localparam int unsigned OUTST_W = $bits(outst_t);
+  localparam int unsigned RET_W = $bits(ret_t);
+
+  // ==========================================================================
+  // TCM responses
+  // ==========================================================================
+  logic                           op_valid;
+  logic                           op_ready;
+  logic                           tcm_data_ready;
+  logic                           op_read;
+  logic [$clog2(TCM_DEPTH+1)-1:0] op_count;
+  logic                           tcm_data_valid;
+  logic                           tcm_data_pop;
+  logic [               VLEN-1:0] tcm_data;
+  logic [$clog2(TCM_DEPTH+1)-1:0] tcm_data_count;
+  logic [$clog2(TCM_DEPTH+1)-1:0] reads_q;
+
+  // Writes are answered too, so every accepted request is tracked
+  jv_fifo #(
+      .WIDTH(1),
+      .DEPTH(TCM_DEPTH)
+  ) u_tcm_ops (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(tcm_accept_i),
+      .push_ready_o(op_ready),
+      .push_data_i (tcm_read_i),
+      .pop_valid_o (op_valid),
+      .pop_ready_i (tcm_rsp_valid_i),
+      .pop_data_o  (op_read),
+      .count_o     (op_count)
+  );
+
+  jv_fifo #(
+      .WIDTH(VLEN),
+      .DEPTH(TCM_DEPTH)
+  ) u_tcm_data (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(tcm_rsp_valid_i && op_valid && op_read),
+      .push_ready_o(tcm_data_ready),
+      .push_data_i (tcm_rsp_data_i),
+      .pop_valid_o (tcm_data_valid),
+      .pop_ready_i (tcm_data_pop),
+      .pop_data_o  (tcm_data),
+      .count_o     (tcm_data_count)
+  );
+
+  // Reads in flight plus rows held, so the data queue never overflows
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + (tcm_accept_i && tcm_read_i) - tcm_data_pop;
+    end
+  end
+
+  assign tcm_credit_o = (reads_q < ($clog2(TCM_DEPTH + 1))'(TCM_DEPTH));
+
+  // ==========================================================================
+  // Remote responses
+  // ==========================================================================
+  logic                 head_valid;
+  logic                 head_pop;
+  logic   [OUTST_W-1:0] head_bits;
+  outst_t               head;
+  logic   [        4:0] outst_count;
+  logic   [ WORD_W-1:0] collect_q;
+  logic                 collect_err_q;
+  logic   [ WORD_W-1:0] collect_next;
+  logic   [        1:0] beat_slot;
+  logic                 rsp_err;
+  logic                 rsp_fire;
+  logic                 word_valid_q;
+  logic   [ WORD_W-1:0] word_q;
+  logic                 word_err_q;
+  logic   [  USE_W-1:0] word_uses_q;
+  logic   [  USE_W-1:0] used_q;
+  logic                 word_pop;
+  logic                 word_free;
+
+  jv_fifo #(
+      .WIDTH(OUTST_W),
+      .DEPTH(jv_vec_pkg::REMOTE_OUTST)
+  ) u_outst (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(outst_valid_i),
+      .push_ready_o(outst_ready_o),
+      .push_data_i (outst_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head_bits),
+      .count_o     (outst_count)
+  );
+
+  assign head      = outst_t'(head_bits);
+  assign word_free = !word_valid_q || word_pop;
+  assign beat_slot = head.multi ? rsp_beat_i : head.chunk;
+  assign rsp_err   = (rsp_status_i != ST_OK);
+
+  // A single-beat response carries its bytes in their lanes of the word
+  always_comb begin
+    collect_next = collect_q;
+    collect_next[FLIT_DATA_W*beat_slot+:FLIT_DATA_W] = rsp_data_i;
+  end
+
+  assign rsp_ready_o = head_valid && (head.store || !rsp_last_i || word_free);
+  assign rsp_fire    = rsp_valid_i && rsp_ready_o;
+  assign head_pop    = rsp_fire && rsp_last_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      collect_err_q <= 1'b0;
+      word_valid_q  <= 1'b0;
+      bus_err_o     <= 1'b0;
+    end else begin
+      bus_err_o <= rsp_fire && rsp_last_i && (rsp_err || collect_err_q);
+      if (rsp_fire) begin
+        collect_err_q <= rsp_last_i ? 1'b0 : (collect_err_q || rsp_err);
+      end
+      if (rsp_fire && rsp_last_i && !head.store) begin
+        word_valid_q <= 1'b1;
+      end else if (word_pop) begin
+        word_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_fire && !head.store) begin
+      collect_q <= collect_next;
+    end
+    if (rsp_fire && rsp_last_i && !head.store) begin
+      word_q      <= collect_next;
+      word_err_q  <= rsp_err || collect_err_q;
+      word_uses_q <= head.uses;
+    end
+    if (rsp_fire && rsp_last_i) begin
+      bus_err_addr_o <= {32'd0, head.addr};
+    end
+  end
+
+  // ==========================================================================
+  // Return entries
+  // ==========================================================================
+  logic      [RET_W-1:0] entry_bits;
+  logic                  entry_valid;
+  logic                  entry_pop;
+  ret_t                  entry;
+  // Only the layout fields of the slot are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cmd_t             ecmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [      5:0] ret_count;
+
+  jv_fifo #(
+      .WIDTH(RET_W),
+      .DEPTH(RET_DEPTH)
+  ) u_ret (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ret_valid_i),
+      .push_ready_o(ret_ready_o),
+      .push_data_i (ret_i),
+      .pop_valid_o (entry_valid),
+      .pop_ready_i (entry_pop),
+      .pop_data_o  (entry_bits),
+      .count_o     (ret_count)
+  );
+
+  assign entry = ret_t'(entry_bits);
+  assign ecmd  = cmds_i[entry.slot];
+
+  // ==========================================================================
+  // Source data
+  // ==========================================================================
+  logic              needs_data;
+  logic              data_ok;
+  logic              source_err;
+  logic [WORD_W-1:0] source;
+  logic [      63:0] dword;
+  logic [      63:0] value;
+  logic [  VLEN-1:0] chunk;
+  logic [  VLEN-1:0] prev_chunk_q;
+  logic [  VLEN-1:0] group_mem;
+  logic [       4:0] offset;
+
+  assign needs_data = (entry.kind != IT_END) && !entry.phantom;
+  assign data_ok    = !needs_data || (entry.remote ? word_valid_q : tcm_data_valid);
+  assign source_err = entry.remote && word_err_q;
+  assign source     = entry.remote ? word_q : {{VLEN{1'b0}}, tcm_data};
+  assign dword      = source[64*entry.offset[5:3]+:64] >> {entry.offset[2:0], 3'd0};
+  assign value      = source_err ? '0 : dword;
+  assign offset     = ecmd.base[4:0];
+
+  always_comb begin
+    if (entry.phantom || source_err) begin
+      chunk = '0;
+    end else if (entry.remote) begin
+      chunk = entry.offset[5] ? word_q[WORD_W-1:VLEN] : word_q[VLEN-1:0];
+    end else begin
+      chunk = tcm_data;
+    end
+  end
+
+  // Register byte b is stream byte offset + b
+  always_comb begin
+    group_mem = (offset == '0) ? chunk : VLEN'({chunk, prev_chunk_q} >> {offset, 3'd0});
+  end
+
+  // ==========================================================================
+  // Element placement
+  // ==========================================================================
+  logic [VLEN-1:0]    elem_data;
+  logic [GROUP_B-1:0] elem_be;
+
+  always_comb begin
+    logic [ 7:0] bytes;
+    logic [ 2:0] lane_byte;
+    logic [63:0] masked;
+    elem_data = '0;
+    elem_be   = '0;
+    masked    = '0;
+    bytes     = 8'((9'd1 << (4'd1 << ecmd.elem_log2)) - 9'd1);
+    lane_byte = 3'(entry.pos[4:2] << ecmd.elem_log2);
+    if (ecmd.layout == EW_1) begin
+      for (int l = 0; l < 4; l++) begin
+        elem_data[64*l+2*entry.pos] = value[l];
+        elem_data[64*l+2*entry.pos+1] = value[l+4];
+        elem_be[8*l+32'(entry.pos[4:2])] = 1'b1;
+      end
+    end else begin
+      for (int b = 0; b < 8; b++) begin
+        masked[8*b+:8] = bytes[b] ? value[8*b+:8] : 8'd0;
+      end
+      elem_data[64*entry.pos[1:0]+:64] = masked << {lane_byte, 3'd0};
+      elem_be[8*entry.pos[1:0]+:8]     = bytes << lane_byte;
+    end
+  end
+
+  // ==========================================================================
+  // Write-back
+  // ==========================================================================
+  // Elements of one register gather in the write buffer, which is written
+  // when the next element names another register and at the end of the
+  // instruction. Unit-stride registers are written straight from the chunks.
+  logic               wbuf_valid_q;
+  logic [ VREG_W-1:0] wbuf_reg_q;
+  logic [   VLEN-1:0] wbuf_data_q;
+  logic [GROUP_B-1:0] wbuf_be_q;
+  logic               flush;
+  logic               write_group;
+  logic               consume;
+
+  always_comb begin
+    flush       = 1'b0;
+    write_group = 1'b0;
+    consume     = 1'b0;
+    if (entry_valid) begin
+      unique case (entry.kind)
+        IT_ELEM: begin
+          if (wbuf_valid_q && wbuf_reg_q != entry.vreg) begin
+            flush = 1'b1;
+          end else begin
+            consume = data_ok;
+          end
+        end
+        IT_CHUNK: begin
+          if (entry.group) begin
+            write_group = data_ok;
+            consume     = data_ok && lw_gnt_i;
+          end else begin
+            consume = data_ok;
+          end
+        end
+        default: begin
+          flush   = wbuf_valid_q;
+          consume = !wbuf_valid_q || lw_gnt_i;
+        end
+      endcase
+    end
+  end
+
+  assign lw_req_o     = flush || write_group;
+  assign lw_id_o      = ecmd.id;
+  assign lw_reg_o     = flush ? wbuf_reg_q : entry.vreg;
+  assign wr_data_o    = flush ? wbuf_data_q : mem_to_lane(group_mem, ecmd.layout);
+  assign wr_be_o      = flush ? wbuf_be_q : be_to_lane(entry.be, ecmd.layout);
+
+  assign entry_pop    = consume;
+  assign tcm_data_pop = consume && needs_data && !entry.remote;
+  assign word_pop     = consume && needs_data && entry.remote && (used_q + 1'b1 == word_uses_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wbuf_valid_q <= 1'b0;
+      used_q       <= '0;
+    end else begin
+      if (flush && lw_gnt_i) begin
+        wbuf_valid_q <= 1'b0;
+      end else if (consume && entry.kind == IT_ELEM) begin
+        wbuf_valid_q <= 1'b1;
+      end
+      if (word_pop) begin
+        used_q <= '0;
+      end else if (consume && needs_data && entry.remote) begin
+        used_q <= used_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (consume && entry.kind == IT_ELEM) begin
+      wbuf_reg_q  <= entry.vreg;
+      wbuf_data_q <= (wbuf_valid_q ? wbuf_data_q : '0) | elem_data;
+      wbuf_be_q   <= (wbuf_valid_q ? wbuf_be_q : '0) | elem_be;
+    end
+    if (consume && entry.kind == IT_CHUNK) begin
+      prev_chunk_q <= chunk;
+    end
+  end
+
+  assign returned_o = consume && (entry.kind == IT_END);
+  assign returned_slot_o = entry.slot;
+  assign busy_o          = (op_count != '0) || (tcm_data_count != '0) || (outst_count != '0) ||
+                           (ret_count != '0) || word_valid_q || wbuf_valid_q;
+
+  // Both queues are sized so that a push always finds room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ready;
+  assign unused_ready = op_ready ^ tcm_data_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
