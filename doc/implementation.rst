@@ -211,6 +211,21 @@ an ideal clock and without wire load, so it is optimistic for long nets.
      - +284
      - ``rsp_out.valid`` (``rst_ni``)
      - ``syn/run_flow.sh synth build/flow jv_sys_port rtl/sysport/sysport.f``
+   * - ``jv_vxlane``
+     - 30,323
+     - 30,000
+     - 3,683
+     - 0
+     - +342
+     - ``vrf.wr_data[100]`` (``idx_q[3]``)
+     - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
+
+The cross-lane unit was synthesized twice. The first netlist had 39,376 cells
+and missed setup by 321 ps on a path from the mask input through the output
+flush to the VRF write port. Latching the mask with the command and reading
+gather indices from the VRF one cycle ahead of each element, instead of
+holding the whole index group in flip-flops, gave the figure above. Both runs
+read only the two cross-lane files of ``rtl/vlane/vlane.f``.
 
 Note that ``jv_tcm`` holds the TCM control only. Its budget is the one for the
 VLSU together with the TCM control, and the VLSU has no RTL yet. No budget is
@@ -219,7 +234,7 @@ given for the mesh stop.
 3.1 Known failures
 ------------------
 
-Four units exceed their cell budget and one unit fails setup, as listed
+Five units exceed their cell budget and one unit fails setup, as listed
 below.
 
 .. list-table:: Open synthesis failures
@@ -250,6 +265,10 @@ below.
      - Setup slack at WC
      - -91 ps
      - 0 ps or more
+   * - ``jv_vxlane``
+     - Cells
+     - 30,323
+     - 30,000
 
 Every failing endpoint of ``jv_mesh_stop`` is an output of the stop to an
 endpoint (``bank_req_o``, ``sys_req_o``, ``tile_rsp_o``, ``sys_rsp_o``) reached
