@@ -68,6 +68,8 @@ package jv_vec_pkg;
     LOP_VID     = 7'd19,
     LOP_NSRL    = 7'd20,
     LOP_NSRA    = 7'd21,
+    LOP_WADDU   = 7'd22,
+    LOP_WSUBU   = 7'd23,
     // Results written as mask bits
     LOP_MADC    = 7'd24,
     LOP_MSBC    = 7'd25,
@@ -99,6 +101,7 @@ package jv_vec_pkg;
     LOP_NMSUB   = 7'd55,
     LOP_WMACCSU = 7'd56,
     LOP_WMACCUS = 7'd57,
+    LOP_WMACCU  = 7'd58,
     // Divide
     LOP_DIVU    = 7'd60,
     LOP_DIV     = 7'd61,
@@ -119,6 +122,9 @@ package jv_vec_pkg;
     LOP_NCLIPU  = 7'd75,
     LOP_NCLIP   = 7'd76
   } lop_e;
+
+  // vwadd, vwsub and vwmacc are LOP_ADD, LOP_SUB and LOP_MACC with a wide
+  // destination; their unsigned forms have codes of their own.
 
   // Width of an operand or of the result relative to SEW
   typedef enum logic [2:0] {

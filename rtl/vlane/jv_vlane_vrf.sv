@@ -1,0 +1,71 @@
+// ============================================================================
+// jv_vlane_vrf.sv : Lane slice of the vector register file
+// ============================================================================
+
+module jv_vlane_vrf
+  import jv_vec_pkg::*;
+(
+    input logic clk_i,
+
+    // Arithmetic reads, issue cycle
+    input  logic [VREG_W-1:0] a_reg_i,
+    input  logic [VREG_W-1:0] b_reg_i,
+    input  logic [VREG_W-1:0] c_reg_i,
+    output logic [LANE_W-1:0] a_data_o,
+    output logic [LANE_W-1:0] b_data_o,
+    output logic [LANE_W-1:0] c_data_o,
+
+    // Arithmetic write, bit enables
+    input logic              wr_en_i,
+    input logic [VREG_W-1:0] wr_reg_i,
+    input logic [LANE_W-1:0] wr_data_i,
+    input logic [LANE_W-1:0] wr_bits_i,
+
+    // External ports
+    jv_vrf_if.vrf vlsu_ld,
+    jv_vrf_if.vrf vlsu_st,
+    jv_vrf_if.vrf vlsu_ix,
+    jv_vrf_if.vrf vxl,
+
+    output logic [LANE_W-1:0] v0_o
+);
+
+  logic [LANE_W-1:0] regs_q[N_VREGS];
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+  assign a_data_o        = regs_q[a_reg_i];
+  assign b_data_o        = regs_q[b_reg_i];
+  assign c_data_o        = regs_q[c_reg_i];
+  assign vlsu_st.rd_data = regs_q[vlsu_st.rd_reg];
+  assign vlsu_ix.rd_data = regs_q[vlsu_ix.rd_reg];
+  assign vxl.rd_data     = regs_q[vxl.rd_reg];
+  assign vlsu_ld.rd_data = '0;
+  assign v0_o            = regs_q[0];
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+  // The ports never write one register in the same cycle. Should they, the
+  // load port wins over the arithmetic port and the cross-lane port over both.
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < N_VREGS; r++) begin
+      for (int i = 0; i < LANE_B; i++) begin
+        logic [7:0] next;
+        next = regs_q[r][8*i+:8];
+        if (wr_en_i && wr_reg_i == VREG_W'(r)) begin
+          next = (wr_data_i[8*i+:8] & wr_bits_i[8*i+:8]) | (next & ~wr_bits_i[8*i+:8]);
+        end
+        if (vlsu_ld.wr_en && vlsu_ld.wr_reg == VREG_W'(r) && vlsu_ld.wr_be[i]) begin
+          next = vlsu_ld.wr_data[8*i+:8];
+        end
+        if (vxl.wr_en && vxl.wr_reg == VREG_W'(r) && vxl.wr_be[i]) begin
+          next = vxl.wr_data[8*i+:8];
+        end
+        regs_q[r][8*i+:8] <= next;
+      end
+    end
+  end
+
+endmodule
