@@ -48,7 +48,23 @@ module jv_core_chk
     input logic [2:0]  tcm_outstanding,
     input logic        stopped,
     input logic        inval_req,
-    input logic        inval_ack
+    input logic        inval_ack,
+
+    // Vector dispatch
+    input logic        w_free,
+    input logic [63:0] w_pc_q,
+    input logic        w_vsent_q,
+    input logic        vec_idle,
+    input logic        w_irq,
+    input logic        vdisp_valid,
+    input logic        vdisp_ready,
+    input logic [31:0] vdisp_instr,
+    input logic        vdisp_range_ok,
+    input logic        vdisp_mem_done,
+    input logic        vdisp_mem_fault,
+    input logic        vdisp_mem_trim,
+    input logic        vdisp_xres_valid,
+    input logic        vdisp_idle
 );
 
   default clocking cb @(posedge clk_i);
@@ -57,7 +73,7 @@ module jv_core_chk
   default disable iff (!rst_ni);
 
   function automatic logic late(ctrl_t ctrl);
-    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr;
+    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr || ctrl.vxres;
   endfunction
 
   // ==========================================================================
@@ -142,6 +158,57 @@ module jv_core_chk
   a_inval_ack_needs_req: assert property (!inval_req && !inval_ack |=> !inval_ack);
   a_inval_ack_holds: assert property (inval_req && inval_ack |=> inval_ack);
 
+  // ==========================================================================
+  // Vector dispatch
+  // ==========================================================================
+  logic vdisp_fire;
+  logic completion;
+
+  assign vdisp_fire = vdisp_valid && vdisp_ready;
+  assign completion = vdisp_mem_done || vdisp_mem_fault || vdisp_mem_trim || vdisp_xres_valid;
+
+  // Dispatch only from W, with every older instruction retired without a trap
+  a_vdisp_in_w: assert property (
+    vdisp_valid |-> w_valid_q && w_go && w_ctrl_q.vec && !w_exc_q.valid && !w_trap && !w_vsent_q
+  );
+  a_vdisp_hold: assert property (
+    vdisp_valid && !vdisp_ready |=> vdisp_valid && $stable(vdisp_instr) && $stable(w_pc_q)
+  );
+  a_vdisp_range_unit: assert property (vdisp_valid && vdisp_range_ok |-> w_ctrl_q.vrange);
+
+  // Retirement at dispatch, otherwise one completion for the waiting instruction
+  a_vdisp_retire: assert property (
+    vdisp_fire && !w_ctrl_q.vxres && !(w_ctrl_q.vmem && !vdisp_range_ok) |-> w_retire
+  );
+  a_vdisp_wait: assert property (
+    vdisp_fire && (w_ctrl_q.vxres || (w_ctrl_q.vmem && !vdisp_range_ok)) && !completion |=>
+      w_vsent_q
+  );
+  a_completion_single: assert property (
+    $onehot0({vdisp_mem_done, vdisp_mem_fault, vdisp_mem_trim, vdisp_xres_valid})
+  );
+  a_completion_expected: assert property (
+    completion |-> w_valid_q && (w_vsent_q || (vdisp_fire && (w_ctrl_q.vxres || w_ctrl_q.vmem)))
+  );
+  a_xres_for_scalar: assert property (
+    vdisp_xres_valid |-> w_ctrl_q.vxres && w_retire
+  );
+  a_mem_completion_for_memory: assert property (
+    vdisp_mem_done || vdisp_mem_fault || vdisp_mem_trim |-> w_ctrl_q.vmem && !w_ctrl_q.vxres
+  );
+  a_fault_traps: assert property (vdisp_mem_fault |-> w_trap);
+
+  // Nothing younger retires while a dispatched instruction waits
+  a_wait_holds_w: assert property (
+    w_vsent_q && !w_free |=> w_vsent_q && $stable(w_pc_q)
+  );
+  a_wait_no_retire: assert property (w_vsent_q && w_retire |-> completion);
+  a_no_trap_completion_lost: assert property (w_vsent_q && w_trap |-> vdisp_mem_fault);
+
+  // Interrupts and stops wait for the vector unit
+  a_irq_idle: assert property (w_irq |-> vec_idle);
+  a_stopped_idle: assert property (stopped |-> vdisp_idle);
+
 endmodule
 
 bind jv_core jv_core_chk u_core_chk (
@@ -183,5 +250,19 @@ bind jv_core jv_core_chk u_core_chk (
     .tcm_outstanding(u_lsu.tq_count_q),
     .stopped       (tcfg.stopped),
     .inval_req     (tcfg.inval_req),
-    .inval_ack     (tcfg.inval_ack)
+    .inval_ack     (tcfg.inval_ack),
+    .w_free        (w_free),
+    .w_pc_q        (w_pc_q),
+    .w_vsent_q     (w_vsent_q),
+    .vec_idle      (vec_idle),
+    .w_irq         (w_irq),
+    .vdisp_valid   (vdisp.valid),
+    .vdisp_ready   (vdisp.ready),
+    .vdisp_instr   (vdisp.instr),
+    .vdisp_range_ok(vdisp.range_ok),
+    .vdisp_mem_done(vdisp.mem_done),
+    .vdisp_mem_fault(vdisp.mem_fault),
+    .vdisp_mem_trim(vdisp.mem_trim),
+    .vdisp_xres_valid(vdisp.xres_valid),
+    .vdisp_idle    (vdisp.idle)
 );

@@ -21,7 +21,12 @@ module jv_core_trace
     input logic        csr_write,
     input logic [63:0] csr_rdata,
     input logic [63:0] mstatus,
-    input logic [7:0][7:0] pmp_cfg
+    input logic [7:0][7:0] pmp_cfg,
+    input logic        w_vfault,
+    input logic        w_vtype_write_q,
+    input logic [63:0] vl,
+    input logic [63:0] vtype,
+    input logic [63:0] vstart
 );
 
   int    fd;
@@ -32,6 +37,13 @@ module jv_core_trace
   logic  pending_valid;
   logic  pending_csr;
   logic  pending_mret;
+  logic  pending_vset;
+  logic  pending_vec;
+  logic  pending_dirty;
+  logic  pending_vcsr;
+  logic  pending_vtype;
+  logic  pending_keep_vl;
+  string pending_x;
 
   initial begin
     fd      = 0;
@@ -77,6 +89,21 @@ module jv_core_trace
     endcase
   endfunction
 
+  // Vector state as the reference model prints it ahead of register writes
+  function automatic string vector_prefix(logic [63:0] type_value, logic [63:0] length);
+    string group;
+    if (type_value[2]) begin
+      group = $sformatf("mf%0d", 1 << (4 - int'(type_value[1:0])));
+    end else begin
+      group = $sformatf("m%0d", 1 << int'(type_value[1:0]));
+    end
+    return $sformatf(" e%0d %s l%0d", 8 << int'(type_value[5:3]), group, length);
+  endfunction
+
+  function automatic logic vector_csr_write(logic [11:0] addr);
+    return (addr == 12'h008) || (addr == 12'h009) || (addr == 12'h00A) || (addr == 12'h00F);
+  endfunction
+
   // Monitor state, updated in order within the clock event
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin
@@ -91,9 +118,29 @@ module jv_core_trace
 
       // CSR values print a cycle late, after the write has landed
       if (pending_valid) begin
-        if (pending_csr) begin
+        if (pending_vset) begin
+          pending = {pending, pending_x, $sformatf(" c8_vstart 0x%016h", vstart)};
+          if (pending_dirty) pending = {pending, $sformatf(" c768_mstatus 0x%016h", mstatus)};
+          if (!pending_keep_vl || vtype[63]) begin
+            pending = {pending, $sformatf(" c3104_vl 0x%016h", vl)};
+          end
+          if (pending_vtype) pending = {pending, $sformatf(" c3105_vtype 0x%016h", vtype)};
+        end else if (pending_vec) begin
+          pending = {pending, vector_prefix(vtype, vl), $sformatf(" c8_vstart 0x%016h", vstart)};
+          if (pending_dirty) pending = {pending, $sformatf(" c768_mstatus 0x%016h", mstatus)};
+          pending = {pending, pending_x};
+        end else begin
+          pending = {pending, pending_x};
+        end
+        if (pending_vcsr) begin
+          pending = {pending, $sformatf(" c9_vxsat 0x%016h c10_vxrm 0x%016h", {63'd0, csr_rdata[0]},
+                                        {62'd0, csr_rdata[2:1]})};
+        end else if (pending_csr) begin
           pending = {pending, $sformatf(" c%0d_%s 0x%016h", w_instr_q[31:20],
                                         csr_name(w_instr_q[31:20]), csr_rdata)};
+        end
+        if (pending_csr && pending_dirty) begin
+          pending = {pending, $sformatf(" c768_mstatus 0x%016h", mstatus)};
         end
         if (pending_mret) begin
           pending = {pending, $sformatf(" c768_mstatus 0x%016h c1957_tcontrol 0x%016h",
@@ -103,12 +150,17 @@ module jv_core_trace
         pending_valid = 1'b0;
       end
 
-      if (w_retire) begin
+      if (w_retire || w_vfault) begin
         string line;
-        line = $sformatf("core %3d: %0d 0x%016h (0x%08h)", hart_id_i, priv, w_pc_q, w_instr_q);
+        line      = $sformatf("core %3d: %0d 0x%016h (0x%08h)", hart_id_i, priv, w_pc_q, w_instr_q);
+        pending_x = "";
         if (rf_we && rf_waddr != 5'd0) begin
-          line = {line, (rf_waddr < 5'd10) ? $sformatf(" x%0d  0x%016h", rf_waddr, rf_wdata)
-                                           : $sformatf(" x%0d 0x%016h", rf_waddr, rf_wdata)};
+          pending_x = (rf_waddr < 5'd10) ? $sformatf(" x%0d  0x%016h", rf_waddr, rf_wdata)
+                                         : $sformatf(" x%0d 0x%016h", rf_waddr, rf_wdata);
+        end
+        if (!w_ctrl_q.vset && !w_ctrl_q.vec) begin
+          line      = {line, pending_x};
+          pending_x = "";
         end
         case (w_ctrl_q.mem)
           MEM_LOAD, MEM_LR: line = {line, $sformatf(" mem 0x%016h", w_addr_q)};
@@ -127,8 +179,19 @@ module jv_core_trace
         endcase
         pending       = line;
         pending_valid = 1'b1;
-        pending_csr   = w_ctrl_q.csr && csr_write && !pmpaddr_locked(w_instr_q[31:20]);
-        pending_mret  = w_ctrl_q.mret;
+        pending_csr   = w_retire && w_ctrl_q.csr && csr_write &&
+                        !pmpaddr_locked(w_instr_q[31:20]);
+        pending_mret  = w_retire && w_ctrl_q.mret;
+        pending_vset  = w_retire && w_ctrl_q.vset;
+        pending_vtype = w_vtype_write_q;
+        // vsetvl and vsetvli with rd and rs1 both x0 log vl only when it sets vill
+        pending_keep_vl = !(w_instr_q[31] && w_instr_q[30]) && (w_instr_q[19:15] == 5'd0) &&
+                          (w_instr_q[11:7] == 5'd0);
+        pending_vec   = w_ctrl_q.vec;
+        pending_vcsr  = pending_csr && (w_instr_q[31:20] == 12'h00F);
+        pending_dirty = (mstatus[10:9] != 2'b11) &&
+                        (w_ctrl_q.vset || w_ctrl_q.vec ||
+                         (pending_csr && vector_csr_write(w_instr_q[31:20])));
       end
     end
   end

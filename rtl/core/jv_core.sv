@@ -1,5 +1,5 @@
 // ============================================================================
-// jv_core.sv : Six-stage RV64IMA scalar core
+// jv_core.sv : Six-stage RV64IMA scalar core with vector dispatch
 // ============================================================================
 
 module jv_core
@@ -31,6 +31,13 @@ module jv_core
   /* verilator lint_on UNUSEDSIGNAL */
   logic [N_PMP-1:0][7:0]  pmp_cfg;
   logic [N_PMP-1:0][53:0] pmp_addr;
+
+  // Vector CSRs
+  logic [63:0]            vstart;
+  logic [1:0]             vxrm;
+  logic [63:0]            vl;
+  logic [63:0]            vtype;
+  logic                   vs_off;
 
   // Redirects, oldest first
   logic        w_redirect;
@@ -180,12 +187,22 @@ module jv_core
     end
   end
 
+  // An older vector instruction in flight clears vstart before this one
+  // dispatches, so only the arithmetic vstart rule needs this view of it.
+  logic d_vstart_zero;
+  logic vector_in_flight;
+
+
   jv_core_decode u_decode (
-      .instr_i(d_instr_q),
-      .priv_i (priv),
-      .tw_i   (mstatus_tw),
-      .ctrl_o (d_ctrl),
-      .imm_o  (d_imm)
+      .instr_i      (d_instr_q),
+      .priv_i       (priv),
+      .tw_i         (mstatus_tw),
+      .vtype_i      (vtype),
+      .vl_i         (vl[8:0]),
+      .vstart_zero_i(d_vstart_zero),
+      .vs_off_i     (vs_off),
+      .ctrl_o       (d_ctrl),
+      .imm_o        (d_imm)
   );
 
   always_comb begin
@@ -257,12 +274,17 @@ module jv_core
   // Results that appear only in W: loads, AMOs, multiplies, CSR reads
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic late_result(ctrl_t ctrl);
-    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr;
+    return (ctrl.mem != MEM_NONE) || ctrl.mul || ctrl.csr || ctrl.vxres;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign x_late = late_result(x_ctrl_q);
   assign m_late = late_result(m_ctrl_q);
+
+  assign vector_in_flight = (x_valid_q && (x_ctrl_q.vec || x_ctrl_q.vset)) ||
+                            (m_valid_q && (m_ctrl_q.vec || m_ctrl_q.vset)) ||
+                            (w_valid_q && (w_ctrl_q.vec || w_ctrl_q.vset));
+  assign d_vstart_zero    = (vstart == '0) || vector_in_flight;
 
   // Load-use and multiplier interlock
   always_comb begin
@@ -285,6 +307,12 @@ module jv_core
           (d_ctrl.rs2_used && d_ctrl.rs2 == w_ctrl_q.rd)) begin
         d_hazard = 1'b1;
       end
+    end
+    // Vector decode reads vtype and vl, which only a vset in flight changes
+    if ((d_ctrl.vec || d_ctrl.vset) &&
+        ((x_valid_q && x_ctrl_q.vset) || (m_valid_q && m_ctrl_q.vset) ||
+         (w_valid_q && w_ctrl_q.vset))) begin
+      d_hazard = 1'b1;
     end
   end
 
@@ -442,13 +470,34 @@ module jv_core
 
   assign div_wait = x_ctrl_q.div && !x_exc_q.valid && !div_done;
 
+  // vset results: new vl in the result, new vtype in the store operand
+  logic [63:0] vset_vl;
+  logic [63:0] vset_vtype;
+  logic        vset_vtype_write;
+  logic [63:0] x_store;
+
+  jv_core_vset u_vset (
+      .instr_i      (x_instr_q),
+      .rs1_i        (x_op1),
+      .rs2_i        (x_op2),
+      .vtype_i      (vtype),
+      .vl_i         (vl),
+      .vl_o         (vset_vl),
+      .vtype_o      (vset_vtype),
+      .vtype_write_o(vset_vtype_write)
+  );
+
+  assign x_store = x_ctrl_q.vset ? vset_vtype : x_op2;
+
   always_comb begin
     if (x_ctrl_q.jal || x_ctrl_q.jalr) begin
       x_result = x_pc4;
     end else if (x_ctrl_q.div) begin
       x_result = div_result;
-    end else if (x_ctrl_q.mul) begin
+    end else if (x_ctrl_q.mul || x_ctrl_q.vec) begin
       x_result = x_op1;
+    end else if (x_ctrl_q.vset) begin
+      x_result = vset_vl;
     end else if (x_ctrl_q.csr) begin
       x_result = x_instr_q[14] ? x_imm_q : x_op1;
     end else begin
@@ -466,11 +515,13 @@ module jv_core
   logic [31:0] m_instr_q;
   logic [63:0] m_addr_q;
   logic [63:0] m_store_q;
+  logic        m_vtype_write_q;
   exc_t        m_exc_q;
   region_e     m_region;
   exc_t        m_lsu_exc;
   exc_t        m_exc;
   logic        m_stall;
+  logic        m_range_ok;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -481,6 +532,7 @@ module jv_core
       m_result_q <= '0;
       m_addr_q   <= '0;
       m_store_q  <= '0;
+      m_vtype_write_q <= 1'b0;
       m_exc_q    <= '0;
     end else begin
       if (w_flush) begin
@@ -496,7 +548,8 @@ module jv_core
         m_ctrl_q   <= x_ctrl_q;
         m_result_q <= x_result;
         m_addr_q   <= agu_sum;
-        m_store_q  <= x_op2;
+        m_store_q  <= x_store;
+        m_vtype_write_q <= vset_vtype_write;
         m_exc_q    <= x_exc;
       end
     end
@@ -505,6 +558,22 @@ module jv_core
   assign m_exc     = m_exc_q.valid ? m_exc_q : m_lsu_exc;
   assign m_advance = m_valid_q && w_free && !m_stall;
   assign m_free    = !m_valid_q || m_advance;
+
+  // Unit-stride vector range: X placed the base in the result and the last
+  // byte in the address
+  jv_core_vrange #(
+      .N_PMP(N_PMP)
+  ) u_vrange (
+      .cfg_i     (cfg_q),
+      .pmp_cfg_i (pmp_cfg),
+      .pmp_addr_i(pmp_addr),
+      .priv_m_i  (priv_data_m),
+      .lo_i      (m_result_q),
+      .hi_i      (m_addr_q),
+      .store_i   (m_ctrl_q.vstore),
+      .eew_i     (m_ctrl_q.veew),
+      .ok_o      (m_range_ok)
+  );
 
   // ==========================================================================
   // W stage registers
@@ -515,6 +584,11 @@ module jv_core
   logic [63:0] w_store_q;
   region_e     w_region_q;
   exc_t        w_exc_q;
+  // Read by the bound retirement trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        w_vtype_write_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        w_range_ok_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -527,6 +601,8 @@ module jv_core
       w_store_q  <= '0;
       w_region_q <= RGN_NONE;
       w_exc_q    <= '0;
+      w_vtype_write_q <= 1'b0;
+      w_range_ok_q    <= 1'b0;
     end else begin
       if (w_flush) begin
         w_valid_q <= 1'b0;
@@ -545,6 +621,8 @@ module jv_core
         w_store_q  <= m_store_q;
         w_region_q <= m_region;
         w_exc_q    <= m_exc;
+        w_vtype_write_q <= m_vtype_write_q;
+        w_range_ok_q    <= m_range_ok;
       end
     end
   end
@@ -582,6 +660,8 @@ module jv_core
   logic        msip;
   logic [63:0] mtime;
   logic        clear_reservation;
+  logic        m_order_hold;
+  logic        w_order_hold;
 
   jv_core_lsu #(
       .N_PMP(N_PMP)
@@ -598,10 +678,11 @@ module jv_core
       .m_size_i           (m_ctrl_q.mem_size),
       .m_addr_i           (m_addr_q),
       .m_advance_i        (m_advance),
+      .m_hold_i           (m_order_hold),
       .m_region_o         (m_region),
       .m_exc_o            (m_lsu_exc),
       .m_stall_o          (m_stall),
-      .w_go_i             (w_go),
+      .w_go_i             (w_go && !w_order_hold),
       .w_kind_i           (w_ctrl_q.mem),
       .w_region_i         (w_region_q),
       .w_size_i           (w_ctrl_q.mem_size),
@@ -651,21 +732,105 @@ module jv_core
   logic        empty_halt;
   logic [63:0] w_wb_data;
   logic        pipe_empty;
+  logic        w_started;
+  logic        w_irq_wait;
+  logic        w_csr_vxsat;
 
-  assign csr_write = (w_instr_q[13:12] == 2'b01) || (w_instr_q[19:15] != 5'd0);
+  // Vector dispatch and completion
+  logic        w_vsent_q;
+  logic        w_vshown_q;
+  logic        w_vwait;
+  logic        w_vwaiting;
+  logic        w_vdone;
+  logic        w_vfault;
+  logic        w_vtrim;
+  logic        vdisp_fire;
+  logic        vdisp_fire_q;
+  logic        vload_sent_q;
+  logic        vstore_sent_q;
+  logic        vec_idle;
+  logic        vload_unsent;
+  logic        vstore_unsent;
 
-  assign w_stop      = w_valid_q && !lsu_started && stop_q && !halted_q;
-  assign w_irq       = w_valid_q && !lsu_started && irq_take && !w_stop;
-  assign w_exception = w_valid_q && !w_stop && !w_irq &&
+  assign csr_write   = (w_instr_q[13:12] == 2'b01) || (w_instr_q[19:15] != 5'd0);
+  assign w_csr_vxsat = (w_instr_q[31:20] == 12'h009) || (w_instr_q[31:20] == 12'h00F);
+
+  // The vector unit may raise its status flags a cycle after it accepts an
+  // instruction, so the dispatch cycle itself counts as busy and unsent.
+  assign vec_idle      = vdisp.idle && !vdisp_fire_q;
+  assign vload_unsent  = vdisp.vload_unsent || vload_sent_q;
+  assign vstore_unsent = vdisp.vstore_unsent || vstore_sent_q;
+
+  // Interrupts wait for dispatched vector work to finish. A dispatch shown
+  // to the vector unit is not withdrawn, so it counts as started.
+  assign w_started   = lsu_started || w_vsent_q || w_vshown_q;
+  assign w_stop      = w_valid_q && !w_started && stop_q && !halted_q;
+  assign w_irq_wait  = w_valid_q && !w_started && irq_take && !w_stop && !vec_idle;
+  assign w_irq       = w_valid_q && !w_started && irq_take && !w_stop && vec_idle;
+  assign w_exception = w_valid_q && !w_stop && !w_irq && !w_irq_wait &&
                        (w_exc_q.valid || (w_ctrl_q.csr && csr_illegal));
-  assign w_go        = w_valid_q && !w_stop && !w_irq && !w_exception;
+  assign w_go        = w_valid_q && !w_stop && !w_irq && !w_irq_wait && !w_exception;
   assign w_mem       = (w_ctrl_q.mem != MEM_NONE);
 
+  // Scalar order behind vector memory instructions
+  assign m_order_hold = vstore_unsent || (w_valid_q && w_ctrl_q.vstore);
+  assign w_order_hold = w_mem && (w_region_q != RGN_TREG) &&
+                        ((w_region_q == RGN_TCM &&
+                          (w_ctrl_q.mem == MEM_LOAD || w_ctrl_q.mem == MEM_LR)) ? 1'b0 :
+                         (vload_unsent || vstore_unsent));
+
+  assign w_vwait     = w_ctrl_q.vxres || (w_ctrl_q.vmem && !w_range_ok_q);
+  assign vdisp.valid = w_go && w_ctrl_q.vec && !w_vsent_q &&
+                       (!w_ctrl_q.vmem || vdisp.remote_below_limit || w_vshown_q);
+  assign vdisp_fire  = vdisp.valid && vdisp.ready;
+  assign w_vwaiting  = w_vsent_q || (vdisp_fire && w_vwait);
+  assign w_vfault    = w_go && w_vwaiting && w_ctrl_q.vmem && vdisp.mem_fault;
+  assign w_vtrim     = w_go && w_vwaiting && w_ctrl_q.vmem && vdisp.mem_trim;
+
+  // A completion may arrive in the dispatch cycle itself
   always_comb begin
-    if (w_mem) begin
+    if (!w_vwaiting) begin
+      w_vdone = vdisp_fire;
+    end else if (w_ctrl_q.vxres) begin
+      w_vdone = vdisp.xres_valid;
+    end else begin
+      w_vdone = vdisp.mem_done || vdisp.mem_trim;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_vsent_q     <= 1'b0;
+      w_vshown_q    <= 1'b0;
+      vdisp_fire_q  <= 1'b0;
+      vload_sent_q  <= 1'b0;
+      vstore_sent_q <= 1'b0;
+    end else begin
+      if (w_free || w_vfault) begin
+        w_vsent_q <= 1'b0;
+      end else if (vdisp_fire && w_vwait) begin
+        w_vsent_q <= 1'b1;
+      end
+      if (w_free || vdisp_fire) begin
+        w_vshown_q <= 1'b0;
+      end else if (vdisp.valid) begin
+        w_vshown_q <= 1'b1;
+      end
+      vdisp_fire_q  <= vdisp_fire;
+      vload_sent_q  <= vdisp_fire && w_ctrl_q.vmem && !w_ctrl_q.vstore;
+      vstore_sent_q <= vdisp_fire && w_ctrl_q.vstore;
+    end
+  end
+
+  always_comb begin
+    if (w_ctrl_q.vec) begin
+      w_exec_done = w_vdone;
+    end else if (w_mem) begin
       w_exec_done = lsu_done;
     end else if (w_ctrl_q.fence || w_ctrl_q.fence_i) begin
-      w_exec_done = posted_empty;
+      w_exec_done = posted_empty && vec_idle;
+    end else if (w_ctrl_q.csr && w_csr_vxsat) begin
+      w_exec_done = vec_idle;
     end else begin
       w_exec_done = 1'b1;
     end
@@ -673,7 +838,7 @@ module jv_core
 
   assign w_retire  = w_go && w_exec_done;
   assign w_abandon = w_go && lsu_retry;
-  assign w_trap    = w_irq || w_exception || (w_go && lsu_error);
+  assign w_trap    = w_irq || w_exception || (w_go && lsu_error) || w_vfault;
   assign w_halt    = w_stop || (w_abandon && stop_q);
   assign w_free    = !w_valid_q || w_retire || w_trap || w_halt || w_abandon;
 
@@ -686,6 +851,9 @@ module jv_core
     end else if (w_exception && !w_exc_q.valid) begin
       w_trap_cause = EXC_ILLEGAL;
       w_trap_tval  = {32'd0, w_instr_q};
+    end else if (w_vfault) begin
+      w_trap_cause = {1'b0, vdisp.mem_fault_cause};
+      w_trap_tval  = vdisp.mem_fault_addr;
     end else if (!w_exception) begin
       w_trap_cause = ((w_ctrl_q.mem == MEM_LOAD) || (w_ctrl_q.mem == MEM_LR)) ?
                      EXC_LACCESS : EXC_SACCESS;
@@ -714,7 +882,7 @@ module jv_core
       w_flush       = 1'b1;
       w_redirect    = 1'b1;
       w_redirect_pc = mepc;
-    end else if (w_retire && (w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi)) begin
+    end else if (w_retire && (w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi || w_vtrim)) begin
       w_flush    = 1'b1;
       w_redirect = 1'b1;
     end
@@ -763,7 +931,7 @@ module jv_core
     end
   end
 
-  assign tcfg.stopped = halted_q && lsu_idle && !refill_busy;
+  assign tcfg.stopped = halted_q && lsu_idle && !refill_busy && vec_idle;
 
   // Write-back
   always_comb begin
@@ -771,6 +939,8 @@ module jv_core
       w_wb_data = mul_result;
     end else if (w_ctrl_q.csr) begin
       w_wb_data = csr_rdata;
+    end else if (w_ctrl_q.vxres) begin
+      w_wb_data = vdisp.xres;
     end else if (w_mem) begin
       w_wb_data = lsu_rdata;
     end else begin
@@ -785,11 +955,6 @@ module jv_core
   // ==========================================================================
   // CSRs
   // ==========================================================================
-  logic [63:0] vstart;
-  logic [1:0]  vxrm;
-  logic [63:0] vl;
-  logic [63:0] vtype;
-
   jv_core_csr #(
       .N_PMP(N_PMP)
   ) u_csr (
@@ -828,6 +993,16 @@ module jv_core
       .mstatus_o     (mstatus),
       .pmp_cfg_o     (pmp_cfg),
       .pmp_addr_o    (pmp_addr),
+      .vset_i        (w_retire && w_ctrl_q.vset),
+      .vset_vl_i     (w_result_q),
+      .vset_vtype_i  (w_store_q),
+      .vec_done_i    (w_retire && w_ctrl_q.vec),
+      .vtrim_i       (w_retire && w_vtrim),
+      .vtrim_vl_i    (vdisp.mem_new_vl),
+      .vfault_i      (w_vfault),
+      .vfault_vstart_i(vdisp.mem_fault_vstart[7:0]),
+      .vxsat_set_i   (vdisp.vxsat_set),
+      .vs_off_o      (vs_off),
       .vstart_o      (vstart),
       .vxrm_o        (vxrm),
       .vl_o          (vl),
@@ -837,9 +1012,6 @@ module jv_core
   // ==========================================================================
   // Vector dispatch
   // ==========================================================================
-  // Vector instructions trap in D for now; the port carries the CSR state
-  // the vector unit needs and dispatches nothing.
-  assign vdisp.valid    = 1'b0;
   assign vdisp.instr    = w_instr_q;
   assign vdisp.pc       = w_pc_q;
   assign vdisp.vtype    = vtype;
@@ -848,18 +1020,9 @@ module jv_core
   assign vdisp.vxrm     = vxrm;
   assign vdisp.rs1      = w_result_q;
   assign vdisp.rs2      = w_store_q;
-  assign vdisp.range_ok = 1'b0;
+  assign vdisp.range_ok = w_range_ok_q && w_ctrl_q.vrange;
   assign vdisp.pmp_cfg  = pmp_cfg;
   assign vdisp.pmp_addr = pmp_addr;
-  assign vdisp.priv_m   = (priv == PRIV_M);
-
-  // Completion and ordering inputs are not used until dispatch exists
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic vector_unused;
-  assign vector_unused = ^{vdisp.ready, vdisp.mem_done, vdisp.mem_fault, vdisp.mem_fault_vstart,
-                           vdisp.mem_fault_addr, vdisp.mem_fault_cause, vdisp.xres_valid,
-                           vdisp.xres, vdisp.vxsat_set, vdisp.idle, vdisp.vload_unsent,
-                           vdisp.vstore_unsent, vdisp.remote_below_limit};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign vdisp.priv_m   = priv_data_m;
 
 endmodule

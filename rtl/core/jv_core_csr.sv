@@ -54,7 +54,19 @@ module jv_core_csr
     output logic [N_PMP-1:0][7:0]  pmp_cfg_o,
     output logic [N_PMP-1:0][53:0] pmp_addr_o,
 
+    // Vector state updates
+    input  logic                   vset_i,
+    input  logic [63:0]            vset_vl_i,
+    input  logic [63:0]            vset_vtype_i,
+    input  logic                   vec_done_i,
+    input  logic                   vtrim_i,
+    input  logic [63:0]            vtrim_vl_i,
+    input  logic                   vfault_i,
+    input  logic [7:0]             vfault_vstart_i,
+    input  logic                   vxsat_set_i,
+
     // Vector CSRs
+    output logic                   vs_off_o,
     output logic [63:0]            vstart_o,
     output logic [1:0]             vxrm_o,
     output logic [63:0]            vl_o,
@@ -128,7 +140,8 @@ module jv_core_csr
   logic [N_PMP-1:0][53:0] pmpaddr_q;
   logic [63:0]            buserr_addr_q;
   logic [1:0]             buserr_cause_q;
-  logic [63:0]            vstart_q;
+  logic [1:0]             mstatus_vs_q;
+  logic [7:0]             vstart_q;
   logic                   vxsat_q;
   logic [1:0]             vxrm_q;
   logic [63:0]            vl_q;
@@ -137,8 +150,9 @@ module jv_core_csr
   logic [63:0] mstatus;
   logic [63:0] mip;
 
-  assign mstatus = {30'd0, 2'b10, 10'd0, mstatus_tw_q, 3'd0, mstatus_mprv_q, 4'd0,
-                    mstatus_mpp_q, 3'd0, mstatus_mpie_q, 3'd0, mstatus_mie_q, 3'd0};
+  assign mstatus = {(mstatus_vs_q == 2'b11), 29'd0, 2'b10, 10'd0, mstatus_tw_q, 3'd0,
+                    mstatus_mprv_q, 4'd0, mstatus_mpp_q, mstatus_vs_q, 1'b0, mstatus_mpie_q, 3'd0,
+                    mstatus_mie_q, 3'd0};
 
   always_comb begin
     mip             = '0;
@@ -167,7 +181,7 @@ module jv_core_csr
     exists = 1'b1;
     rdata  = '0;
     unique case (addr_i)
-      CSR_VSTART:       rdata = vstart_q;
+      CSR_VSTART:       rdata = {56'd0, vstart_q};
       CSR_VXSAT:        rdata = {63'd0, vxsat_q};
       CSR_VXRM:         rdata = {62'd0, vxrm_q};
       CSR_VCSR:         rdata = {61'd0, vxrm_q, vxsat_q};
@@ -220,9 +234,17 @@ module jv_core_csr
     end
   end
 
+  // Vector CSRs trap while mstatus.VS is Off
+  logic vector_csr;
+
+  assign vector_csr = (addr_i == CSR_VSTART) || (addr_i == CSR_VXSAT) || (addr_i == CSR_VXRM) ||
+                      (addr_i == CSR_VCSR) || (addr_i == CSR_VL) || (addr_i == CSR_VTYPE) ||
+                      (addr_i == CSR_VLENB);
+
   assign rdata_o   = rdata;
   assign illegal_o = !exists || (priv_q < addr_i[9:8]) ||
-                     (write_i && addr_i[11:10] == 2'b11) || counter_denied;
+                     (write_i && addr_i[11:10] == 2'b11) || counter_denied ||
+                     (vector_csr && mstatus_vs_q == 2'b00);
 
   // ==========================================================================
   // Write value
@@ -319,6 +341,7 @@ module jv_core_csr
       pmpaddr_q      <= '0;
       buserr_addr_q  <= '0;
       buserr_cause_q <= '0;
+      mstatus_vs_q   <= 2'b00;
       vstart_q       <= '0;
       vxsat_q        <= 1'b0;
       vxrm_q         <= '0;
@@ -336,7 +359,33 @@ module jv_core_csr
         buserr_cause_q <= buserr_cause_i;
       end
 
+      if (vxsat_set_i) begin
+        vxsat_q <= 1'b1;
+      end
+
+      // Vector state written by an instruction marks it Dirty
+      if (vset_i) begin
+        vl_q         <= vset_vl_i;
+        vtype_q      <= vset_vtype_i;
+        vstart_q     <= '0;
+        mstatus_vs_q <= 2'b11;
+      end
+      if (vec_done_i) begin
+        vstart_q     <= '0;
+        mstatus_vs_q <= 2'b11;
+      end
+      if (vtrim_i) begin
+        vl_q <= vtrim_vl_i;
+      end
+      if (do_write && vector_csr) begin
+        mstatus_vs_q <= 2'b11;
+      end
+
       if (trap_i) begin
+        if (vfault_i) begin
+          vstart_q     <= vfault_vstart_i;
+          mstatus_vs_q <= 2'b11;
+        end
         priv_q         <= PRIV_M;
         mstatus_mpie_q <= mstatus_mie_q;
         mstatus_mie_q  <= 1'b0;
@@ -351,7 +400,7 @@ module jv_core_csr
         mstatus_mpp_q  <= PRIV_U;
       end else if (do_write) begin
         unique case (addr_i)
-          CSR_VSTART: vstart_q <= wdata;
+          CSR_VSTART: vstart_q <= wdata[7:0];
           CSR_VXSAT:  vxsat_q  <= wdata[0];
           CSR_VXRM:   vxrm_q   <= wdata[1:0];
           CSR_VCSR: begin
@@ -361,6 +410,7 @@ module jv_core_csr
           CSR_MSTATUS: begin
             mstatus_mie_q  <= wdata[3];
             mstatus_mpie_q <= wdata[7];
+            mstatus_vs_q   <= wdata[10:9];
             mstatus_mpp_q  <= (wdata[12:11] == PRIV_M) ? PRIV_M : PRIV_U;
             mstatus_mprv_q <= wdata[17];
             mstatus_tw_q   <= wdata[21];
@@ -403,7 +453,8 @@ module jv_core_csr
   assign mepc_o        = mepc_q;
   assign pmp_cfg_o     = pmpcfg_q;
   assign pmp_addr_o    = pmpaddr_q;
-  assign vstart_o      = vstart_q;
+  assign vs_off_o      = (mstatus_vs_q == 2'b00);
+  assign vstart_o      = {56'd0, vstart_q};
   assign vxrm_o        = vxrm_q;
   assign vl_o          = vl_q;
   assign vtype_o       = vtype_q;

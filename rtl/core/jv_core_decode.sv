@@ -1,5 +1,5 @@
 // ============================================================================
-// jv_core_decode.sv : RV64IMA Zicsr instruction decoder
+// jv_core_decode.sv : RV64IMA Zicsr Zve64x instruction decoder
 // ============================================================================
 
 module jv_core_decode
@@ -8,6 +8,10 @@ module jv_core_decode
     input  logic [31:0] instr_i,
     input  logic [1:0]  priv_i,
     input  logic        tw_i,
+    input  logic [63:0] vtype_i,
+    input  logic [8:0]  vl_i,
+    input  logic        vstart_zero_i,
+    input  logic        vs_off_i,
     output ctrl_t       ctrl_o,
     output logic [63:0] imm_o
 );
@@ -60,6 +64,44 @@ module jv_core_decode
   assign imm_b = {{51{instr_i[31]}}, instr_i[31], instr_i[7], instr_i[30:25], instr_i[11:8], 1'b0};
   assign imm_u = {{32{instr_i[31]}}, instr_i[31:12], 12'd0};
   assign imm_j = {{43{instr_i[31]}}, instr_i[31], instr_i[19:12], instr_i[20], instr_i[30:21], 1'b0};
+
+  // ==========================================================================
+  // Vector instructions
+  // ==========================================================================
+  logic        v_vector;
+  logic        v_illegal;
+  logic        v_vec;
+  logic        v_vset;
+  logic        v_vmem;
+  logic        v_vstore;
+  logic        v_vxres;
+  logic        v_vrange;
+  logic [1:0]  v_veew;
+  logic        v_rd_we;
+  logic        v_rs1_used;
+  logic        v_rs2_used;
+  logic [63:0] v_imm;
+
+  jv_core_vdecode u_vdecode (
+      .instr_i      (instr_i),
+      .vtype_i      (vtype_i),
+      .vl_i         (vl_i),
+      .vstart_zero_i(vstart_zero_i),
+      .vs_off_i     (vs_off_i),
+      .vector_o     (v_vector),
+      .illegal_o    (v_illegal),
+      .vec_o        (v_vec),
+      .vset_o       (v_vset),
+      .vmem_o       (v_vmem),
+      .vstore_o     (v_vstore),
+      .vxres_o      (v_vxres),
+      .vrange_o     (v_vrange),
+      .veew_o       (v_veew),
+      .rd_we_o      (v_rd_we),
+      .rs1_used_o   (v_rs1_used),
+      .rs2_used_o   (v_rs2_used),
+      .imm_o        (v_imm)
+  );
 
   // ==========================================================================
   // Decode
@@ -262,8 +304,20 @@ module jv_core_decode
         end
       end
 
-      // Vector opcodes (OP-V, vector loads and stores) trap here as well
-      default: ctrl_o.illegal = 1'b1;
+      default: begin
+        ctrl_o.illegal  = !v_vector || v_illegal;
+        ctrl_o.vec      = v_vec;
+        ctrl_o.vset     = v_vset;
+        ctrl_o.vmem     = v_vmem;
+        ctrl_o.vstore   = v_vstore;
+        ctrl_o.vxres    = v_vxres;
+        ctrl_o.vrange   = v_vrange;
+        ctrl_o.veew     = v_veew;
+        ctrl_o.rd_we    = v_rd_we;
+        ctrl_o.rs1_used = v_rs1_used;
+        ctrl_o.rs2_used = v_rs2_used;
+        imm_o           = v_imm;
+      end
     endcase
 
     if (ctrl_o.rd == 5'd0) begin

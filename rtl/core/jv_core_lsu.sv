@@ -25,6 +25,7 @@ module jv_core_lsu
     input  logic [1:0]             m_size_i,
     input  logic [63:0]            m_addr_i,
     input  logic                   m_advance_i,
+    input  logic                   m_hold_i,
     output region_e                m_region_o,
     output exc_t                   m_exc_o,
     output logic                   m_stall_o,
@@ -173,6 +174,7 @@ module jv_core_lsu
   logic [2:0]          tq_count_q;
   logic                m_issued_q;
   logic                w_tcm_sent_q;
+  logic                m_tcm_need;
   logic                m_tcm_want;
   logic                m_tcm_fire;
   logic                w_tcm_want;
@@ -199,8 +201,10 @@ module jv_core_lsu
 
   assign w_wdata = w_store_data_i << {w_addr_i[2:0], 3'b000};
 
-  assign m_tcm_want = m_valid_i && m_is_load && m_region == RGN_TCM && !m_misaligned &&
+  // A TCM load waits in M while an older vector store has requests unsent
+  assign m_tcm_need = m_valid_i && m_is_load && m_region == RGN_TCM && !m_misaligned &&
                       !m_issued_q;
+  assign m_tcm_want = m_tcm_need && !m_hold_i;
   assign w_tcm_want = w_go_i && w_tcm_region && !w_tcm_sent_q &&
                       ((w_kind_i == MEM_STORE) || (w_kind_i == MEM_AMO) ||
                        (w_kind_i == MEM_SC && reservation_hit));
@@ -271,7 +275,7 @@ module jv_core_lsu
     end
   end
 
-  assign m_stall_o = m_tcm_want && !m_tcm_fire;
+  assign m_stall_o = m_tcm_need && !m_tcm_fire;
 
   // ==========================================================================
   // Remote port

@@ -115,6 +115,13 @@ package jv_core_pkg;
     logic       wfi;
     logic       fence;
     logic       fence_i;
+    logic       vec;
+    logic       vset;
+    logic       vmem;
+    logic       vstore;
+    logic       vxres;
+    logic       vrange;
+    logic [1:0] veew;
   } ctrl_t;
 
   // Exception carried down the pipeline
