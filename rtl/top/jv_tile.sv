@@ -4,11 +4,11 @@
 
 module jv_tile #(
     parameter int unsigned MESH_COLS = 4,
-    parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned NODE      = 0
+    parameter int unsigned MESH_ROWS = 4
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic [jv_pkg::NODE_W-1:0] node_i,
 
     jv_link_if.tx                 req_out,
     jv_link_if.rx                 rsp_in,
@@ -36,7 +36,7 @@ module jv_tile #(
   jv_core u_core (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .hart_id_i(XLEN'(NODE)),
+      .hart_id_i(XLEN'(node_i)),
       .imem     (icache_mem.requester),
       .dmem     (lsu_mem.requester),
       .tcm      (core_tcm.requester),
@@ -50,11 +50,11 @@ module jv_tile #(
   // ==========================================================================
   jv_ni #(
       .MESH_COLS(MESH_COLS),
-      .MESH_ROWS(MESH_ROWS),
-      .NODE     (NODE)
+      .MESH_ROWS(MESH_ROWS)
   ) u_ni (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .node_i    (node_i),
       .icache    (icache_mem.ni),
       .lsu       (lsu_mem.ni),
       .vlsu      (vlsu_mem.ni),
@@ -76,39 +76,15 @@ module jv_tile #(
   );
 
   // ==========================================================================
-  // Vector unit ports, idle until the vector unit is placed here
+  // Vector unit
   // ==========================================================================
-  assign vlsu_mem.req_valid = 1'b0;
-  assign vlsu_mem.req_op    = OP_READ;
-  assign vlsu_mem.req_size  = SZ_64;
-  assign vlsu_mem.req_addr  = '0;
-  assign vlsu_mem.req_wdata = '0;
-  assign vlsu_mem.req_wmask = '0;
-  assign vlsu_mem.rsp_ready = 1'b1;
-
-  assign vlsu_tcm.req_valid = 1'b0;
-  assign vlsu_tcm.req_op    = TOP_READ;
-  assign vlsu_tcm.req_size  = SZ_32;
-  assign vlsu_tcm.req_addr  = '0;
-  assign vlsu_tcm.req_wdata = '0;
-  assign vlsu_tcm.req_wmask = '0;
-
-  assign vdisp.ready              = 1'b0;
-  assign vdisp.mem_done           = 1'b0;
-  assign vdisp.mem_fault          = 1'b0;
-  assign vdisp.mem_fault_vstart   = '0;
-  assign vdisp.mem_fault_addr     = '0;
-  assign vdisp.mem_fault_cause    = '0;
-  assign vdisp.mem_trim           = 1'b0;
-  assign vdisp.mem_new_vl         = '0;
-  assign vdisp.xres_valid         = 1'b0;
-  assign vdisp.xres               = '0;
-  assign vdisp.vxsat_set          = 1'b0;
-  assign vdisp.idle               = 1'b1;
-  assign vdisp.vload_unsent       = 1'b0;
-  assign vdisp.vstore_unsent      = 1'b0;
-  assign vdisp.remote_below_limit = 1'b1;
-  assign vdisp.bus_err            = 1'b0;
-  assign vdisp.bus_err_addr       = '0;
+  jv_vec u_vec (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .disp  (vdisp.vec),
+      .mem   (vlsu_mem.requester),
+      .tcm   (vlsu_tcm.requester),
+      .cfg_i (tcfg.cfg)
+  );
 
 endmodule

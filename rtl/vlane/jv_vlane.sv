@@ -5,11 +5,10 @@
 module jv_vlane
   import jv_vec_pkg::*;
   import jv_vlane_pkg::*;
-#(
-    parameter int unsigned LANE = 0
-) (
-    input logic clk_i,
-    input logic rst_ni,
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [1:0] lane_i,
 
     jv_varith_if.lane arith,
 
@@ -159,7 +158,7 @@ module jv_vlane
   unit_e unit;
   fmt_e  fmt;
   logic  narrow;
-  logic  wide;
+  logic  wide_dest;
   logic  mask_logic;
   ew_e   sew;
   ew_e   compute_w;
@@ -168,11 +167,11 @@ module jv_vlane
   assign sew          = s1_uop_q.sew;
   assign unit         = op_unit(s1_uop_q.op);
   assign narrow       = op_narrows(s1_uop_q.op);
-  assign wide         = s1_uop_q.d_w == OW_WIDE;
+  assign wide_dest    = s1_uop_q.d_w == OW_WIDE;
   assign mask_logic   = op_mask_logic(s1_uop_q.op);
-  assign compute_w    = (wide || narrow) ? ew_wider(sew) : sew;
-  assign slot_w       = (wide && !narrow) ? ew_wider(sew) : sew;
-  assign s1_multipass = unit == UNIT_MAC && sew == EW_64 && !wide;
+  assign compute_w    = (wide_dest || narrow) ? ew_wider(sew) : sew;
+  assign slot_w       = (wide_dest && !narrow) ? ew_wider(sew) : sew;
+  assign s1_multipass = unit == UNIT_MAC && sew == EW_64 && !wide_dest;
 
   always_comb begin
     if (mask_logic) begin
@@ -212,11 +211,11 @@ module jv_vlane
   // ==========================================================================
   // Stage 1 active elements
   // ==========================================================================
-  // Slot k of the processed word holds element elem0 + 4 k + LANE at act_w.
+  // Slot k of the processed word holds element elem0 + 4 k + lane_i at act_w.
   // When act_w names the narrow side of a widening or narrowing uop, the
   // slots are moved onto the destination half afterwards.
   logic signed [POS_W-1:0] low;
-  logic signed [POS_W-1:0] high;
+  logic signed [POS_W-1:0] high_bound;
   logic        [      6:0] slot_min;
   logic        [      6:0] slot_max;
   logic        [     63:0] in_range;
@@ -250,10 +249,10 @@ module jv_vlane
       default: half_slots = 4'd1;
     endcase
     narrow_part = (s1_uop_q.a_w == OW_WIDE) ? s1_uop_q.b_part[0] : s1_uop_q.a_part[0];
-    low         = POS_W'(s1_uop_q.vstart) - POS_W'(s1_uop_q.elem0) - POS_W'(LANE);
-    high        = POS_W'(s1_uop_q.vl) - POS_W'(s1_uop_q.elem0) - POS_W'(LANE);
+    low         = POS_W'(s1_uop_q.vstart) - POS_W'(s1_uop_q.elem0) - POS_W'(lane_i);
+    high_bound  = POS_W'(s1_uop_q.vl) - POS_W'(s1_uop_q.elem0) - POS_W'(lane_i);
     slot_min    = slot_bound(low);
-    slot_max    = slot_bound(high);
+    slot_max    = slot_bound(high_bound);
     in_range    = below(slot_max) & ~below(slot_min);
     mask_pos    = s1_uop_q.elem0[7:2];
     v0_slots    = s1_uop_q.elem0[8] ? '0 : (s1_v0_q >> mask_pos);
@@ -266,7 +265,7 @@ module jv_vlane
     if (!mask_logic && s1_uop_q.act_w != slot_w) begin
       if (narrow && s1_uop_q.act_w == ew_wider(sew) && s1_uop_q.d_half) begin
         slot_active = act_slots << half_slots;
-      end else if (wide && s1_uop_q.act_w == sew && narrow_part) begin
+      end else if (wide_dest && s1_uop_q.act_w == sew && narrow_part) begin
         slot_active = act_slots >> half_slots;
       end
     end
@@ -323,7 +322,7 @@ module jv_vlane
       .b_i     (op_b),
       .a_raw_i (s1_a_q),
       .v0_i    (v0_slots[7:0]),
-      .index_i (s1_uop_q.elem0 + VL_W'(LANE)),
+      .index_i (s1_uop_q.elem0 + VL_W'(lane_i)),
       .result_o(alu_result),
       .flag_o  (alu_flag)
   );
@@ -343,7 +342,7 @@ module jv_vlane
       .clk_i   (clk_i),
       .op_i    (s1_uop_q.op),
       .sew_i   (sew),
-      .wide_i  (wide),
+      .wide_i  (wide_dest),
       .pass2_i (s1_pass2_q),
       .vxrm_i  (s1_uop_q.vxrm),
       .a_half_i(s1_uop_q.a_part[0]),

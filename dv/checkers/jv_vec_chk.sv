@@ -1,0 +1,193 @@
+// ============================================================================
+// jv_vec_chk.sv : Bound assertions for jv_vec
+// ============================================================================
+
+module jv_vec_chk
+  import jv_vec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lane issue and write-back
+    input logic                          issue_valid,
+    input logic                          issue_ready,
+    input logic [ VREG_W-1:0]            issue_d_reg,
+    input logic [N_LANES-1:0]            lane_ready,
+    input logic [N_LANES-1:0]            lane_wb_valid,
+    input logic [N_LANES-1:0][VID_W-1:0] lane_wb_id,
+    input logic [N_LANES-1:0]            lane_wb_last,
+
+    // External VRF writes
+    input logic              ld_wr_en,
+    input logic [VREG_W-1:0] ld_wr_reg,
+    input logic              xl_wr_en,
+    input logic [VREG_W-1:0] xl_wr_reg,
+
+    // Load-store grants
+    input logic lw_req,
+    input logic lw_gnt,
+    input logic sr_req,
+    input logic sr_gnt,
+    input logic ix_req,
+    input logic ix_gnt,
+
+    // Dispatch and scoreboard
+    input logic                disp_valid,
+    input logic                disp_ready,
+    input logic                disp_idle,
+    input logic                alloc,
+    input logic [   VID_W-1:0] alloc_id,
+    input logic                alloc_noop,
+    input logic [SB_DEPTH-1:0] entry_valid,
+    input logic [SB_DEPTH-1:0] retire
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ==========================================================================
+  // Lanes agree
+  // ==========================================================================
+  for (genvar l = 1; l < N_LANES; l++) begin : g_lane
+    a_lane_ready :
+    assert property (lane_ready[l] == lane_ready[0]);
+    a_lane_wb :
+    assert property (lane_wb_valid[l] == lane_wb_valid[0]);
+    a_lane_wb_tag :
+    assert property (lane_wb_valid[0] |-> (lane_wb_id[l] == lane_wb_id[0]) &&
+                                          (lane_wb_last[l] == lane_wb_last[0]));
+  end
+
+  // ==========================================================================
+  // One write per register and cycle
+  // ==========================================================================
+  // Destinations of issued micro-ops, written back in issue order
+  localparam int unsigned PEND = 16;
+
+  logic [      VREG_W-1:0] pend_reg     [PEND];
+  logic [$clog2(PEND)-1:0] pend_wr;
+  logic [$clog2(PEND)-1:0] pend_rd;
+  logic [  $clog2(PEND):0] pend_count;
+  logic                    arith_wr_en;
+  logic [      VREG_W-1:0] arith_wr_reg;
+
+  assign arith_wr_en  = lane_wb_valid[0];
+  assign arith_wr_reg = pend_reg[pend_rd];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pend_wr    <= '0;
+      pend_rd    <= '0;
+      pend_count <= '0;
+    end else begin
+      if (issue_valid && issue_ready) begin
+        pend_reg[pend_wr] <= issue_d_reg;
+        pend_wr           <= pend_wr + 1'b1;
+      end
+      if (arith_wr_en) pend_rd <= pend_rd + 1'b1;
+      pend_count <= pend_count + ($clog2(
+          PEND
+      ) + 1)'(issue_valid && issue_ready) - ($clog2(
+          PEND
+      ) + 1)'(arith_wr_en);
+    end
+  end
+
+  a_wb_issued :
+  assert property (arith_wr_en |-> pend_count != '0);
+  a_arith_ld :
+  assert property (arith_wr_en && ld_wr_en |-> arith_wr_reg != ld_wr_reg);
+  a_arith_xl :
+  assert property (arith_wr_en && xl_wr_en |-> arith_wr_reg != xl_wr_reg);
+  a_ld_xl :
+  assert property (ld_wr_en && xl_wr_en |-> ld_wr_reg != xl_wr_reg);
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
+  a_lw_gnt :
+  assert property (lw_gnt |-> lw_req);
+  a_sr_gnt :
+  assert property (sr_gnt |-> sr_req);
+  a_ix_gnt :
+  assert property (ix_gnt |-> ix_req);
+
+  // ==========================================================================
+  // Identifiers and completion
+  // ==========================================================================
+  logic [VID_W-1:0] next_id;
+  logic [     31:0] accepted;
+  logic [     31:0] finished;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      next_id  <= '0;
+      accepted <= '0;
+      finished <= '0;
+    end else begin
+      if (alloc) next_id <= next_id + 1'b1;
+      accepted <= accepted + 32'(disp_valid && disp_ready);
+      finished <= finished + 32'($countones(retire)) + 32'(alloc && alloc_noop);
+    end
+  end
+
+  // Ids go out in dispatch order and only to a free entry
+  a_alloc_order :
+  assert property (alloc |-> alloc_id == next_id);
+  a_alloc_free :
+  assert property (alloc |-> !entry_valid[alloc_id]);
+
+  // An entry retires once, and only while in flight
+  a_retire_valid :
+  assert property ((retire & ~entry_valid) == '0);
+
+  for (genvar e = 0; e < SB_DEPTH; e++) begin : g_entry
+    a_retire_once :
+    assert property (retire[e] |=> !entry_valid[e]);
+  end
+
+  // Every accepted instruction has completed when the unit reports idle
+  a_idle_complete :
+  assert property (disp_idle |-> accepted == finished);
+
+endmodule
+
+bind jv_vec jv_vec_chk u_vec_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .issue_valid(arith.valid),
+    .issue_ready(arith.ready),
+    .issue_d_reg(arith.uop.d_reg),
+    .lane_ready({
+      lane_arith[3].ready, lane_arith[2].ready, lane_arith[1].ready, lane_arith[0].ready
+    }),
+    .lane_wb_valid({
+      lane_arith[3].wb_valid, lane_arith[2].wb_valid, lane_arith[1].wb_valid, lane_arith[0].wb_valid
+    }),
+    .lane_wb_id({
+      lane_arith[3].wb_id, lane_arith[2].wb_id, lane_arith[1].wb_id, lane_arith[0].wb_id
+    }),
+    .lane_wb_last({
+      lane_arith[3].wb_last, lane_arith[2].wb_last, lane_arith[1].wb_last, lane_arith[0].wb_last
+    }),
+    .ld_wr_en(vlsu_ld.wr_en),
+    .ld_wr_reg(vlsu_ld.wr_reg),
+    .xl_wr_en(vxl.wr_en),
+    .xl_wr_reg(vxl.wr_reg),
+    .lw_req(vmem.lw_req),
+    .lw_gnt(vmem.lw_gnt),
+    .sr_req(vmem.sr_req),
+    .sr_gnt(vmem.sr_gnt),
+    .ix_req(vmem.ix_req),
+    .ix_gnt(vmem.ix_gnt),
+    .disp_valid(disp.valid),
+    .disp_ready(disp.ready),
+    .disp_idle(disp.idle),
+    .alloc(u_vseq.alloc),
+    .alloc_id(u_vseq.alloc_id),
+    .alloc_noop(u_vseq.alloc_instr.noop),
+    .entry_valid(u_vseq.entry_valid),
+    .retire(u_vseq.u_sb.retire)
+);

@@ -1,0 +1,235 @@
+// ============================================================================
+// jv_vseq.sv : Vector sequencer
+// ============================================================================
+
+module jv_vseq
+  import jv_vec_pkg::*;
+  import jv_vseq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    jv_vdisp_if.vec  disp,
+    jv_varith_if.seq arith,
+    jv_vmem_if.seq   vmem,
+    jv_vxl_if.seq    vxl
+);
+
+  // ==========================================================================
+  // Dispatch queue and layout tags
+  // ==========================================================================
+  logic                     alloc;
+  logic      [   VID_W-1:0] alloc_id;
+  vinstr_t                  alloc_instr;
+  logic      [ N_VREGS-1:0] alloc_relayout;
+  logic                     rl_valid;
+  relayout_t                rl_head;
+  logic                     rl_pop;
+  logic                     queue_empty;
+  logic      [SB_DEPTH-1:0] entry_valid;
+  logic      [SB_DEPTH-1:0] entry_sent;
+  logic                     stage_load;
+  logic                     stage_store;
+  logic                     rl_done;
+  logic      [   VID_W-1:0] rl_done_id;
+  logic      [  VREG_W-1:0] rl_done_reg;
+
+  jv_vseq_queue u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .disp_valid_i    (disp.valid),
+      .disp_ready_o    (disp.ready),
+      .disp_instr_i    (disp.instr),
+      .disp_pc_i       (disp.pc),
+      .disp_vtype_i    (disp.vtype[4:0]),
+      .disp_vl_i       (disp.vl),
+      .disp_vstart_i   (disp.vstart),
+      .disp_vxrm_i     (disp.vxrm),
+      .disp_rs1_i      (disp.rs1),
+      .disp_rs2_i      (disp.rs2),
+      .disp_range_ok_i (disp.range_ok),
+      .entry_busy_i    (entry_valid),
+      .alloc_o         (alloc),
+      .alloc_id_o      (alloc_id),
+      .alloc_instr_o   (alloc_instr),
+      .alloc_relayout_o(alloc_relayout),
+      .rl_valid_o      (rl_valid),
+      .rl_head_o       (rl_head),
+      .rl_pop_i        (rl_pop),
+      .rl_done_i       (rl_done),
+      .rl_done_id_i    (rl_done_id),
+      .rl_done_reg_i   (rl_done_reg),
+      .stage_load_o    (stage_load),
+      .stage_store_o   (stage_store),
+      .empty_o         (queue_empty)
+  );
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+  vinstr_t               entry           [SB_DEPTH];
+  logic    [  CNT_W-1:0] entry_issued    [SB_DEPTH];
+  logic    [  CNT_W-1:0] entry_written   [SB_DEPTH];
+  logic    [N_VREGS-1:0] entry_rl        [SB_DEPTH];
+  logic    [N_VREGS-1:0] busy_w          [SB_DEPTH];
+  logic    [N_VREGS-1:0] busy_r          [SB_DEPTH];
+  logic    [N_VREGS-1:0] busy_all_w;
+  logic    [N_VREGS-1:0] busy_all_r;
+  logic                  arith_sel_valid;
+  logic    [  VID_W-1:0] arith_sel;
+  logic                  mem_sel_valid;
+  logic    [  VID_W-1:0] mem_sel;
+
+  logic                  arith_fire;
+  logic    [  VID_W-1:0] arith_fire_id;
+  logic                  arith_fire_last;
+  logic                  xl_fire;
+  logic    [  VID_W-1:0] xl_id;
+  logic                  xl_done;
+  logic    [  VID_W-1:0] xl_done_id;
+  logic                  mem_fire;
+  logic    [  VID_W-1:0] mem_id;
+  logic                  lw_gnt;
+  logic                  xl_idle;
+
+  jv_vseq_sb u_sb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_i          (alloc),
+      .alloc_id_i       (alloc_id),
+      .alloc_instr_i    (alloc_instr),
+      .alloc_relayout_i (alloc_relayout),
+      .arith_fire_i     (arith_fire),
+      .arith_id_i       (arith_fire_id),
+      .arith_last_i     (arith_fire_last),
+      .wb_valid_i       (arith.wb_valid),
+      .wb_id_i          (arith.wb_id),
+      .wb_last_i        (arith.wb_last),
+      .xl_fire_i        (xl_fire),
+      .xl_id_i          (xl_id),
+      .xl_done_i        (xl_done),
+      .xl_done_id_i     (xl_done_id),
+      .rl_done_i        (rl_done),
+      .rl_done_id_i     (rl_done_id),
+      .rl_done_reg_i    (rl_done_reg),
+      .mem_fire_i       (mem_fire),
+      .mem_id_i         (mem_id),
+      .lw_gnt_i         (lw_gnt),
+      .lw_id_i          (vmem.lw_id),
+      .lw_reg_i         (vmem.lw_reg),
+      .mem_done_i       (vmem.done_valid),
+      .mem_done_id_i    (vmem.done_id),
+      .chk_i            (vmem.chk_valid),
+      .entry_o          (entry),
+      .entry_valid_o    (entry_valid),
+      .entry_sent_o     (entry_sent),
+      .entry_issued_o   (entry_issued),
+      .entry_written_o  (entry_written),
+      .entry_rl_o       (entry_rl),
+      .busy_w_o         (busy_w),
+      .busy_r_o         (busy_r),
+      .busy_all_w_o     (busy_all_w),
+      .busy_all_r_o     (busy_all_r),
+      .arith_sel_valid_o(arith_sel_valid),
+      .arith_sel_o      (arith_sel),
+      .mem_sel_valid_o  (mem_sel_valid),
+      .mem_sel_o        (mem_sel)
+  );
+
+  // ==========================================================================
+  // Arithmetic issue
+  // ==========================================================================
+  jv_vseq_arith u_arith (
+      .sel_valid_i(arith_sel_valid),
+      .sel_i      (arith_sel),
+      .instr_i    (entry[arith_sel]),
+      .issued_i   (entry_issued[arith_sel]),
+      .written_i  (entry_written[arith_sel]),
+      .relayout_i (entry_rl[arith_sel]),
+      .busy_w_i   (busy_w[arith_sel]),
+      .busy_r_i   (busy_r[arith_sel]),
+      .uop_valid_o(arith.valid),
+      .uop_o      (arith.uop),
+      .uop_ready_i(arith.ready),
+      .fire_o     (arith_fire),
+      .fire_id_o  (arith_fire_id),
+      .fire_last_o(arith_fire_last)
+  );
+
+  // ==========================================================================
+  // Memory and cross-lane issue
+  // ==========================================================================
+  jv_vseq_mem u_mem (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .entry_i          (entry),
+      .entry_valid_i    (entry_valid),
+      .entry_rl_i       (entry_rl),
+      .busy_w_i         (busy_w),
+      .busy_r_i         (busy_r),
+      .busy_all_w_i     (busy_all_w),
+      .busy_all_r_i     (busy_all_r),
+      .arith_sel_valid_i(arith_sel_valid),
+      .arith_sel_i      (arith_sel),
+      .mem_sel_valid_i  (mem_sel_valid),
+      .mem_sel_i        (mem_sel),
+      .rl_valid_i       (rl_valid),
+      .rl_head_i        (rl_head),
+      .rl_pop_o         (rl_pop),
+      .vxl              (vxl),
+      .vmem             (vmem),
+      .xl_fire_o        (xl_fire),
+      .xl_id_o          (xl_id),
+      .xl_done_o        (xl_done),
+      .xl_done_id_o     (xl_done_id),
+      .rl_done_o        (rl_done),
+      .rl_done_id_o     (rl_done_id),
+      .rl_done_reg_o    (rl_done_reg),
+      .mem_fire_o       (mem_fire),
+      .mem_id_o         (mem_id),
+      .lw_gnt_o         (lw_gnt),
+      .xl_idle_o        (xl_idle)
+  );
+
+  // ==========================================================================
+  // Core status
+  // ==========================================================================
+  // Memory instructions still in the queue count as unsent and as committed
+  // remote work, so the core's order and drain rules see them
+  logic ld_queued;
+  logic st_queued;
+  logic noop_check;
+
+  always_comb begin
+    ld_queued = stage_load;
+    st_queued = stage_store;
+    for (int unsigned e = 0; e < SB_DEPTH; e++) begin
+      if (entry_valid[e] && !entry_sent[e]) begin
+        ld_queued = ld_queued || (entry[e].cls == CL_LOAD);
+        st_queued = st_queued || (entry[e].cls == CL_STORE);
+      end
+    end
+  end
+
+  // Nothing is processed, but the core still waits for the check result
+  assign noop_check = alloc && alloc_instr.noop && alloc_instr.cls inside {CL_LOAD, CL_STORE} &&
+                      !alloc_instr.range_ok;
+
+  assign disp.mem_done = (vmem.chk_valid && !vmem.chk_fault && !vmem.chk_trim) || noop_check;
+  assign disp.mem_fault = vmem.chk_valid && vmem.chk_fault;
+  assign disp.mem_fault_vstart = 64'(vmem.chk_vstart);
+  assign disp.mem_fault_addr = vmem.chk_addr;
+  assign disp.mem_fault_cause = vmem.chk_cause;
+  assign disp.mem_trim = vmem.chk_valid && !vmem.chk_fault && vmem.chk_trim;
+  assign disp.mem_new_vl = 64'(vmem.chk_vstart);
+  assign disp.xres_valid = vxl.xres_valid;
+  assign disp.xres = vxl.xres;
+  assign disp.vxsat_set = arith.vxsat;
+  assign disp.idle = queue_empty && (entry_valid == '0) && xl_idle && vmem.idle;
+  assign disp.vload_unsent = vmem.ld_unsent || ld_queued;
+  assign disp.vstore_unsent = vmem.st_unsent || st_queued;
+  assign disp.remote_below_limit = vmem.below_limit && !ld_queued && !st_queued;
+  assign disp.bus_err = vmem.bus_err;
+  assign disp.bus_err_addr = vmem.bus_err_addr;
+
+endmodule

@@ -1,0 +1,193 @@
+// ============================================================================
+// jv_vseq_mem.sv : Load-store and cross-lane command issue
+// ============================================================================
+
+module jv_vseq_mem
+  import jv_vec_pkg::*;
+  import jv_vseq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Scoreboard
+    input vinstr_t                entry_i          [SB_DEPTH],
+    input logic    [SB_DEPTH-1:0] entry_valid_i,
+    input logic    [ N_VREGS-1:0] entry_rl_i       [SB_DEPTH],
+    input logic    [ N_VREGS-1:0] busy_w_i         [SB_DEPTH],
+    input logic    [ N_VREGS-1:0] busy_r_i         [SB_DEPTH],
+    input logic    [ N_VREGS-1:0] busy_all_w_i,
+    input logic    [ N_VREGS-1:0] busy_all_r_i,
+    input logic                   arith_sel_valid_i,
+    input logic    [   VID_W-1:0] arith_sel_i,
+    input logic                   mem_sel_valid_i,
+    input logic    [   VID_W-1:0] mem_sel_i,
+
+    // Relayout queue
+    input  logic      rl_valid_i,
+    input  relayout_t rl_head_i,
+    output logic      rl_pop_o,
+
+    // Cross-lane unit
+    jv_vxl_if.seq vxl,
+
+    // Load-store unit
+    jv_vmem_if.seq vmem,
+
+    // Scoreboard events
+    output logic              xl_fire_o,
+    output logic [ VID_W-1:0] xl_id_o,
+    output logic              xl_done_o,
+    output logic [ VID_W-1:0] xl_done_id_o,
+    output logic              rl_done_o,
+    output logic [ VID_W-1:0] rl_done_id_o,
+    output logic [VREG_W-1:0] rl_done_reg_o,
+    output logic              mem_fire_o,
+    output logic [ VID_W-1:0] mem_id_o,
+    output logic              lw_gnt_o,
+    output logic              xl_idle_o
+);
+
+  // ==========================================================================
+  // Cross-lane command in flight
+  // ==========================================================================
+  logic              inflight_q;
+  logic              inflight_rl_q;
+  logic [VREG_W-1:0] inflight_reg_q;
+  logic              cmd_fire;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      inflight_q     <= 1'b0;
+      inflight_rl_q  <= 1'b0;
+      inflight_reg_q <= '0;
+    end else if (cmd_fire) begin
+      inflight_q     <= 1'b1;
+      inflight_rl_q  <= rl_pop_o;
+      inflight_reg_q <= rl_head_i.vreg;
+    end else if (vxl.done_valid) begin
+      inflight_q <= 1'b0;
+    end
+  end
+
+  assign xl_idle_o     = !inflight_q;
+  assign xl_done_o     = vxl.done_valid && !inflight_rl_q;
+  assign xl_done_id_o  = vxl.done_id;
+  assign rl_done_o     = vxl.done_valid && inflight_rl_q;
+  assign rl_done_id_o  = vxl.done_id;
+  assign rl_done_reg_o = inflight_reg_q;
+
+  // ==========================================================================
+  // Relayout and cross-lane instruction selection
+  // ==========================================================================
+  // A relayout rewrites its register in place, so it waits like a writer.
+  // It goes ahead of a cross-lane instruction because the queue holds
+  // relayouts in program order and younger instructions may wait on them.
+  // Relayouts of the instruction still in the dispatch stage run before it
+  // is allocated, against every entry in flight, so that a group larger
+  // than the relayout queue cannot stall its own allocation.
+  logic                  rl_ok;
+  logic                  rl_free;
+  logic                  xi_ok;
+  vinstr_t               xi;
+  logic    [N_VREGS-1:0] xi_src;
+  logic    [N_VREGS-1:0] xi_dst;
+
+  assign rl_free = entry_valid_i[rl_head_i.id] ?
+                   !busy_w_i[rl_head_i.id][rl_head_i.vreg] && !busy_r_i[rl_head_i.id][rl_head_i.vreg] :
+                   !busy_all_w_i[rl_head_i.vreg] && !busy_all_r_i[rl_head_i.vreg];
+  assign rl_ok = rl_valid_i && rl_free;
+
+  assign xi = entry_i[arith_sel_i];
+  assign xi_src = (xi.src1.used ? group_mask(
+      xi.src1.base, xi.src1.regs
+  ) : '0) | (xi.src2.used ? group_mask(
+      xi.src2.base, xi.src2.regs
+  ) : '0) | N_VREGS'(xi.v0_rd);
+  assign xi_dst = xi.dst.used ? group_mask(xi.dst.base, xi.dst.regs) : '0;
+
+  assign xi_ok = arith_sel_valid_i && (xi.cls == CL_XL) && (entry_rl_i[arith_sel_i] == '0) &&
+                 (((xi_src | xi_dst) & busy_w_i[arith_sel_i]) == '0) &&
+                 ((xi_dst & busy_r_i[arith_sel_i]) == '0);
+
+  always_comb begin
+    vxl.cmd       = '0;
+    vxl.cmd_valid = 1'b0;
+    rl_pop_o      = 1'b0;
+    if (!inflight_q && rl_ok) begin
+      vxl.cmd_valid  = 1'b1;
+      vxl.cmd.id     = rl_head_i.id;
+      vxl.cmd.op     = XOP_RELAYOUT;
+      vxl.cmd.sew    = rl_head_i.to_w;
+      vxl.cmd.from_w = rl_head_i.from_w;
+      vxl.cmd.regs   = CNT_W'(1);
+      vxl.cmd.vd     = rl_head_i.vreg;
+      vxl.cmd.vs2    = rl_head_i.vreg;
+      vxl.cmd.vm     = 1'b1;
+      rl_pop_o       = vxl.cmd_ready;
+    end else if (!inflight_q && xi_ok) begin
+      vxl.cmd_valid  = 1'b1;
+      vxl.cmd.id     = arith_sel_i;
+      vxl.cmd.op     = xi.xop;
+      vxl.cmd.sew    = xi.sew;
+      vxl.cmd.from_w = xi.dst_copy ? xi.src2.lay : xi.sew;
+      vxl.cmd.regs   = xi.xregs;
+      vxl.cmd.vd     = xi.dst.base;
+      vxl.cmd.vs1    = xi.src1.base;
+      vxl.cmd.vs2    = xi.src2.base;
+      vxl.cmd.vm     = xi.vm;
+      vxl.cmd.vl     = xi.vl;
+      vxl.cmd.vstart = xi.vstart;
+      vxl.cmd.vlmax  = xi.vlmax;
+      vxl.cmd.scalar = xi.scalar;
+    end
+  end
+
+  assign cmd_fire  = vxl.cmd_valid && vxl.cmd_ready;
+  assign xl_fire_o = cmd_fire && !rl_pop_o;
+  assign xl_id_o   = arith_sel_i;
+
+  // ==========================================================================
+  // Memory commands, program order
+  // ==========================================================================
+  vinstr_t mi;
+
+  assign mi = entry_i[mem_sel_i];
+
+  always_comb begin
+    vmem.cmd           = '0;
+    vmem.cmd.id        = mem_sel_i;
+    vmem.cmd.store     = mi.store;
+    vmem.cmd.mode      = mi.mode;
+    vmem.cmd.ff        = mi.ff;
+    vmem.cmd.nf        = mi.nf;
+    vmem.cmd.eew       = mi.eew;
+    vmem.cmd.sew       = mi.sew;
+    vmem.cmd.data_regs = mi.data_regs;
+    vmem.cmd.idx_regs  = mi.idx_regs;
+    vmem.cmd.vd        = mi.store ? mi.srcd.base : mi.dst.base;
+    vmem.cmd.vs2       = mi.src2.base;
+    vmem.cmd.vm        = mi.vm;
+    vmem.cmd.vl        = mi.vl;
+    vmem.cmd.vstart    = mi.vstart;
+    vmem.cmd.base      = mi.scalar;
+    vmem.cmd.stride    = mi.stride;
+    vmem.cmd.range_ok  = mi.range_ok;
+    vmem.cmd.pc        = mi.pc;
+  end
+
+  // The unit latches v0 with the command, so a masked access waits for v0
+  assign vmem.cmd_valid = mem_sel_valid_i && (entry_rl_i[mem_sel_i] == '0) &&
+                          !(mi.v0_rd && busy_w_i[mem_sel_i][0]);
+  assign mem_fire_o = vmem.cmd_valid && vmem.cmd_ready;
+  assign mem_id_o = mem_sel_i;
+
+  // ==========================================================================
+  // Register grants
+  // ==========================================================================
+  assign vmem.lw_gnt = vmem.lw_req && !busy_w_i[vmem.lw_id][vmem.lw_reg] &&
+                       !busy_r_i[vmem.lw_id][vmem.lw_reg];
+  assign vmem.sr_gnt = vmem.sr_req && !busy_w_i[vmem.sr_id][vmem.sr_reg];
+  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[vmem.ix_id][vmem.ix_reg];
+  assign lw_gnt_o = vmem.lw_gnt;
+
+endmodule

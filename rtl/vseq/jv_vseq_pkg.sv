@@ -1,0 +1,117 @@
+// ============================================================================
+// jv_vseq_pkg.sv : Vector sequencer decoded instruction types
+// ============================================================================
+
+package jv_vseq_pkg;
+
+  import jv_vec_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int unsigned RL_DEPTH = 8;
+  localparam int unsigned CNT_W = 4;
+
+  // ==========================================================================
+  // Decoded instruction
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    CL_ARITH = 2'd0,
+    CL_XL    = 2'd1,
+    CL_LOAD  = 2'd2,
+    CL_STORE = 2'd3
+  } vclass_e;
+
+  // A register group as the instruction touches it. lay is the layout the
+  // instruction reads or writes it at; regs counts registers (1 to 8).
+  typedef struct packed {
+    logic              used;
+    logic [VREG_W-1:0] base;
+    logic [CNT_W-1:0]  regs;
+    ew_e               lay;
+  } vgroup_t;
+
+  // Groups: src1 is vs1, src2 is vs2 or the index group, srcd is the old
+  // destination (accumulator, mask read-modify-write) or store data, dst is
+  // the destination.
+  typedef struct packed {
+    vclass_e cls;
+    logic    noop;
+    logic    known;
+    logic    xres;
+    vgroup_t src1;
+    vgroup_t src2;
+    vgroup_t srcd;
+    vgroup_t dst;
+    logic    v0_rd;
+    logic    dst_partial;
+    logic    dst_copy;
+    logic    chain_wr;
+
+    // Lane micro-op template
+    lop_e       op;
+    ew_e        sew;
+    ow_e        a_w;
+    ow_e        d_w;
+    ew_e        act_w;
+    logic       b_scalar;
+    logic       c_used;
+    logic       mask_operand;
+    logic       vm;
+    logic       narrow;
+    logic       mask_rmw;
+    logic [1:0] lg_uops;
+    logic [1:0] sh1;
+    logic [1:0] sh2;
+    logic [1:0] shd;
+    logic [1:0] vxrm;
+
+    // Cross-lane command
+    xop_e             xop;
+    logic [CNT_W-1:0] xregs;
+    logic [VL_W-1:0]  vlmax;
+
+    // Memory command
+    logic             store;
+    vmode_e           mode;
+    logic             ff;
+    logic [2:0]       nf;
+    ew_e              eew;
+    logic [CNT_W-1:0] data_regs;
+    logic [CNT_W-1:0] idx_regs;
+    logic             range_ok;
+
+    // Operands
+    logic [VL_W-1:0] vl;
+    logic [VL_W-1:0] vstart;
+    logic [63:0]     scalar;
+    logic [63:0]     stride;
+    logic [63:0]     pc;
+  } vinstr_t;
+
+  // Relayout of one register on behalf of instruction id
+  typedef struct packed {
+    logic [VID_W-1:0]  id;
+    logic [VREG_W-1:0] vreg;
+    ew_e               from_w;
+    ew_e               to_w;
+  } relayout_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Registers base .. base + regs - 1, wrapping at 32
+  function automatic logic [N_VREGS-1:0] group_mask(logic [VREG_W-1:0] base,
+                                                    logic [CNT_W-1:0] regs);
+    logic [2*N_VREGS-1:0] wide;
+    logic [  N_VREGS-1:0] run;
+    run  = N_VREGS'((33'd1 << regs) - 33'd1);
+    wide = {{N_VREGS{1'b0}}, run} << base;
+    return wide[N_VREGS-1:0] | wide[2*N_VREGS-1:N_VREGS];
+  endfunction
+
+  function automatic logic [CNT_W-1:0] min_regs(logic [CNT_W-1:0] a, logic [CNT_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+endpackage

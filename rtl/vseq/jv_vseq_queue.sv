@@ -1,0 +1,258 @@
+// ============================================================================
+// jv_vseq_queue.sv : Dispatch stage, layout tags and relayout queue
+// ============================================================================
+
+module jv_vseq_queue
+  import jv_vec_pkg::*;
+  import jv_vseq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core dispatch
+    input  logic        disp_valid_i,
+    output logic        disp_ready_o,
+    input  logic [31:0] disp_instr_i,
+    input  logic [63:0] disp_pc_i,
+    input  logic [ 4:0] disp_vtype_i,
+    input  logic [63:0] disp_vl_i,
+    input  logic [63:0] disp_vstart_i,
+    input  logic [ 1:0] disp_vxrm_i,
+    input  logic [63:0] disp_rs1_i,
+    input  logic [63:0] disp_rs2_i,
+    input  logic        disp_range_ok_i,
+
+    // Scoreboard allocation, ids in dispatch order
+    input  logic    [SB_DEPTH-1:0] entry_busy_i,
+    output logic                   alloc_o,
+    output logic    [   VID_W-1:0] alloc_id_o,
+    output vinstr_t                alloc_instr_o,
+    output logic    [ N_VREGS-1:0] alloc_relayout_o,
+
+    // Relayouts waiting for the cross-lane unit
+    output logic                   rl_valid_o,
+    output relayout_t              rl_head_o,
+    input  logic                   rl_pop_i,
+    input  logic                   rl_done_i,
+    input  logic      [ VID_W-1:0] rl_done_id_i,
+    input  logic      [VREG_W-1:0] rl_done_reg_i,
+
+    output logic stage_load_o,
+    output logic stage_store_o,
+    output logic empty_o
+);
+
+  // ==========================================================================
+  // Dispatch stage
+  // ==========================================================================
+  logic               stage_valid_q;
+  logic [       31:0] stage_instr_q;
+  logic [       63:0] stage_pc_q;
+  logic [        4:0] stage_vtype_q;
+  logic [       63:0] stage_vl_q;
+  logic [       63:0] stage_vstart_q;
+  logic [        1:0] stage_vxrm_q;
+  logic [       63:0] stage_rs1_q;
+  logic [       63:0] stage_rs2_q;
+  logic               stage_range_ok_q;
+  logic [N_VREGS-1:0] stage_rl_q;
+
+  logic               accept;
+  logic               advance;
+  logic [N_VREGS-1:0] rl_finished;
+  logic [  VID_W-1:0] alloc_id_q;
+
+  assign disp_ready_o = !stage_valid_q || advance;
+  assign accept       = disp_valid_i && disp_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (accept) begin
+      stage_valid_q <= 1'b1;
+    end else if (advance) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      stage_instr_q    <= disp_instr_i;
+      stage_pc_q       <= disp_pc_i;
+      stage_vtype_q    <= disp_vtype_i;
+      stage_vl_q       <= disp_vl_i;
+      stage_vstart_q   <= disp_vstart_i;
+      stage_vxrm_q     <= disp_vxrm_i;
+      stage_rs1_q      <= disp_rs1_i;
+      stage_rs2_q      <= disp_rs2_i;
+      stage_range_ok_q <= disp_range_ok_i;
+    end
+  end
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+  vinstr_t decoded;
+
+  jv_vseq_decode u_decode (
+      .instr_i   (stage_instr_q),
+      .vtype_i   (stage_vtype_q),
+      .vl_i      (stage_vl_q),
+      .vstart_i  (stage_vstart_q),
+      .vxrm_i    (stage_vxrm_q),
+      .rs1_i     (stage_rs1_q),
+      .rs2_i     (stage_rs2_q),
+      .pc_i      (stage_pc_q),
+      .range_ok_i(stage_range_ok_q),
+      .instr_o   (decoded)
+  );
+
+  // ==========================================================================
+  // Layout tags
+  // ==========================================================================
+  ew_e     tag_q    [N_VREGS];
+
+  // Whole-register moves and stores take the layout of their first source
+  // register. A mask-layout store source is first brought to bytes.
+  ew_e     copy_lay;
+  vinstr_t shaped;
+
+  always_comb begin
+    copy_lay = tag_q[decoded.src2.base];
+    shaped   = decoded;
+    if (decoded.dst_copy) begin
+      shaped.src2.lay = copy_lay;
+      shaped.dst.lay  = copy_lay;
+      shaped.sew      = copy_lay;
+    end
+    if (decoded.cls == CL_STORE && decoded.mode == VM_WHOLE) begin
+      shaped.srcd.lay = (tag_q[decoded.srcd.base] == EW_1) ? EW_8 : tag_q[decoded.srcd.base];
+      shaped.eew      = shaped.srcd.lay;
+    end
+  end
+
+  // Registers read at another layout, or written in part at another layout
+  logic [N_VREGS-1:0] need;
+  ew_e                want [N_VREGS];
+
+  function automatic logic in_group(logic used, logic [VREG_W-1:0] base, logic [CNT_W-1:0] regs,
+                                    logic [VREG_W-1:0] r);
+    logic [VREG_W-1:0] offset;
+    offset = r - base;
+    return used && ({1'b0, offset} < (VREG_W + 1)'(regs));
+  endfunction
+
+  always_comb begin
+    for (int unsigned r = 0; r < N_VREGS; r++) begin
+      want[r] = tag_q[r];
+      if (in_group(
+              shaped.dst.used, shaped.dst.base, shaped.dst.regs, VREG_W'(r)
+          ) && shaped.dst_partial)
+        want[r] = shaped.dst.lay;
+      if (in_group(shaped.srcd.used, shaped.srcd.base, shaped.srcd.regs, VREG_W'(r)))
+        want[r] = shaped.srcd.lay;
+      if (in_group(shaped.src1.used, shaped.src1.base, shaped.src1.regs, VREG_W'(r)))
+        want[r] = shaped.src1.lay;
+      if (in_group(shaped.src2.used, shaped.src2.base, shaped.src2.regs, VREG_W'(r)))
+        want[r] = shaped.src2.lay;
+      if (r == 0 && shaped.v0_rd) want[r] = EW_1;
+      need[r] = stage_valid_q && !shaped.noop && (want[r] != tag_q[r]);
+    end
+  end
+
+  // ==========================================================================
+  // Relayout pushes, one register per cycle
+  // ==========================================================================
+  logic                   entry_free;
+  logic                   rl_push;
+  logic                   rl_full;
+  logic      [VREG_W-1:0] rl_reg;
+  relayout_t              rl_new;
+
+  assign entry_free = !entry_busy_i[alloc_id_q];
+
+  always_comb begin
+    rl_reg = '0;
+    for (int r = N_VREGS - 1; r >= 0; r--) begin
+      if (need[r]) rl_reg = VREG_W'(r);
+    end
+  end
+
+  assign rl_push       = stage_valid_q && entry_free && (need != '0) && !rl_full;
+  assign rl_new.id     = alloc_id_q;
+  assign rl_new.vreg   = rl_reg;
+  assign rl_new.from_w = tag_q[rl_reg];
+  assign rl_new.to_w   = want[rl_reg];
+
+  logic rl_ready;
+
+  // The fill level is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  jv_fifo #(
+      .WIDTH($bits(relayout_t)),
+      .DEPTH(RL_DEPTH)
+  ) u_rl_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rl_push),
+      .push_ready_o(rl_ready),
+      .push_data_i (rl_new),
+      .pop_valid_o (rl_valid_o),
+      .pop_ready_i (rl_pop_i),
+      .pop_data_o  (rl_head_o),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rl_full          = !rl_ready;
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  assign advance          = stage_valid_q && entry_free && (need == '0);
+  assign alloc_o          = advance;
+  assign alloc_id_o       = alloc_id_q;
+  assign alloc_instr_o    = shaped;
+  assign alloc_relayout_o = stage_rl_q & ~rl_finished;
+
+  // A relayout can complete before its instruction is allocated
+  always_comb begin
+    rl_finished = '0;
+    if (rl_done_i && rl_done_id_i == alloc_id_q) rl_finished[rl_done_reg_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alloc_id_q <= '0;
+      stage_rl_q <= '0;
+    end else begin
+      if (advance) begin
+        alloc_id_q <= alloc_id_q + 1'b1;
+        stage_rl_q <= '0;
+      end else begin
+        stage_rl_q <= (stage_rl_q & ~rl_finished) | (N_VREGS'(rl_push) << rl_reg);
+      end
+    end
+  end
+
+  // Tags follow program order: a relayout sets its register at the push, the
+  // destination group is set when the instruction is allocated
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned r = 0; r < N_VREGS; r++) tag_q[r] <= EW_8;
+    end else begin
+      if (rl_push) tag_q[rl_reg] <= want[rl_reg];
+      if (advance && !shaped.noop && shaped.dst.used) begin
+        for (int unsigned r = 0; r < N_VREGS; r++) begin
+          if (in_group(shaped.dst.used, shaped.dst.base, shaped.dst.regs, VREG_W'(r)))
+            tag_q[r] <= shaped.dst.lay;
+        end
+      end
+    end
+  end
+
+  assign stage_load_o  = stage_valid_q && (decoded.cls == CL_LOAD);
+  assign stage_store_o = stage_valid_q && (decoded.cls == CL_STORE);
+  assign empty_o       = !stage_valid_q && !rl_valid_o;
+
+endmodule
