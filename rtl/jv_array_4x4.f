@@ -6,4 +6,7 @@
 -f rtl/core/core.f
 -f rtl/sysport/sysport.f
 -f rtl/partctrl/partctrl.f
+-f rtl/sync/sync.f
+-f rtl/vlane/vlane.f
+-f rtl/vseq/vseq.f
 -f rtl/top/top.f

@@ -7,11 +7,11 @@ module jv_ni_chk
   import jv_ni_pkg::*;
 #(
     parameter int unsigned MESH_COLS = 4,
-    parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned NODE      = 0
+    parameter int unsigned MESH_ROWS = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [NODE_W-1:0] node_i,
 
     // Requester ports, flattened
     input logic    [N_PORTS-1:0]                  req_valid,
@@ -220,7 +220,7 @@ module jv_ni_chk
           assert (tx_head_fields.epoch == epoch)
           else $error("jv_ni: stale epoch in request");
           a_source :
-          assert (tx_head_fields.src.node == NODE_W'(NODE) && tx_head_fields.src.ep == EP_TILE)
+          assert (tx_head_fields.src.node == node_i && tx_head_fields.src.ep == EP_TILE)
           else $error("jv_ni: wrong source in request");
           a_vc :
           assert (tx_vc == req_vc(tx_dst))
@@ -338,11 +338,11 @@ endmodule
 
 bind jv_ni jv_ni_chk #(
     .MESH_COLS(MESH_COLS),
-    .MESH_ROWS(MESH_ROWS),
-    .NODE     (NODE)
+    .MESH_ROWS(MESH_ROWS)
 ) u_ni_chk (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
+    .node_i    (node_i),
     .req_valid (u_req.req_valid_i),
     .req_ready (u_req.req_ready_o),
     .req_op    (u_req.req_op_i),

@@ -68,7 +68,14 @@ module jv_sys_port_chk (
     input jv_pkg::rsp_pl_t       rsp_payload,
     input logic            [1:0] rsp_credit,
     input logic                  dma_req_valid,
-    input logic                  dma_rsp_valid
+    input logic                  dma_req_head,
+    input jv_pkg::req_pl_t       dma_req_payload,
+    input logic                  dma_rsp_valid,
+    input logic                  dma_rsp_tail,
+    input jv_pkg::rsp_pl_t       dma_rsp_payload,
+    input logic                  dma_step_take,
+    input logic            [1:0] dma_step_chan,
+    input logic            [3:0] dma_hold
 );
 
   import jv_pkg::*;
@@ -116,17 +123,63 @@ module jv_sys_port_chk (
                                   m_axi_arburst, m_axi_arcache, m_axi_arprot}
   ));
 
-  // Bursts are INCR of 32-byte beats, at most two beats, never across 64 bytes
+  // Tile bursts are INCR of 32-byte beats, at most two beats, never across
+  // 64 bytes. DMA bursts (IDs 12 to 15) are whole 64-byte words, at most 16
+  // beats, inside one 4 KiB page.
   a_ar_shape :
   assert property (
-    m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01 && m_axi_arlen <= 8'd1
+    m_axi_arvalid && m_axi_arid < 4'd12 |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01 && m_axi_arlen <= 8'd1
                       && m_axi_araddr[4:0] == '0 && (m_axi_arlen == '0 || m_axi_araddr[5] == 1'b0)
   );
   a_aw_shape :
   assert property (
-    m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 && m_axi_awlen <= 8'd1
+    m_axi_awvalid && m_axi_awid < 4'd12 |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 && m_axi_awlen <= 8'd1
                       && m_axi_awaddr[4:0] == '0 && (m_axi_awlen == '0 || m_axi_awaddr[5] == 1'b0)
   );
+
+  a_ar_dma_shape :
+  assert property (
+    m_axi_arvalid && m_axi_arid >= 4'd12 |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01
+      && m_axi_arlen <= 8'd15 && m_axi_arlen[0] && m_axi_araddr[5:0] == '0
+      && {1'b0, m_axi_araddr[11:6]} + {3'd0, m_axi_arlen[4:1]} <= 7'd63
+  );
+  a_aw_dma_shape :
+  assert property (
+    m_axi_awvalid && m_axi_awid >= 4'd12 |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01
+      && m_axi_awlen <= 8'd15 && m_axi_awlen[0] && m_axi_awaddr[5:0] == '0
+      && {1'b0, m_axi_awaddr[11:6]} + {3'd0, m_axi_awlen[4:1]} <= 7'd63
+  );
+
+  // ==========================================================================
+  // Outstanding transactions and W after AW
+  // ==========================================================================
+  int unsigned axi_out;
+  int unsigned aw_seen;
+  int unsigned w_bursts;
+  logic        aw_take;
+  logic        w_take;
+
+  assign aw_take = m_axi_awvalid && m_axi_awready;
+  assign w_take  = m_axi_wvalid && m_axi_wready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      axi_out  <= 0;
+      aw_seen  <= 0;
+      w_bursts <= 0;
+    end else begin
+      axi_out <= axi_out + int'(aw_take) + int'(m_axi_arvalid && m_axi_arready)
+                 - int'(m_axi_bvalid && m_axi_bready)
+                 - int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      aw_seen <= aw_seen + int'(aw_take);
+      w_bursts <= w_bursts + int'(w_take && m_axi_wlast);
+    end
+  end
+
+  a_outstanding :
+  assert property (axi_out <= 16);
+  a_w_after_aw :
+  assert property (w_take |-> aw_seen + int'(aw_take) > w_bursts);
 
   // ==========================================================================
   // WLAST and the order table, observed on the AXI ports
@@ -219,7 +272,7 @@ module jv_sys_port_chk (
   end
 
   a_w_burst_len :
-  assert property (m_axi_wvalid |-> m_axi_wlast || w_beats == 0);
+  assert property (m_axi_wvalid |-> w_beats < 16);
 
   // ==========================================================================
   // One response per request on the mesh
@@ -289,11 +342,40 @@ module jv_sys_port_chk (
   a_rsp_beats :
   assert property (rsp_valid && rsp_head && !rsp_tail |-> rsp_payload.beat == 2'd0);
 
-  // The DMA side is idle until the DMA engine exists
-  a_dma_req_idle :
-  assert property (!dma_req_valid);
-  a_dma_rsp_none :
-  assert property (!dma_rsp_valid);
+  // ==========================================================================
+  // DMA tags and holds
+  // ==========================================================================
+  logic      [31:0] dma_pending;
+  req_head_t        dma_hd;
+
+  assign dma_hd = req_head_t'(dma_req_payload.data);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dma_pending <= '0;
+    end else begin
+      if (dma_req_valid && dma_req_head) begin
+        a_dma_tag_unique :
+        assert (!dma_pending[dma_hd.tag])
+        else $error("DMA request reuses tag %0d", dma_hd.tag);
+      end
+      if (dma_rsp_valid && dma_rsp_tail) begin
+        a_dma_rsp_has_req :
+        assert (dma_pending[dma_rsp_payload.tag])
+        else $error("DMA response for tag %0d without a request", dma_rsp_payload.tag);
+      end
+      for (int unsigned t = 0; t < 32; t++) begin
+        if (dma_req_valid && dma_req_head && dma_hd.tag == 5'(t)) begin
+          dma_pending[t] <= 1'b1;
+        end else if (dma_rsp_valid && dma_rsp_tail && dma_rsp_payload.tag == 5'(t)) begin
+          dma_pending[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_dma_no_held_start :
+  assert property (dma_step_take |-> !dma_hold[dma_step_chan]);
 
   // ==========================================================================
   // AXI4-Lite
@@ -348,64 +430,71 @@ module jv_sys_port_chk (
 endmodule
 
 bind jv_sys_port jv_sys_port_chk u_sys_port_chk (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .m_axi_awvalid (m_axi_awvalid),
-    .m_axi_awready (m_axi_awready),
-    .m_axi_awid    (m_axi_awid),
-    .m_axi_awaddr  (m_axi_awaddr),
-    .m_axi_awlen   (m_axi_awlen),
-    .m_axi_awsize  (m_axi_awsize),
-    .m_axi_awburst (m_axi_awburst),
-    .m_axi_awcache (m_axi_awcache),
-    .m_axi_awprot  (m_axi_awprot),
-    .m_axi_wvalid  (m_axi_wvalid),
-    .m_axi_wready  (m_axi_wready),
-    .m_axi_wdata   (m_axi_wdata),
-    .m_axi_wstrb   (m_axi_wstrb),
-    .m_axi_wlast   (m_axi_wlast),
-    .m_axi_bvalid  (m_axi_bvalid),
-    .m_axi_bready  (m_axi_bready),
-    .m_axi_bid     (m_axi_bid),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .m_axi_arcache (m_axi_arcache),
-    .m_axi_arprot  (m_axi_arprot),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_rid     (m_axi_rid),
-    .m_axi_rlast   (m_axi_rlast),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .req_valid     (req_in.valid),
-    .req_head      (req_in.head),
-    .req_payload   (req_in.payload),
-    .req_credit    (req_in.credit),
-    .req_push      (u_req_rx.buf_push),
-    .req_push_ready(u_req_rx.buf_push_ready),
-    .rsp_valid     (rsp_out.valid),
-    .rsp_vc        (rsp_out.vc),
-    .rsp_head      (rsp_out.head),
-    .rsp_tail      (rsp_out.tail),
-    .rsp_dst       (rsp_out.dst),
-    .rsp_payload   (rsp_out.payload),
-    .rsp_credit    (rsp_out.credit),
-    .dma_req_valid (req_out.valid),
-    .dma_rsp_valid (rsp_in.valid)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .m_axi_awvalid  (m_axi_awvalid),
+    .m_axi_awready  (m_axi_awready),
+    .m_axi_awid     (m_axi_awid),
+    .m_axi_awaddr   (m_axi_awaddr),
+    .m_axi_awlen    (m_axi_awlen),
+    .m_axi_awsize   (m_axi_awsize),
+    .m_axi_awburst  (m_axi_awburst),
+    .m_axi_awcache  (m_axi_awcache),
+    .m_axi_awprot   (m_axi_awprot),
+    .m_axi_wvalid   (m_axi_wvalid),
+    .m_axi_wready   (m_axi_wready),
+    .m_axi_wdata    (m_axi_wdata),
+    .m_axi_wstrb    (m_axi_wstrb),
+    .m_axi_wlast    (m_axi_wlast),
+    .m_axi_bvalid   (m_axi_bvalid),
+    .m_axi_bready   (m_axi_bready),
+    .m_axi_bid      (m_axi_bid),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (m_axi_arid),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_arsize   (m_axi_arsize),
+    .m_axi_arburst  (m_axi_arburst),
+    .m_axi_arcache  (m_axi_arcache),
+    .m_axi_arprot   (m_axi_arprot),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rid      (m_axi_rid),
+    .m_axi_rlast    (m_axi_rlast),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .req_valid      (req_in.valid),
+    .req_head       (req_in.head),
+    .req_payload    (req_in.payload),
+    .req_credit     (req_in.credit),
+    .req_push       (u_req_rx.buf_push),
+    .req_push_ready (u_req_rx.buf_push_ready),
+    .rsp_valid      (rsp_out.valid),
+    .rsp_vc         (rsp_out.vc),
+    .rsp_head       (rsp_out.head),
+    .rsp_tail       (rsp_out.tail),
+    .rsp_dst        (rsp_out.dst),
+    .rsp_payload    (rsp_out.payload),
+    .rsp_credit     (rsp_out.credit),
+    .dma_req_valid  (req_out.valid),
+    .dma_req_head   (req_out.head),
+    .dma_req_payload(req_out.payload),
+    .dma_rsp_valid  (rsp_in.valid),
+    .dma_rsp_tail   (rsp_in.tail),
+    .dma_rsp_payload(rsp_in.payload),
+    .dma_step_take  (u_dma_regs.step_take),
+    .dma_step_chan  (u_dma_regs.pick),
+    .dma_hold       (ctrl.dma_hold)
 );

@@ -271,6 +271,33 @@ package jv_pkg;
   localparam int unsigned TSTAT_RESET    = 2;
   localparam int unsigned TSTAT_PWR_LSB  = 4;
 
+  // Partition registers: blocks per partition at REG_PART_BASE
+  localparam int unsigned         PART_REG_STRIDE   = 64;
+  localparam logic [5:0]          PREG_CTRL         = 6'h00;
+  localparam logic [5:0]          PREG_MEMBERS      = 6'h04;
+  localparam logic [5:0]          PREG_BANKS0       = 6'h08;
+  localparam logic [5:0]          PREG_BANKS1       = 6'h0C;
+  localparam logic [5:0]          PREG_DRAM_LO      = 6'h10;
+  localparam logic [5:0]          PREG_DRAM_HI      = 6'h14;
+  localparam logic [REG_AW-1:0]   REG_TILE_CFG      = 16'h2400;
+  localparam logic [REG_AW-1:0]   REG_COMMIT        = 16'h2800;
+  localparam logic [REG_AW-1:0]   REG_PART_STATUS   = 16'h2804;
+  localparam logic [REG_AW-1:0]   REG_DRAIN_TIMEOUT = 16'h2808;
+  localparam logic [REG_AW-1:0]   REG_PWR_TIMEOUT   = 16'h280C;
+  localparam logic [REG_AW-1:0]   REG_SHADOW_LOAD   = 16'h2810;
+  localparam logic [REG_AW-1:0]   REG_ABORT         = 16'h2814;
+
+  // Commit results in PART_STATUS
+  typedef enum logic [2:0] {
+    PRES_OK            = 3'd0,
+    PRES_INVALID       = 3'd1,
+    PRES_BUSY          = 3'd2,
+    PRES_DRAIN_TIMEOUT = 3'd3,
+    PRES_PWR_TIMEOUT   = 3'd4,
+    PRES_GATE_TIMEOUT  = 3'd5,
+    PRES_ABORTED       = 3'd6
+  } part_result_e;
+
   // Interrupt status bits
   localparam int unsigned IRQ_PART_DONE = 0;
   localparam int unsigned IRQ_PART_ERR  = 1;

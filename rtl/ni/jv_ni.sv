@@ -7,11 +7,11 @@ module jv_ni
   import jv_ni_pkg::*;
 #(
     parameter int unsigned MESH_COLS = 4,
-    parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned NODE      = 0
+    parameter int unsigned MESH_ROWS = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [NODE_W-1:0] node_i,
 
     jv_mem_if.ni icache,
     jv_mem_if.ni lsu,
@@ -98,11 +98,11 @@ module jv_ni
 
   jv_ni_req #(
       .MESH_COLS(MESH_COLS),
-      .MESH_ROWS(MESH_ROWS),
-      .NODE     (NODE)
+      .MESH_ROWS(MESH_ROWS)
   ) u_req (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .node_i       (node_i),
       .req_valid_i  (req_valid),
       .req_ready_o  (req_ready),
       .req_op_i     (req_op),

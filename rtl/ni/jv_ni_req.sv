@@ -8,11 +8,11 @@ module jv_ni_req
 #(
     parameter int unsigned MESH_COLS = 4,
     parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned NODE      = 0,
     parameter int unsigned INJ_DEPTH = 4
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [NODE_W-1:0] node_i,
 
     // Requesters, one 64-byte word image each
     input  logic  [N_PORTS-1:0]                  req_valid_i,
@@ -56,7 +56,6 @@ module jv_ni_req
   localparam int unsigned  WORD_W    = 15;
   localparam int unsigned  SPAN_W    = 4;
 
-  localparam logic [NODE_W-1:0] OWN_NODE  = NODE_W'(NODE);
   localparam logic [NODE_W-1:0] SYNC_NODE = NODE_W'(NODES - 1);
   // verilog_format: on
 
@@ -260,7 +259,7 @@ module jv_ni_req
     head.epoch = epoch_i;
     head.part  = cfg_i.part;
     head.tag   = tag_encode(s1_port_q, s1_idx_q);
-    head.src   = '{node: OWN_NODE, ep: EP_TILE};
+    head.src   = '{node: node_i, ep: EP_TILE};
     head.size  = s1_size_q;
     head.op    = s1_op_q;
     if (in_sync) begin

@@ -17,6 +17,19 @@ package jv_sys_pkg;
   localparam int unsigned BEAT_W = AXI_DW;
   localparam int unsigned BEAT_STRB = AXI_DW / 8;
 
+  // DMA
+  localparam int unsigned N_DMA = 4;
+  localparam int unsigned DMA_CHAN_W = 2;
+  localparam int unsigned DMA_ID_BASE = 12;
+  localparam int unsigned DMA_BURST_WORDS = 8;
+  localparam int unsigned DMA_WORDS_W = 16;
+  localparam int unsigned DRAM_WORD_W = 32 - WORD_OFS_W;
+  localparam int unsigned SMEM_WORD_W = 15;
+  localparam logic [2:0] DMA_CAUSE_NONE = 3'd0;
+  localparam logic [2:0] DMA_CAUSE_BOUNDS = 3'd1;
+  localparam logic [2:0] DMA_CAUSE_AXI = 3'd2;
+  localparam logic [2:0] DMA_CAUSE_BANK = 3'd3;
+
   // ==========================================================================
   // Types
   // ==========================================================================
@@ -34,5 +47,24 @@ package jv_sys_pkg;
     size_e                 size;
     logic [WORD_OFS_W-1:0] offset;
   } rsp_info_t;
+
+  // One DMA burst as handed to the mover
+  typedef struct packed {
+    logic [DMA_CHAN_W-1:0]            chan;
+    logic                             to_dram;
+    logic [PART_W-1:0]                part;
+    logic [AXI_AW-1:0]                addr;
+    logic [DRAM_WORD_W-1:0]           dram_word;
+    logic [SMEM_WORD_W-1:0]           shared_word;
+    logic [3:0]                       words;
+    logic [2:0]                       bank_log2;
+    logic [MAX_NODES-1:0][BANK_W-1:0] bank_list;
+  } dma_step_t;
+
+  typedef struct packed {
+    logic [DMA_CHAN_W-1:0] chan;
+    logic [2:0]            cause;
+    logic [31:0]           err_addr;
+  } dma_result_t;
 
 endpackage

@@ -71,10 +71,12 @@ module jv_sys_port #(
     output logic [  jv_pkg::AXIL_DW-1:0] s_axil_rdata,
     output logic [                  1:0] s_axil_rresp,
 
-    // Partition controller
+    // Partition controller and sync unit
            jv_reg_if.manager        part_reg,
+           jv_reg_if.manager        mbox_reg,
            jv_sys_ctrl_if.sys       ctrl,
     input  logic              [1:0] part_irq_i,
+    input  logic                    mbox_irq_i,
     output logic                    irq_o
 );
 
@@ -109,6 +111,25 @@ module jv_sys_port #(
       .pkt_o      (pkt)
   );
 
+  // Tile side of the AXI merge
+  logic                t_arvalid;
+  logic                t_arready;
+  logic [AXI_ID_W-1:0] t_arid;
+  logic [  AXI_AW-1:0] t_araddr;
+  logic [         7:0] t_arlen;
+  logic                t_rvalid;
+  logic                t_awvalid;
+  logic                t_awready;
+  logic [AXI_ID_W-1:0] t_awid;
+  logic [  AXI_AW-1:0] t_awaddr;
+  logic [         7:0] t_awlen;
+  logic                t_wvalid;
+  logic                t_wready;
+  logic [  AXI_DW-1:0] t_wdata;
+  logic [AXI_DW/8-1:0] t_wstrb;
+  logic                t_wlast;
+  logic                t_bvalid;
+
   jv_sys_dram u_dram (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -127,34 +148,34 @@ module jv_sys_port #(
       .ex_done_o    (ex_done),
       .ex_info_o    (ex_info),
       .ex_release_i (ex_release),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awvalid(t_awvalid),
+      .m_axi_awready(t_awready),
+      .m_axi_awid   (t_awid),
+      .m_axi_awaddr (t_awaddr),
+      .m_axi_awlen  (t_awlen),
       .m_axi_awsize (m_axi_awsize),
       .m_axi_awburst(m_axi_awburst),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_wvalid (t_wvalid),
+      .m_axi_wready (t_wready),
+      .m_axi_wdata  (t_wdata),
+      .m_axi_wstrb  (t_wstrb),
+      .m_axi_wlast  (t_wlast),
+      .m_axi_bvalid (t_bvalid),
       .m_axi_bready (m_axi_bready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arvalid(t_arvalid),
+      .m_axi_arready(t_arready),
+      .m_axi_arid   (t_arid),
+      .m_axi_araddr (t_araddr),
+      .m_axi_arlen  (t_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
-      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rvalid (t_rvalid),
       .m_axi_rready (m_axi_rready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
@@ -183,6 +204,9 @@ module jv_sys_port #(
   // ==========================================================================
   // Host registers
   // ==========================================================================
+  jv_reg_if dma_reg ();
+  logic dma_irq;
+
   jv_sys_regs #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS)
@@ -209,47 +233,165 @@ module jv_sys_port #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .part_reg      (part_reg),
+      .mbox_reg      (mbox_reg),
+      .dma_reg       (dma_reg),
       .part_irq_i    (part_irq_i),
+      .mbox_irq_i    (mbox_irq_i),
+      .dma_irq_i     (dma_irq),
       .irq_o         (irq_o)
   );
 
   // ==========================================================================
-  // DMA side of the mesh and the controller sideband
+  // DMA engine
   // ==========================================================================
-  // The DMA engine is not built. Its request output stays idle and anything
-  // arriving on its response input is credited back and dropped.
-  logic   [N_VC-1:0] rsp_in_credit_q;
-  epoch_t            ack_epoch_q;
+  logic                         step_valid;
+  logic                         step_ready;
+  dma_step_t                    step;
+  logic                         mover_busy;
+  logic        [DMA_CHAN_W-1:0] mover_chan;
+  logic                         result_valid;
+  dma_result_t                  result;
+  epoch_t                       ack_epoch_q;
 
+  jv_sys_dma_regs u_dma_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dma_reg       (dma_reg),
+      .part_i        (ctrl.part),
+      .hold_i        (ctrl.dma_hold),
+      .idle_o        (ctrl.dma_idle),
+      .part_o        (ctrl.dma_part),
+      .step_valid_o  (step_valid),
+      .step_ready_i  (step_ready),
+      .step_o        (step),
+      .mover_busy_i  (mover_busy),
+      .mover_chan_i  (mover_chan),
+      .result_valid_i(result_valid),
+      .result_i      (result),
+      .irq_o         (dma_irq)
+  );
+
+  // DMA side of the AXI merge
+  logic                d_arvalid;
+  logic                d_arready;
+  logic [AXI_ID_W-1:0] d_arid;
+  logic [  AXI_AW-1:0] d_araddr;
+  logic [         7:0] d_arlen;
+  logic                d_rvalid;
+  logic                d_awvalid;
+  logic                d_awready;
+  logic [AXI_ID_W-1:0] d_awid;
+  logic [  AXI_AW-1:0] d_awaddr;
+  logic [         7:0] d_awlen;
+  logic                d_wvalid;
+  logic                d_wready;
+  logic [  AXI_DW-1:0] d_wdata;
+  logic                d_wlast;
+  logic                d_bvalid;
+
+  jv_sys_dma_move u_dma_move (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_valid_i  (step_valid),
+      .step_ready_o  (step_ready),
+      .step_i        (step),
+      .epoch_i       (ctrl.epoch),
+      .busy_o        (mover_busy),
+      .chan_o        (mover_chan),
+      .result_valid_o(result_valid),
+      .result_o      (result),
+      .req_out       (req_out),
+      .rsp_in        (rsp_in),
+      .axi_arvalid_o (d_arvalid),
+      .axi_arready_i (d_arready),
+      .axi_arid_o    (d_arid),
+      .axi_araddr_o  (d_araddr),
+      .axi_arlen_o   (d_arlen),
+      .axi_rvalid_i  (d_rvalid),
+      .axi_rdata_i   (m_axi_rdata),
+      .axi_rresp_i   (m_axi_rresp),
+      .axi_rlast_i   (m_axi_rlast),
+      .axi_awvalid_o (d_awvalid),
+      .axi_awready_i (d_awready),
+      .axi_awid_o    (d_awid),
+      .axi_awaddr_o  (d_awaddr),
+      .axi_awlen_o   (d_awlen),
+      .axi_wvalid_o  (d_wvalid),
+      .axi_wready_i  (d_wready),
+      .axi_wdata_o   (d_wdata),
+      .axi_wlast_o   (d_wlast),
+      .axi_bvalid_i  (d_bvalid),
+      .axi_bresp_i   (m_axi_bresp)
+  );
+
+  jv_sys_dma_axi u_dma_axi (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .t_arvalid(t_arvalid),
+      .t_arready(t_arready),
+      .t_arid   (t_arid),
+      .t_araddr (t_araddr),
+      .t_arlen  (t_arlen),
+      .t_rvalid (t_rvalid),
+      .t_awvalid(t_awvalid),
+      .t_awready(t_awready),
+      .t_awid   (t_awid),
+      .t_awaddr (t_awaddr),
+      .t_awlen  (t_awlen),
+      .t_wvalid (t_wvalid),
+      .t_wready (t_wready),
+      .t_wdata  (t_wdata),
+      .t_wstrb  (t_wstrb),
+      .t_wlast  (t_wlast),
+      .t_bvalid (t_bvalid),
+      .d_arvalid(d_arvalid),
+      .d_arready(d_arready),
+      .d_arid   (d_arid),
+      .d_araddr (d_araddr),
+      .d_arlen  (d_arlen),
+      .d_rvalid (d_rvalid),
+      .d_awvalid(d_awvalid),
+      .d_awready(d_awready),
+      .d_awid   (d_awid),
+      .d_awaddr (d_awaddr),
+      .d_awlen  (d_awlen),
+      .d_wvalid (d_wvalid),
+      .d_wready (d_wready),
+      .d_wdata  (d_wdata),
+      .d_wlast  (d_wlast),
+      .d_bvalid (d_bvalid),
+      .m_arvalid(m_axi_arvalid),
+      .m_arready(m_axi_arready),
+      .m_arid   (m_axi_arid),
+      .m_araddr (m_axi_araddr),
+      .m_arlen  (m_axi_arlen),
+      .m_rvalid (m_axi_rvalid),
+      .m_rid    (m_axi_rid),
+      .m_awvalid(m_axi_awvalid),
+      .m_awready(m_axi_awready),
+      .m_awid   (m_axi_awid),
+      .m_awaddr (m_axi_awaddr),
+      .m_awlen  (m_axi_awlen),
+      .m_wvalid (m_axi_wvalid),
+      .m_wready (m_axi_wready),
+      .m_wdata  (m_axi_wdata),
+      .m_wstrb  (m_axi_wstrb),
+      .m_wlast  (m_axi_wlast),
+      .m_bvalid (m_axi_bvalid),
+      .m_bid    (m_axi_bid)
+  );
+
+  // ==========================================================================
+  // Epoch acknowledge
+  // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rsp_in_credit_q <= '0;
-      ack_epoch_q     <= '0;
+      ack_epoch_q <= '0;
     end else begin
-      for (int unsigned v = 0; v < N_VC; v++) begin
-        rsp_in_credit_q[v] <= rsp_in.valid && (rsp_in.vc == VC_W'(v));
-      end
       ack_epoch_q <= ctrl.epoch;
     end
   end
 
-  assign rsp_in.credit   = rst_ni ? rsp_in_credit_q : '0;
-
-  assign req_out.valid   = 1'b0;
-  assign req_out.vc      = '0;
-  assign req_out.head    = 1'b0;
-  assign req_out.tail    = 1'b0;
-  assign req_out.dst     = '0;
-  assign req_out.payload = '0;
-
-  assign ctrl.ack_epoch  = ack_epoch_q;
-  assign ctrl.dma_idle   = '1;
-  assign ctrl.dma_part   = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{req_out.credit, rsp_in.head, rsp_in.tail, rsp_in.dst,
-                           rsp_in.payload, ctrl.part, ctrl.dma_hold};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign ctrl.ack_epoch = ack_epoch_q;
 
 endmodule

@@ -33,8 +33,16 @@ module jv_sys_regs #(
     // Tile control and partition registers
     jv_reg_if.manager part_reg,
 
+    // Host mailbox registers of the sync unit
+    jv_reg_if.manager mbox_reg,
+
+    // DMA channel registers
+    jv_reg_if.manager dma_reg,
+
     // Interrupts
     input  logic [1:0] part_irq_i,
+    input  logic       mbox_irq_i,
+    input  logic       dma_irq_i,
     output logic       irq_o
 );
 
@@ -44,7 +52,7 @@ module jv_sys_regs #(
   // Register values
   // ==========================================================================
   localparam int unsigned N_DMA_CHANNELS = 4;
-  localparam int unsigned N_IRQ = 2;
+  localparam int unsigned N_IRQ = 4;
   localparam int unsigned N_PART = n_partitions(MESH_COLS * MESH_ROWS);
 
   localparam logic [REG_DW-1:0] CONFIG_VALUE = {
@@ -100,6 +108,8 @@ module jv_sys_regs #(
   logic                    hit_status;
   logic                    hit_enable;
   logic                    hit_part;
+  logic                    hit_mbox;
+  logic                    hit_dma;
   logic                    hit_local;
   logic       [REG_DW-1:0] local_rdata;
 
@@ -110,6 +120,8 @@ module jv_sys_regs #(
   assign hit_enable = (acc_word == REG_IRQ_ENABLE[REG_AW-1:2]);
   assign hit_local  = hit_id || hit_config || hit_status || hit_enable;
   assign hit_part   = (acc_addr_q >= REG_TILE_BASE) && (acc_addr_q < REG_DMA_BASE);
+  assign hit_mbox   = (acc_addr_q[REG_AW-1:12] == REG_MBOX_BASE[REG_AW-1:12]);
+  assign hit_dma    = (acc_addr_q[REG_AW-1:12] == REG_DMA_BASE[REG_AW-1:12]);
 
   // ==========================================================================
   // Interrupt registers
@@ -119,9 +131,11 @@ module jv_sys_regs #(
   logic             irq_q;
   logic             local_write;
   logic [N_IRQ-1:0] status_clear;
+  logic [N_IRQ-1:0] irq_event;
 
   assign local_write  = (state_q == ST_EXEC) && acc_write_q;
   assign status_clear = (local_write && hit_status && w_strb_q[0]) ? w_data_q[N_IRQ-1:0] : '0;
+  assign irq_event    = {mbox_irq_i, dma_irq_i, part_irq_i};
 
   always_comb begin
     local_rdata = '0;
@@ -146,7 +160,7 @@ module jv_sys_regs #(
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~status_clear) | part_irq_i;
+      irq_status_q <= (irq_status_q & ~status_clear) | irq_event;
       if (local_write && hit_enable && w_strb_q[0]) begin
         irq_enable_q <= w_data_q[N_IRQ-1:0];
       end
@@ -185,7 +199,7 @@ module jv_sys_regs #(
           end
         end
         ST_EXEC: begin
-          if (hit_part) begin
+          if (hit_part || hit_mbox || hit_dma) begin
             state_q <= ST_PART_REQ;
           end else begin
             err_q   <= !hit_local;
@@ -193,12 +207,18 @@ module jv_sys_regs #(
           end
         end
         ST_PART_REQ: begin
-          if (part_reg.req_ready) begin
+          if (hit_dma ? dma_reg.req_ready : hit_mbox ? mbox_reg.req_ready : part_reg.req_ready) begin
             state_q <= ST_PART_RSP;
           end
         end
         ST_PART_RSP: begin
-          if (part_reg.rsp_valid) begin
+          if (hit_dma && dma_reg.rsp_valid) begin
+            err_q   <= dma_reg.rsp_err;
+            state_q <= ST_RESP;
+          end else if (hit_mbox && mbox_reg.rsp_valid) begin
+            err_q   <= mbox_reg.rsp_err;
+            state_q <= ST_RESP;
+          end else if (!hit_mbox && !hit_dma && part_reg.rsp_valid) begin
             err_q   <= part_reg.rsp_err;
             state_q <= ST_RESP;
           end
@@ -229,19 +249,36 @@ module jv_sys_regs #(
     if (state_q == ST_EXEC) begin
       rdata_q <= local_rdata;
     end
-    if (state_q == ST_PART_RSP && part_reg.rsp_valid) begin
+    if (state_q == ST_PART_RSP && !hit_mbox && !hit_dma && part_reg.rsp_valid) begin
       rdata_q <= part_reg.rsp_err ? '0 : part_reg.rsp_rdata;
+    end
+    if (state_q == ST_PART_RSP && hit_mbox && mbox_reg.rsp_valid) begin
+      rdata_q <= mbox_reg.rsp_err ? '0 : mbox_reg.rsp_rdata;
+    end
+    if (state_q == ST_PART_RSP && hit_dma && dma_reg.rsp_valid) begin
+      rdata_q <= dma_reg.rsp_err ? '0 : dma_reg.rsp_rdata;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign part_reg.req_valid = rst_ni && (state_q == ST_PART_REQ);
+  assign part_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && !hit_mbox && !hit_dma;
   assign part_reg.req_write = acc_write_q;
   assign part_reg.req_addr = acc_addr_q;
   assign part_reg.req_wdata = w_data_q;
   assign part_reg.req_wstrb = w_strb_q;
+
+  assign mbox_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && hit_mbox;
+  assign mbox_reg.req_write = acc_write_q;
+  assign mbox_reg.req_addr = acc_addr_q;
+  assign mbox_reg.req_wdata = w_data_q;
+  assign mbox_reg.req_wstrb = w_strb_q;
+  assign dma_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && hit_dma;
+  assign dma_reg.req_write = acc_write_q;
+  assign dma_reg.req_addr = acc_addr_q;
+  assign dma_reg.req_wdata = w_data_q;
+  assign dma_reg.req_wstrb = w_strb_q;
 
   assign s_axil_bvalid = rst_ni && (state_q == ST_RESP) && acc_write_q;
   assign s_axil_bresp = err_q ? AXI_SLVERR : AXI_OKAY;

@@ -169,6 +169,13 @@ module jv_array #(
   logic [1:0]     part_irq;
 
   // ==========================================================================
+  // Sync unit host registers and interrupts
+  // ==========================================================================
+  jv_reg_if           mbox_reg ();
+  logic               mbox_irq;
+  logic [N_TILES-1:0] irq_ext;
+
+  // ==========================================================================
   // Nodes
   // ==========================================================================
   for (genvar n = 0; n < N_TILES; n++) begin : g_node
@@ -233,7 +240,7 @@ module jv_array #(
         .sync_rsp_i (sync_rsp_out[n]),
         .tile_ctrl  (tile_ctrl[n]),
         .bank_ctrl  (bank_ctrl[n]),
-        .irq_ext_i  (1'b0)
+        .irq_ext_i  (irq_ext[n])
     );
   end
 
@@ -303,8 +310,10 @@ module jv_array #(
       .s_axil_rdata  (s_axil_rdata),
       .s_axil_rresp  (s_axil_rresp),
       .part_reg      (part_reg),
+      .mbox_reg      (mbox_reg),
       .ctrl          (sys_ctrl),
       .part_irq_i    (part_irq),
+      .mbox_irq_i    (mbox_irq),
       .irq_o         (irq_o)
   );
 
@@ -328,17 +337,20 @@ module jv_array #(
   );
 
   // ==========================================================================
-  // Sync endpoint
+  // Synchronization unit
   // ==========================================================================
-  // The sync unit is not part of this build. Its region answers every
-  // request with an error, and its configuration is acknowledged at once.
-  jv_err_endpoint u_sync_endpoint (
-      .clk_i  (clk),
-      .rst_ni (rst_n),
-      .req_in (sync_req_in[SYNC_NODE]),
-      .rsp_out(sync_rsp_out[SYNC_NODE])
+  jv_sync #(
+      .MESH_COLS(MESH_COLS),
+      .MESH_ROWS(MESH_ROWS)
+  ) u_sync (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .req_in    (sync_req_in[SYNC_NODE]),
+      .rsp_out   (sync_rsp_out[SYNC_NODE]),
+      .ctrl      (sync_ctrl),
+      .host_reg  (mbox_reg),
+      .irq_ext_o (irq_ext),
+      .ring_irq_o(mbox_irq)
   );
-
-  assign sync_ctrl.ack_epoch = sync_ctrl.epoch;
 
 endmodule

@@ -120,6 +120,12 @@ module jv_node #(
   // ==========================================================================
   // Mesh stop
   // ==========================================================================
+  // A clock-gated tile cannot take a flit or return a credit, so the stop
+  // treats it as isolated.
+  logic tile_off;
+
+  assign tile_off = tile_ctrl.iso || !tile_ctrl.clk_en;
+
   jv_mesh_stop #(
       .NODE    (NODE),
       .HAS_SYS (HAS_SYS),
@@ -128,7 +134,7 @@ module jv_node #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tile_rst_i  (tile_ctrl.rst),
-      .tile_iso_i  (tile_ctrl.iso),
+      .tile_iso_i  (tile_off),
       .req_inject_o(req_local_in),
       .req_eject_i (req_local_out),
       .rsp_inject_o(rsp_local_in),
@@ -231,11 +237,11 @@ module jv_node #(
   // ==========================================================================
   jv_tile #(
       .MESH_COLS(MESH_COLS),
-      .MESH_ROWS(MESH_ROWS),
-      .NODE     (NODE)
+      .MESH_ROWS(MESH_ROWS)
   ) u_tile (
       .clk_i    (tile_clk),
       .rst_ni   (tile_rst_n),
+      .node_i   (NODE_W'(NODE)),
       .req_out  (tile_req_raw),
       .rsp_in   (tile_rsp_raw),
       .ctrl     (tile_ctrl_raw),
