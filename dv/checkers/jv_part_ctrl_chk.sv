@@ -37,15 +37,28 @@ module jv_part_ctrl_chk
     input logic         [N_TILES-1:0]            tile_rst_q,
     input logic         [N_TILES-1:0]            tile_pwr_req_q,
     input part_cfg_t    [N_PART-1:0]             active_part,
-    input logic                                  releasing,
-    input logic                                  aborting,
-    input logic                                  idle,
+    input logic [                           4:0] seq_state,
     input part_result_e                          result,
     input logic                                  req_valid,
     input logic                                  req_ready,
     input logic                                  rsp_valid,
     input logic         [1:0]                    irq_o
 );
+
+  // Sequencer states, with the encoding of jv_part_seq. Enum items are not
+  // referenced through the hierarchy because Verilator cannot bind them.
+  localparam logic [4:0] STATE_BOOT    = 5'd0;
+  localparam logic [4:0] STATE_IDLE    = 5'd1;
+  localparam logic [4:0] STATE_ABORT   = 5'd8;
+  localparam logic [4:0] STATE_RELEASE = 5'd11;
+
+  logic releasing;
+  logic aborting;
+  logic idle;
+
+  assign releasing = (seq_state == STATE_RELEASE);
+  assign aborting  = (seq_state == STATE_ABORT);
+  assign idle      = (seq_state == STATE_IDLE) || (seq_state == STATE_BOOT);
 
   localparam int unsigned QUIESCE_RT = 6;
 
@@ -256,9 +269,7 @@ bind jv_part_ctrl jv_part_ctrl_chk #(
     .tile_rst_q     (tile_rst_q),
     .tile_pwr_req_q (tile_pwr_req_q),
     .active_part    (active_part),
-    .releasing      (u_seq.state_q == u_seq.S_RELEASE),
-    .aborting       (u_seq.state_q == u_seq.S_ABORT),
-    .idle           (u_seq.state_q inside {u_seq.S_IDLE, u_seq.S_BOOT}),
+    .seq_state      (u_seq.state_q),
     .result         (result),
     .req_valid      (reg_bus.req_valid),
     .req_ready      (reg_bus.req_ready),

@@ -34,6 +34,31 @@ module jv_ref_array_hook
     end
   end
 
+  // ==========================================================================
+  // Host register port
+  // ==========================================================================
+  jv_ref_host_mon u_host_mon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .awvalid(dut.s_axil_awvalid),
+      .awready(dut.s_axil_awready),
+      .awaddr (dut.s_axil_awaddr),
+      .wvalid (dut.s_axil_wvalid),
+      .wready (dut.s_axil_wready),
+      .wdata  (dut.s_axil_wdata),
+      .wstrb  (dut.s_axil_wstrb),
+      .bvalid (dut.s_axil_bvalid),
+      .bready (dut.s_axil_bready),
+      .bresp  (dut.s_axil_bresp),
+      .arvalid(dut.s_axil_arvalid),
+      .arready(dut.s_axil_arready),
+      .araddr (dut.s_axil_araddr),
+      .rvalid (dut.s_axil_rvalid),
+      .rready (dut.s_axil_rready),
+      .rdata  (dut.s_axil_rdata),
+      .rresp  (dut.s_axil_rresp)
+  );
+
   for (genvar n = 0; n < N_NODES; n++) begin : g_node
 
     // ========================================================================

@@ -51,6 +51,19 @@ _start:
   la    gp, __global_pointer$
   .option pop
 
+#ifdef __riscv_vector
+  # Vector state starts dirty, so the unit is usable and mstatus.VS never
+  # changes later. The register file is cleared because Spike starts at zero.
+  li    t0, 0x600
+  csrs  mstatus, t0
+  vsetvli t0, zero, e8, m8, ta, ma
+  vmv.v.i v0, 0
+  vmv.v.i v8, 0
+  vmv.v.i v16, 0
+  vmv.v.i v24, 0
+  li    t0, 0
+#endif
+
   csrr  a0, mhartid
   call  main
 

@@ -18,6 +18,11 @@
 #define JV_HOST_ARGS       0x8FFFE000
 #define JV_TOHOST_BASE     0x8FFFF000
 
+/* Measured figures the testbench prints at the end: a count, then pairs of
+ * numerator and denominator */
+#define JV_FIGURES         0x8FFFE200
+#define JV_FIGURES_MAX     8
+
 /* Trap causes */
 #define CAUSE_MISALIGNED_FETCH  0
 #define CAUSE_FETCH_ACCESS      1
@@ -61,6 +66,14 @@ void jv_exit(uint64_t code) __attribute__((noreturn));
 
 /* Trap handler hook: returns the PC to resume at */
 uint64_t jv_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs);
+
+/* Publishes figure index as value / scale for the testbench to print */
+static inline void jv_figure(unsigned index, uint64_t value, uint64_t scale) {
+  volatile uint64_t *words = (volatile uint64_t *)JV_FIGURES;
+  words[1 + 2 * index] = value;
+  words[2 + 2 * index] = scale;
+  if (words[0] < index + 1) words[0] = index + 1;
+}
 
 #define JV_TCM(type, offset) ((volatile type *)(JV_TCM_BASE + (offset)))
 #define JV_SMEM(type, offset) ((volatile type *)(JV_SMEM_BASE + (offset)))

@@ -1,3 +1,4 @@
+dv/top/sim.vlt
 -f rtl/jv_array_4x4.f
 -f dv/checkers/all_chk.f
 -f dv/model/model.f

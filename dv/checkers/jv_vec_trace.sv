@@ -1,0 +1,433 @@
+// ============================================================================
+// jv_vec_trace.sv : Vector retirement trace in the Spike commit-log format
+// ============================================================================
+
+module jv_vec_trace
+  import jv_vec_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic [VLEN-1:0] v0,
+
+    jv_varith_if.mon arith,
+    jv_vrf_if.mon    vlsu_ld,
+    jv_vrf_if.mon    vxl,
+    jv_vmem_if.mon   vmem,
+    jv_vxl_if.mon    vxlc,
+
+    // Dispatch from the tile's vdisp instance
+    input logic        disp_valid,
+    input logic        disp_ready,
+    input logic [31:0] disp_instr,
+    input logic [63:0] disp_pc,
+    input logic [63:0] disp_vtype,
+    input logic [63:0] disp_vl,
+    input logic [63:0] disp_vstart,
+    input logic        disp_priv_m,
+    input logic        disp_idle
+);
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+  // One record per dispatched instruction, indexed by its scoreboard id. A
+  // register written by the instruction is captured after each of its
+  // writes, in memory byte order. Bits whose value the monitor cannot see
+  // (arithmetic results, which leave the lanes through no port) are marked
+  // unknown and printed as '?'.
+  typedef struct {
+    logic               valid;
+    logic               done;
+    logic               dropped;
+    logic               trimmed;
+    logic [31:0]        instr;
+    logic [63:0]        pc;
+    logic [63:0]        vtype;
+    logic [63:0]        vl;
+    logic [63:0]        vstart;
+    logic [1:0]         priv;
+    logic [N_VREGS-1:0] written;
+  } record_t;
+
+  record_t                     rec        [SB_DEPTH];
+  logic            [ VLEN-1:0] value      [SB_DEPTH] [N_VREGS];
+  logic            [ VLEN-1:0] known      [SB_DEPTH] [N_VREGS];
+  logic            [ VLEN-1:0] arch       [ N_VREGS];
+  logic            [ VLEN-1:0] arch_ok    [ N_VREGS];
+  vmem_cmd_t                   mem_cmd    [SB_DEPTH];
+
+  longint unsigned             dispatched;
+  longint unsigned             emitted;
+  int                          fd;
+  bit                          enabled;
+  int                          hart;
+  string                       dir;
+
+  // Arithmetic micro-ops in flight between issue and write-back, with v0 as
+  // it was at issue
+  lane_uop_t                   uop_queue  [       $];
+  logic            [ VLEN-1:0] uop_v0     [       $];
+  logic            [VID_W-1:0] chk_ids    [       $];
+  vxl_cmd_t                    xl_cmd;
+  logic                        xl_busy;
+
+  // ==========================================================================
+  // Layout
+  // ==========================================================================
+  function automatic int unsigned width_of(ew_e ew);
+    case (ew)
+      EW_8:    return 8;
+      EW_16:   return 16;
+      EW_32:   return 32;
+      EW_64:   return 64;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic ew_e double_of(ew_e ew);
+    case (ew)
+      EW_8:    return EW_16;
+      EW_16:   return EW_32;
+      default: return EW_64;
+    endcase
+  endfunction
+
+  // Memory bit of bit p of lane l at width w: element 4 (p / w) + l, bit
+  // p mod w. At EW_1 this is mask bit 4 p + l.
+  function automatic int unsigned memory_bit(int unsigned lane, int unsigned p, int unsigned w);
+    return (4 * (p / w) + lane) * w + (p % w);
+  endfunction
+
+  // Applies a lane-order write to the architectural copy and, for an
+  // instruction's own write, to its record
+  function automatic void apply_write(int id, logic [VREG_W-1:0] register, logic [VLEN-1:0] data,
+                                      logic [VLENB-1:0] be, ew_e ew, bit own);
+    int unsigned w, m;
+    w = width_of(ew);
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned p = 0; p < LANE_W; p++) begin
+        if (be[LANE_B*l+p/8]) begin
+          m = memory_bit(l, p, w);
+          arch[register][m]    = data[LANE_W*l+p];
+          arch_ok[register][m] = 1'b1;
+        end
+      end
+    end
+    if (own && be != '0) capture(id, register);
+  endfunction
+
+  function automatic void capture(int id, logic [VREG_W-1:0] register);
+    if (!rec[id].valid) begin
+      $error("jv_vec_trace: write to v%0d for id %0d with no instruction", register, id);
+      return;
+    end
+    rec[id].written[register] = 1'b1;
+    value[id][register]       = arch[register];
+    known[id][register]       = arch_ok[register];
+  endfunction
+
+  // Marks the active elements of an arithmetic write as unknown. Element e
+  // of the group sits at element e mod (VLEN / w) of its register, whatever
+  // the lane layout.
+  function automatic void apply_uop(lane_uop_t u, logic [VLEN-1:0] v0_word);
+    int unsigned w, aw, slots, e, m;
+    bit  any;
+    ew_e dw;
+    case (u.d_w)
+      OW_WIDE: dw = double_of(u.sew);
+      OW_MASK: dw = EW_1;
+      default: dw = u.sew;
+    endcase
+    w     = width_of(dw);
+    aw    = width_of(u.act_w);
+    slots = LANE_W / aw;
+    any   = 1'b0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      for (int unsigned k = 0; k < slots; k++) begin
+        e = int'(u.elem0) + 4 * k + l;
+        if (e < int'(u.vstart) || e >= int'(u.vl)) continue;
+        if (!u.vm && !u.mask_operand && !v0_word[LANE_W*l+e/4]) continue;
+        any = 1'b1;
+        m   = (e % (VLEN / w)) * w;
+        for (int unsigned p = 0; p < w; p++) arch_ok[u.d_reg][m+p] = 1'b0;
+      end
+    end
+    if (any) capture(int'(u.id), u.d_reg);
+  endfunction
+
+  // ==========================================================================
+  // Output
+  // ==========================================================================
+  function automatic string vcfg(logic [63:0] vtype, logic [63:0] vl);
+    string lmul;
+    case (vtype[2:0])
+      3'd0: lmul = "m1";
+      3'd1: lmul = "m2";
+      3'd2: lmul = "m4";
+      3'd3: lmul = "m8";
+      3'd5: lmul = "mf8";
+      3'd6: lmul = "mf4";
+      default: lmul = "mf2";
+    endcase
+    return $sformatf("e%0d %s l%0d", 8 << vtype[5:3], lmul, vl);
+  endfunction
+
+  function automatic string hex_of(logic [VLEN-1:0] data, logic [VLEN-1:0] ok);
+    string text;
+    text = "0x";
+    for (int n = VLEN / 4 - 1; n >= 0; n--) begin
+      if (ok[4*n+:4] != 4'hF) text = {text, "?"};
+      else text = {text, $sformatf("%h", data[4*n+:4])};
+    end
+    return text;
+  endfunction
+
+  function automatic void emit(int id);
+    string line;
+    line = $sformatf(
+        "core %3d: %0d 0x%016h (0x%08h) %s vstart 0x%016h",
+        hart,
+        rec[id].priv,
+        rec[id].pc,
+        rec[id].instr,
+        vcfg(
+            rec[id].vtype, rec[id].vl
+        ),
+        rec[id].vstart
+    );
+    for (int r = 0; r < N_VREGS; r++) begin
+      if (rec[id].written[r]) begin
+        line = {
+          line,
+          (r < 10) ? $sformatf(" v%0d  ", r) : $sformatf(" v%0d ", r),
+          hex_of(value[id][r], known[id][r])
+        };
+      end
+    end
+    if (rec[id].trimmed) line = {line, $sformatf(" c3104_vl 0x%016h", rec[id].vl)};
+    $fwrite(fd, "%s\n", line);
+  endfunction
+
+  // Completed records leave in dispatch order
+  function automatic void drain_records();
+    int id;
+    while (emitted < dispatched) begin
+      id = int'(emitted % 64'(SB_DEPTH));
+      if (!rec[id].done) break;
+      if (!rec[id].dropped && enabled) emit(id);
+      rec[id].valid = 1'b0;
+      emitted++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  initial begin
+    string path;
+    int    at;
+    fd         = 0;
+    dispatched = 0;
+    emitted    = 0;
+    xl_busy    = 1'b0;
+    hart       = -1;
+    enabled    = $value$plusargs("trace_dir=%s", dir);
+    foreach (rec[i]) rec[i].valid = 1'b0;
+    foreach (arch_ok[r]) arch_ok[r] = '0;
+
+    // The node index of the enclosing array instance names the hart
+    path = $sformatf("%m");
+    for (int i = 0; i + 7 < path.len(); i++) begin
+      if (path.substr(i, i + 6) == "g_node[") begin
+        at   = i + 7;
+        hart = 0;
+        while (at < path.len() && path[at] >= "0" && path[at] <= "9") begin
+          hart = hart * 10 + int'(path[at]) - int'("0");
+          at++;
+        end
+        break;
+      end
+    end
+    if (enabled) begin
+      if (hart < 0) $fatal(1, "jv_vec_trace: no node index in %s", path);
+      fd = $fopen($sformatf("%s/rtl_vec_hart%0d.log", dir, hart), "w");
+      if (fd == 0) $fatal(1, "jv_vec_trace: cannot open %s", dir);
+    end
+  end
+
+  final begin
+    if (fd != 0) begin
+      drain_records();
+      if (emitted < dispatched) begin
+        $fwrite(fd, "# %0d instructions not complete at the end\n", dispatched - emitted);
+      end
+      $fclose(fd);
+    end
+  end
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      uop_queue.delete();
+      uop_v0.delete();
+      chk_ids.delete();
+      xl_busy = 1'b0;
+    end else begin
+      int id;
+
+      // Idle means every instruction dispatched old_value this cycle is done
+      if (disp_idle) begin
+        for (longint unsigned n = emitted; n < dispatched; n++) begin
+          rec[int'(n%64'(SB_DEPTH))].done = 1'b1;
+        end
+      end
+
+      // Commands and their layouts
+      if (vmem.cmd_valid && vmem.cmd_ready) begin
+        mem_cmd[vmem.cmd.id] = vmem.cmd;
+        if (!vmem.cmd.range_ok) chk_ids.push_back(vmem.cmd.id);
+      end
+      if (vxlc.cmd_valid && vxlc.cmd_ready) begin
+        xl_cmd  = vxlc.cmd;
+        xl_busy = 1'b1;
+      end
+
+      // Element checks: a fault drops the instruction, a trim cuts its vl
+      if (vmem.chk_valid) begin
+        if (chk_ids.size() == 0) begin
+          $error("jv_vec_trace: check result with no checked command");
+        end else begin
+          id = int'(chk_ids.pop_front());
+          if (vmem.chk_fault) begin
+            rec[id].dropped = 1'b1;
+            rec[id].done    = 1'b1;
+          end
+          if (vmem.chk_trim) begin
+            rec[id].trimmed = 1'b1;
+            rec[id].vl      = 64'(vmem.chk_vstart);
+          end
+        end
+      end
+
+      // Load data writes
+      if (vlsu_ld.wr_en) begin
+        id = int'(vmem.lw_id);
+        if (!vmem.lw_gnt || vmem.lw_reg != vlsu_ld.wr_reg) begin
+          $error("jv_vec_trace: load write to v%0d without its grant", vlsu_ld.wr_reg);
+        end
+        apply_write(id, vlsu_ld.wr_reg, vlsu_ld.wr_data, vlsu_ld.wr_be,
+                    (mem_cmd[id].mode == VM_IDX_UNO || mem_cmd[id].mode == VM_IDX_ORD)
+                    ? mem_cmd[id].sew : mem_cmd[id].eew,
+                    1'b1);
+      end
+
+      // Cross-lane writes. A relayout keeps the value, which is checked.
+      if (vxl.wr_en) begin
+        if (!xl_busy) begin
+          $error("jv_vec_trace: cross-lane write to v%0d with no command", vxl.wr_reg);
+        end else if (xl_cmd.op == XOP_RELAYOUT) begin
+          check_relayout(vxl.wr_reg, vxl.wr_data, vxl.wr_be, xl_cmd.sew);
+        end else begin
+          apply_write(int'(xl_cmd.id), vxl.wr_reg, vxl.wr_data, vxl.wr_be, xl_write_width(xl_cmd),
+                      1'b1);
+        end
+      end
+
+      // Arithmetic write-back, in issue order at a fixed latency
+      if (arith.wb_valid) begin
+        if (uop_queue.size() == 0) begin
+          $error("jv_vec_trace: arithmetic write-back with no micro-op in flight");
+        end else begin
+          lane_uop_t u;
+          u = uop_queue.pop_front();
+          apply_uop(u, uop_v0.pop_front());
+          if (u.id != arith.wb_id) begin
+            $error("jv_vec_trace: write-back id %0d, oldest micro-op has id %0d", arith.wb_id,
+                   u.id);
+          end
+          if (arith.wb_last) rec[arith.wb_id].done = 1'b1;
+        end
+      end
+      if (arith.valid && arith.ready) begin
+        uop_queue.push_back(arith.uop);
+        uop_v0.push_back(v0);
+      end
+
+      // Completions
+      if (vmem.done_valid) rec[vmem.done_id].done = 1'b1;
+      if (vxlc.done_valid) begin
+        if (xl_busy && xl_cmd.op != XOP_RELAYOUT) rec[vxlc.done_id].done = 1'b1;
+        xl_busy = 1'b0;
+      end
+
+      // Dispatch
+      if (disp_valid && disp_ready) begin
+        id = int'(dispatched % 64'(SB_DEPTH));
+        if (rec[id].valid) $error("jv_vec_trace: id %0d reused old_value completion", id);
+        rec[id].valid   = 1'b1;
+        rec[id].done    = 1'b0;
+        rec[id].dropped = 1'b0;
+        rec[id].trimmed = 1'b0;
+        rec[id].instr   = disp_instr;
+        rec[id].pc      = disp_pc;
+        rec[id].vtype   = disp_vtype;
+        rec[id].vl      = disp_vl;
+        rec[id].vstart  = disp_vstart;
+        rec[id].priv    = disp_priv_m ? 2'd3 : 2'd0;
+        rec[id].written = '0;
+        dispatched++;
+      end
+
+      drain_records();
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  function automatic ew_e xl_write_width(vxl_cmd_t cmd);
+    case (cmd.op)
+      XOP_MSBF, XOP_MSIF, XOP_MSOF: return EW_1;
+      XOP_MVNR:                     return cmd.from_w;
+      XOP_WREDSUMU, XOP_WREDSUM:    return double_of(cmd.sew);
+      default:                      return cmd.sew;
+    endcase
+  endfunction
+
+  // A relayout must write back the value the register already holds
+  function automatic void check_relayout(logic [VREG_W-1:0] register, logic [VLEN-1:0] data,
+                                         logic [VLENB-1:0] be, ew_e ew);
+    logic [VLEN-1:0] old_value, old_ok;
+    old_value    = arch[register];
+    old_ok = arch_ok[register];
+    apply_write(0, register, data, be, ew, 1'b0);
+    for (int unsigned b = 0; b < VLEN; b++) begin
+      if (old_ok[b] && arch_ok[register][b] && old_value[b] != arch[register][b]) begin
+        $error("jv_vec_trace: relayout of v%0d to %s changes bit %0d", register, ew.name(), b);
+        break;
+      end
+    end
+  endfunction
+
+endmodule
+
+bind jv_vec jv_vec_trace u_vec_trace (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .v0     (v0),
+    .arith  (arith),
+    .vlsu_ld(vlsu_ld),
+    .vxl    (vxl),
+    .vmem   (vmem),
+    .vxlc   (vxlc),
+
+    // Dispatch signals are taken one by one from the enclosing tile, since a
+    // bind in this simulator cannot pass an interface by hierarchical name
+    .disp_valid (jv_tile.vdisp.valid),
+    .disp_ready (jv_tile.vdisp.ready),
+    .disp_instr (jv_tile.vdisp.instr),
+    .disp_pc    (jv_tile.vdisp.pc),
+    .disp_vtype (jv_tile.vdisp.vtype),
+    .disp_vl    (jv_tile.vdisp.vl),
+    .disp_vstart(jv_tile.vdisp.vstart),
+    .disp_priv_m(jv_tile.vdisp.priv_m),
+    .disp_idle  (jv_tile.vdisp.idle)
+);
