@@ -16,8 +16,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_mem_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_tcm_if.sv"
 
-// The sync unit is not in this build; its membership sideband is unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_sync_ctrl_if.sv"
-
 // The core reads only the window fields of the tile configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_tcfg_if.sv" -match "*'cfg'*"
+
+// Sequencer entries carry every decoded field; each issue path reads only
+// the fields of its own group
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vseq/jv_vseq_sb.sv" -match "*'entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vseq/jv_vseq_arith.sv" -match "*'instr_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vseq/jv_vseq_mem.sv" -match "*'xi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vseq/jv_vseq_mem.sv" -match "*'mi'*"
+
+// The lanes' external VRF reads are combinational and need no enable
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vrf_if.sv" -match "*'rd_en'*"
