@@ -538,7 +538,8 @@ module tb_array
     check_slverr(16'h0008);
     check_slverr(16'h0018);
     check_slverr(REG_TILE_BASE + 16'(N_TILES * TILE_REG_STRIDE));
-    check_slverr(REG_DMA_BASE);
+    check_slverr(REG_DMA_BASE + 16'h001C);
+    check_slverr(REG_DMA_BASE + 16'h0104);
     check_slverr(REG_MBOX_BASE + 16'h10);
     check_slverr(REG_MBOX_BASE + 16'h100 + 16'(32 * n_partitions(N_TILES)));
     check_slverr(16'h8000);
@@ -2251,6 +2252,343 @@ module tb_array
   `include "dv/top/tb_dma_tasks.svh"
 
   // ==========================================================================
+  // Test processes
+  // ==========================================================================
+  // Every named test runs in a process of its own. Verilator inlines each
+  // task at its call site, and one process holding every test made its
+  // front end take tens of minutes.
+  bit dispatched;
+  bit test_done;
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "axil_regs") begin
+      test_axil_regs();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "reset_array") begin
+      test_reset_array();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "latency_far_bank") begin
+      test_latency_far_bank();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "isa_icache") begin
+      test_isa_icache();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "tile_ctrl") begin
+      test_tile_ctrl();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "tile_reset") begin
+      test_tile_reset();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_move_one") begin
+      test_top_move(4, 1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_move_four") begin
+      test_top_move(4, 4);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_bank_change") begin
+      test_top_bank_change();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_amo_bank_reassign") begin
+      test_top_amo_bank_reassign();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_clock_gate") begin
+      test_top_clock_gate();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_power_gate") begin
+      test_top_power_gate();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_drain_timeout") begin
+      test_top_drain_timeout(1'b0);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_host_abort") begin
+      test_top_drain_timeout(1'b1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_pwrup_timeout") begin
+      test_pwrup_timeout();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_commit_invalid") begin
+      test_top_commit_invalid();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_commit_busy") begin
+      test_top_commit_busy();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_tile_reset_traffic") begin
+      test_top_tile_reset_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_reset_mid_commit") begin
+      test_top_reset_mid_commit();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_rsp_during_gate") begin
+      test_top_rsp_during_gate();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_reconfig_random") begin
+      test_top_reconfig_random();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_move_vec_store") begin
+      test_top_move_vec_store();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_perf_move") begin
+      test_top_perf_move();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_barrier_sizes") begin
+      test_sync_barrier_sizes();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_mbox") begin
+      test_sync_mbox();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_mbox_backpressure") begin
+      test_sync_mbox_backpressure();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_cross_partition") begin
+      test_sync_cross_partition();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_random") begin
+      test_sync_random();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_barrier_leave") begin
+      test_sync_barrier_leave();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_join_barrier") begin
+      test_join_barrier();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_drain_barrier") begin
+      test_drain_barrier(1'b0);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_reset_parked") begin
+      test_drain_barrier(1'b1);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_leave_race") begin
+      test_leave_race();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_drain_timeout_barrier") begin
+      test_drain_timeout_barrier();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_basic") begin
+      test_dma_basic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_concurrent") begin
+      test_dma_concurrent();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_bounds") begin
+      test_dma_bounds();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_axi_error") begin
+      test_dma_axi_error();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_backpressure") begin
+      test_dma_backpressure();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_commit_other") begin
+      test_dma_commit_other();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "axil_map_random") begin
+      test_axil_map_random();
+      test_done = 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -2264,50 +2602,26 @@ module tb_array
     $display("tb: test %s, program %s, tiles %h, seed %0d", test_name, program_name, tile_mask,
              seed);
 
-    case (test_name)
-      "axil_regs":        test_axil_regs();
-      "reset_array":      test_reset_array();
-      "latency_far_bank": test_latency_far_bank();
-      "isa_icache":       test_isa_icache();
-      "tile_ctrl":        test_tile_ctrl();
-      "tile_reset":       test_tile_reset();
-      "top_move_one":              test_top_move(4, 1);
-      "top_move_four":             test_top_move(4, 4);
-      "top_bank_change":           test_top_bank_change();
-      "top_amo_bank_reassign":     test_top_amo_bank_reassign();
-      "top_clock_gate":            test_top_clock_gate();
-      "top_power_gate":            test_top_power_gate();
-      "top_drain_timeout":         test_top_drain_timeout(1'b0);
-      "top_host_abort":            test_top_drain_timeout(1'b1);
-      "partctrl_pwrup_timeout":    test_pwrup_timeout();
-      "top_commit_invalid":        test_top_commit_invalid();
-      "top_commit_busy":           test_top_commit_busy();
-      "top_tile_reset_traffic":    test_top_tile_reset_traffic();
-      "top_reset_mid_commit":      test_top_reset_mid_commit();
-      "top_rsp_during_gate":       test_top_rsp_during_gate();
-      "top_reconfig_random":       test_top_reconfig_random();
-      "top_move_vec_store":        test_top_move_vec_store();
-      "top_perf_move":             test_top_perf_move();
-      "sync_barrier_sizes":        test_sync_barrier_sizes();
-      "sync_mbox":                 test_sync_mbox();
-      "sync_mbox_backpressure":    test_sync_mbox_backpressure();
-      "sync_cross_partition":      test_sync_cross_partition();
-      "sync_random":               test_sync_random();
-      "sync_barrier_leave":        test_sync_barrier_leave();
-      "partctrl_join_barrier":     test_join_barrier();
-      "partctrl_drain_barrier":    test_drain_barrier(1'b0);
-      "top_reset_parked":          test_drain_barrier(1'b1);
-      "partctrl_leave_race":       test_leave_race();
-      "top_drain_timeout_barrier": test_drain_timeout_barrier();
-      "dma_basic":                 test_dma_basic();
-      "dma_concurrent":            test_dma_concurrent();
-      "dma_bounds":                test_dma_bounds();
-      "dma_axi_error":             test_dma_axi_error();
-      "dma_backpressure":          test_dma_backpressure();
-      "dma_commit_other":          test_dma_commit_other();
-      "axil_map_random":           test_axil_map_random();
-      default:                     test_program();
-    endcase
+    dispatched = 1'b1;
+    if (!(test_name inside {"axil_regs", "reset_array", "latency_far_bank", "isa_icache",
+                             "tile_ctrl", "tile_reset", "top_move_one", "top_move_four",
+                             "top_bank_change", "top_amo_bank_reassign", "top_clock_gate",
+                             "top_power_gate", "top_drain_timeout", "top_host_abort",
+                             "partctrl_pwrup_timeout", "top_commit_invalid",
+                             "top_commit_busy", "top_tile_reset_traffic",
+                             "top_reset_mid_commit", "top_rsp_during_gate",
+                             "top_reconfig_random", "top_move_vec_store", "top_perf_move",
+                             "sync_barrier_sizes", "sync_mbox", "sync_mbox_backpressure",
+                             "sync_cross_partition", "sync_random", "sync_barrier_leave",
+                             "partctrl_join_barrier", "partctrl_drain_barrier",
+                             "top_reset_parked", "partctrl_leave_race",
+                             "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
+                             "dma_bounds", "dma_axi_error", "dma_backpressure",
+                             "dma_commit_other", "axil_map_random"})) begin
+      test_program();
+      test_done = 1'b1;
+    end
+    wait (test_done);
     finish_test();
   end
 
