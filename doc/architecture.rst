@@ -18,9 +18,8 @@ instances. The whole block runs on one 400 MHz clock.
 ---------
 
 Each unit below has its own folder under ``rtl/`` with its own file list. The
-table also gives the state of the RTL. Built units are present in the array.
-Specified units are described here and in the interface specification, but
-their RTL does not exist yet, and the array behaves as the last column says.
+table also gives the state of the RTL. Every unit is present in the array. The
+last column names what a unit does not yet do as specified.
 
 .. list-table:: Units
    :header-rows: 1
@@ -30,7 +29,7 @@ their RTL does not exist yet, and the array behaves as the last column says.
      - Module
      - Instances
      - State
-     - Until built
+     - Open
    * - Router and stop
      - ``jv_router``, ``jv_mesh_stop``
      - 32, 16
@@ -59,39 +58,39 @@ their RTL does not exist yet, and the array behaves as the last column says.
    * - System port
      - ``jv_sys_port``
      - 1
-     - DRAM path and registers of section 3.2 of the interface specification
-       built
-     - DMA and mailbox ranges answer ``SLVERR``
+     - DRAM path, register map and four DMA channels built
+     - One DMA burst outstanding in total. DMA traffic bypasses the
+       same-address order table
    * - Partition controller
      - ``jv_part_ctrl``
      - 1
-     - Table and configuration delivery built
-     - Commit sequence, drain and gating not built
+     - Built
+     - A queued request of a bank's old owner is answered with an error
    * - Vector sequencer
      - ``jv_vseq``
      - 16
-     - Specified
-     - Vector instructions trap as illegal
+     - Built
+     - One relayout per register group and instruction
    * - Vector lanes
      - ``jv_vlane``
      - 64
-     - Specified
-     - As above
+     - Built
+     -
    * - Cross-lane unit
      - ``jv_vxlane``
      - 16
-     - Specified
-     - As above
+     - Built
+     - One element per cycle
    * - VLSU engine
      - ``jv_vlsu``
      - 16
-     - Specified
-     - The VLSU requester port of the NI stays idle
+     - Built
+     - Strided and indexed accesses at one element per cycle
    * - Synchronization unit
      - ``jv_sync``
      - 1
-     - Specified
-     - Its endpoint answers every request with an error
+     - Built
+     -
 
 2 Nodes and Power Domains
 =========================
@@ -322,6 +321,46 @@ vector memory instruction only while the VLSU holds fewer than 64 committed
 remote requests not yet sent. The ordering rules inside a tile are those of
 section 5.1 of the interface specification.
 
+Decode follows the reference model. An instruction is illegal in D when
+``mstatus.VS`` is Off, when its encoding is reserved in Zve64x (floating-point
+forms, ``vmulh`` variants and ``vsmul`` at SEW 64, widening at SEW 64 or LMUL 8),
+when ``vill`` is set (except for whole-register moves, loads and stores), when a
+register group is misaligned for its EMUL or overlaps another group in a way
+RVV 1.0 reserves, and for every OP-V arithmetic instruction while ``vstart`` is
+not zero. Decode reads vtype and vl, so a vector instruction waits in D while a
+``vset`` is in X, M or W. A ``vset``, a completed vector instruction and a
+write of a vector CSR set ``mstatus.VS`` to Dirty. ``vstart`` holds 8 bits.
+
+The unit-stride range starts at the base address and covers vl elements of
+every field (``nf * 32`` bytes for whole-register forms, ``ceil(vl / 8)`` bytes
+for mask forms), whatever the mask and ``vstart``. The base must also be
+aligned to the element width. A range that fails is not a trap, because the
+VLSU then checks the elements itself. The table below gives how a dispatched
+instruction completes.
+
+.. list-table:: Completion of a dispatched instruction
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Instruction
+     - Completion in the core
+   * - Arithmetic, or memory with ``range_ok``
+     - Retires in the dispatch cycle
+   * - ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
+     - Stays in W until ``xres_valid``, then writes rd and retires
+   * - Other memory instruction
+     - Stays in W until ``mem_done`` (retire), ``mem_trim`` (vl set to
+       ``mem_new_vl``, retire and refetch the next instruction) or
+       ``mem_fault`` (trap)
+
+The vector unit may lower ``idle`` and raise ``vload_unsent`` and
+``vstore_unsent`` one cycle after it accepts an instruction, but not later.
+A completion pulse may come in the acceptance cycle or later. An
+interrupt is taken, and a stop request reports the tile stopped, only once
+``idle`` is high. CSR accesses to ``vxsat`` and ``vcsr`` and every ``fence``
+also wait for ``idle``. Scalar stores leave the core when they retire, which
+satisfies the store-buffer rule for vector memory instructions.
+
 5.3 Vector sequencer
 --------------------
 
@@ -355,18 +394,24 @@ fixed-point unit (saturating add and subtract, averaging add and subtract,
 lane per cycle for SEW up to 32, so the peak is 8 MACs per cycle per tile.
 
 Because element i sits in lane ``i mod 4``, the bytes of a register are placed
-differently at each element width. The sequencer keeps a 2-bit element-width
-tag per vector register, set to the EEW of the last instruction that wrote
-the whole register. When an instruction reads a register at a width other than
-its tag, or writes only part of it (masked, tail-undisturbed or ``vstart``
-above zero) at another width, the sequencer first passes the register through
-the cross-lane unit, which rearranges it to the new width and updates the tag.
-Whole-register moves, loads and stores use the tag of their source.
+differently at each element width. The sequencer keeps a 3-bit layout tag per
+vector register, set to the width of the last instruction that wrote the whole
+register. Besides the four element widths there is a mask layout, in which
+mask bit i sits in lane ``i mod 4`` at bit ``i / 4`` of the lane word. The mask
+of element i is therefore always in the lane that computes element i, so
+masking, compares, carries, merges and mask logic stay inside a lane. When an
+instruction reads a register in a layout other than its tag, or writes only
+part of it (masked, tail-undisturbed or ``vstart`` above zero) in another
+layout, the sequencer first passes the register through the cross-lane unit,
+which rearranges it and updates the tag. Whole-register moves, loads and
+stores use the tag of their source.
 
 The cross-lane unit (``jv_vxlane``) handles slides, ``vrgather``,
-``vcompress``, reductions, ``vmv.x.s`` and ``vmv.s.x``, mask logic,
-``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota`` and ``vid``,
-distributes mask bits to the lanes and performs the width rearrangement.
+``vrgatherei16``, ``vcompress``, reductions, ``vmv.x.s`` and ``vmv.s.x``,
+``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``,
+whole-register moves and the layout rearrangement. It loads its source groups
+into operand buffers in memory byte order and produces one element per cycle.
+Gather indices are read from the VRF one cycle ahead of each element.
 
 5.5 Vector load-store unit and TCM
 ----------------------------------
@@ -469,11 +514,11 @@ The system port is an endpoint at node 0. Tile requests to the DRAM window
 become AXI4 transactions (section 2 of the interface specification). A table
 of outstanding transactions keeps same-address order between the independent
 read and write channels. Read data has buffer space reserved before the read
-is issued, so ``rready`` is never low. The DMA engine will have four channels,
-each bound to a partition, moving 64-byte words between that partition's DRAM
-and shared windows with bounds checked before start. The AXI4-Lite
-subordinate holds the identification, configuration, interrupt, tile control
-and partition registers.
+is issued, so ``rready`` is never low. The DMA engine has four channels, each
+bound to a partition, moving 64-byte words between that partition's DRAM and
+shared windows with bounds checked before start. The AXI4-Lite subordinate
+holds the identification, configuration, interrupt, tile control, partition,
+DMA and host mailbox registers.
 
 10 Clock and Reset
 ==================

@@ -41,7 +41,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        receive that would free space.
      - Critical
      - Every sync-region access is non-posted, one outstanding per tile.
-     - ``sync_mbox_backpressure`` (not yet built). ``make model`` assumes
+     - ``sync_mbox_backpressure`` (48 back-to-back sends into a mailbox
+       holding six words, slow receiver). ``make model`` assumes
        one sync access per tile and flags a second.
    * - 3
      - A partition changes its bank set while three members wait at barrier
@@ -54,7 +55,9 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        release.
      - ``make model`` run ``reconfig_swap`` (bank swaps with barriers,
        clean). The reset case is in ``reconfig_reset`` (clean, without the
-       progress check). ``partctrl_drain_barrier`` (not yet built)
+       progress check). ``partctrl_drain_barrier`` (bank change with three
+       members parked, drain timeout 1,000) and ``top_reset_parked`` (reset
+       of a parked tile)
    * - 4
      - Quiesce and leave go out while the leaving tile's barrier load is in
        the mesh. The late arrival completes a generation early or parks
@@ -64,7 +67,10 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        with retry at once. An abort only clears the draining marks.
      - ``make model`` run ``reconfig_move`` (arrivals in flight at quiesce,
        clean). Drain timeouts are in ``reconfig_abort`` (clean, without the
-       progress check). ``partctrl_leave_race`` (not yet built)
+       progress check). ``partctrl_leave_race`` (eight moves out of and back
+       into a partition looping on barrier 0) and
+       ``top_drain_timeout_barrier`` (drain timeout with three members
+       parked, which then complete with the fourth)
    * - 5
      - A chained unit-stride ``vle64`` from DRAM retires at dispatch, younger
        instructions retire, then a read returns SLVERR. A precise trap would
@@ -98,7 +104,9 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - DMA channels are affected only when the bank set or DRAM window of
        their partition changes.
      - ``make model`` run ``reconfig_move`` (a move never holds the DMA
-       channel, clean). ``top_move_target`` (not yet built)
+       channel, clean). ``top_perf_move`` and ``top_move_four`` (a move never
+       stalls the other partitions). DMA is not built, so no test holds a
+       channel yet
    * - 9
      - With one load in flight per tile the bandwidth target is out of reach,
        and with one request VC per destination a read to a busy bank blocks
@@ -115,7 +123,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        committed remote requests are unsent. Stopping a running instruction
        at an element boundary was not taken, because younger scalar
        instructions may already have retired.
-     - ``top_move_target`` and ``top_move_indexed_store`` (not yet built)
+     - ``top_perf_move`` and ``top_move_vec_store``
    * - 11
      - Bypass, 64-bit add, PMP compares and priority in the X stage need
        about 2.8 ns against 2.5 ns.
@@ -188,7 +196,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        all of them.
      - ``make model`` (``plan_join_next_gen`` reproduces the fault,
        ``reconfig_move`` is clean with the fix). ``partctrl_join_barrier``
-       (not yet built)
+       (a join with no arrivals and a join while arrivals wait)
    * - 20
      - Thread 1 holds an LR on a lock in bank 0. A context switch cancels
        with an SC to a scratch word in bank 1, which leaves bank 0's
@@ -211,4 +219,5 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        before any gate handshake.
      - ``make model`` (``plan_pwrup_at_switch`` reproduces the fault,
        ``reconfig_gating`` with the fix holds its invariants, run without the
-       progress check). ``partctrl_pwrup_timeout`` (not yet built)
+       progress check). ``partctrl_pwrup_timeout`` (array level, with the
+       acknowledge withheld and a bank change of a running partition)

@@ -307,14 +307,14 @@ The registers and their reset values are listed below. Access types are RO
      - Specified in "Partitioning and live reconfiguration"
    * - DMA channels
      - 0x3000 to 0x3FFF
-     - SLVERR
-     - none
-     - Not built
+     - see text
+     - see text
+     - Section 3.4
    * - Host mailbox access
      - 0x4000 to 0x4FFF
-     - SLVERR
-     - none
-     - Not built
+     - see text
+     - see text
+     - Section 3.3
 
 Offsets 0x1010 to 0x101C of each tile block, tile blocks at or above
 ``N_TILES`` and every offset not listed are unmapped. The fields of
@@ -356,16 +356,17 @@ register change by one cycle.
      - Set when
    * - 0
      - ``PART_DONE``
-     - A commit sequence completes
+     - A commit sequence completes with result ``OK``
    * - 1
      - ``PART_ERR``
-     - A commit is rejected, a drain times out or a power acknowledge times out
+     - A commit ends with any other result: rejected, written while busy,
+       aborted by the host, a drain timeout or a power acknowledge timeout
    * - 2
      - ``DMA``
-     - A DMA channel completes or stops on an error (reads zero, not built)
+     - A DMA channel completes or stops on an error (section 3.4)
    * - 3
      - ``MBOX``
-     - A host mailbox needs service (reads zero, not built)
+     - A tile rings the host doorbell (section 3.3)
 
 When an event sets a bit in the same cycle as a write clears it, the bit stays
 set. The tile actions are listed below. At most one action bit may be written
@@ -421,6 +422,234 @@ instructions finish. The tile state is given below.
 
 A tile in reset, clock-gated or power-gated reads with ``HALTED`` and
 ``QUIESCED`` set.
+
+3.3 Host mailbox access
+-----------------------
+
+The host reaches every mailbox of the synchronization unit (section 4.4)
+through the registers below, and it never waits on them. Mailbox ``i`` is
+mailbox ``i mod 4`` of partition ``i / 4``, for ``i`` below
+``4 * N_PARTITIONS`` (32 at 4x4, 16 at 2x2). Mailboxes of a partition whose
+entry is not valid can be used as well. A 64-bit word is sent by writing its
+high half to ``MBOX_TX_HI`` and then its low half to ``MBOX_DATA``. A word is
+received by reading ``MBOX_DATA``, which returns the low half and loads the
+high half into ``MBOX_RX_HI``.
+
+.. list-table:: Host mailbox registers
+   :header-rows: 1
+   :widths: 22 16 8 12 42
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Content
+   * - ``MBOX_TX_HI``
+     - 0x4000
+     - RW
+     - 0x0000_0000
+     - Bits 63:32 of every following host send
+   * - ``MBOX_RX_HI``
+     - 0x4004
+     - RO
+     - 0x0000_0000
+     - Bits 63:32 of the word taken by the last successful host receive
+   * - ``TILE_DOORBELL``
+     - 0x4008
+     - W1S
+     - 0x0000_0000
+     - Bit t is the doorbell of tile t. Bits at and above ``N_TILES`` read as
+       zero and ignore writes
+   * - ``HOST_DOORBELL``
+     - 0x400C
+     - W1C
+     - 0x0000_0000
+     - Bit t is set when tile t rings the host. Bits at and above ``N_TILES``
+       read as zero
+   * - ``MBOX_DATA`` (mailbox i)
+     - 0x4100 + 8i
+     - RW
+     - none
+     - Write sends ``MBOX_TX_HI:wdata``. Read receives and returns bits 31:0
+   * - ``MBOX_STATUS`` (mailbox i)
+     - 0x4104 + 8i
+     - RO
+     - 0x0000_0001
+     - Mailbox state, fields as in section 4.4
+
+W1S (write one to set) bits are set by a one in the written data and cleared
+only by their owner. The rules below complete the table.
+
+* A write to ``MBOX_DATA`` of a mailbox that holds eight words answers
+  ``SLVERR`` and enqueues nothing. Otherwise the word is enqueued, or handed
+  to a tile parked on a receive from that mailbox, and the write answers
+  ``OKAY``. Bytes of the low half whose strobe is low are sent as zero.
+* A read of ``MBOX_DATA`` of an empty mailbox answers ``SLVERR``, returns zero
+  and leaves ``MBOX_RX_HI`` unchanged. Otherwise it takes the oldest word. If
+  a tile is parked on a send to the full mailbox, its word is then enqueued.
+* Every other offset from 0x4000 to 0x4FFF, and mailboxes at or above
+  ``4 * N_PARTITIONS``, are unmapped.
+* The tile doorbell is cleared by the tile (section 4.4). A tile doorbell set
+  by the host and a clear by the tile in one cycle leave the bit set.
+* A doorbell rung by a tile in the same cycle as a host clear of its
+  ``HOST_DOORBELL`` bit leaves the bit set. ``IRQ_STATUS.MBOX`` is set by every
+  ring, also when the ``HOST_DOORBELL`` bit was already set.
+
+Host mailbox accesses are executed by the synchronization unit in cycles in
+which no tile request enters its pipeline. While tile requests reach the unit
+in every cycle, a host access therefore waits longer than the 16 cycles of
+section 3.1.
+
+3.4 DMA channels
+----------------
+
+The DMA engine has four channels. Each channel is bound to one partition and
+moves a block of whole 64-byte words between the DRAM window and the shared
+window of that partition, in either direction. Both addresses are window
+offsets. A DRAM offset ``o`` is sent to AXI as ``dram_base + o``. A shared
+offset is mapped as the network interface maps it: word ``w = o[20:6]`` is
+held in bank ``bank_list[w mod n]`` at row ``w / n``, where ``n`` is
+``2^bank_log2``. Channel ``c`` uses AXI ID ``12 + c`` and sends its bank
+requests from node 0 with the bound partition and the current epoch.
+
+The registers of channel ``c`` are placed at ``0x3000 + 0x40c`` and are listed
+below.
+
+.. list-table:: DMA channel registers
+   :header-rows: 1
+   :widths: 22 16 8 14 40
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Content
+   * - ``DMA_CONFIG`` (channel c)
+     - 0x3000 + 0x40c
+     - RW
+     - 0x0000_0000
+     - Bound partition and direction
+   * - ``DMA_DRAM_OFS`` (channel c)
+     - 0x3004 + 0x40c
+     - RW
+     - 0x0000_0000
+     - DRAM window offset. Bits 5:0 read as zero
+   * - ``DMA_SHARED_OFS`` (channel c)
+     - 0x3008 + 0x40c
+     - RW
+     - 0x0000_0000
+     - Shared window offset. Bits 5:0 and 31:21 read as zero
+   * - ``DMA_WORDS`` (channel c)
+     - 0x300C + 0x40c
+     - RW
+     - 0x0000_0000
+     - Block length in 64-byte words, bits 15:0. Bits 31:16 read as zero
+   * - ``DMA_CTRL`` (channel c)
+     - 0x3010 + 0x40c
+     - W1A
+     - 0x0000_0000
+     - Bit 0 ``START``
+   * - ``DMA_STATUS`` (channel c)
+     - 0x3014 + 0x40c
+     - RO
+     - 0x0000_0000
+     - Channel state
+   * - ``DMA_ERR_ADDR`` (channel c)
+     - 0x3018 + 0x40c
+     - RO
+     - 0x0000_0000
+     - Window offset of the failing word
+   * - ``DMA_IRQ``
+     - 0x3100
+     - W1C
+     - 0x0000_0000
+     - Bit c is set when channel c completes or stops on an error
+
+Offsets 0x301C to 0x303C of each channel block, and every other offset from
+0x3000 to 0x3FFF, are unmapped. The fields of ``DMA_CONFIG`` and
+``DMA_STATUS`` are given in the table below.
+
+.. list-table:: DMA_CONFIG and DMA_STATUS fields
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ``DMA_CONFIG``
+     - 2:0
+     - ``PART``
+     - Bound partition, reported as ``dma_part``
+   * - ``DMA_CONFIG``
+     - 8
+     - ``DIR``
+     - 0 moves DRAM to shared memory, 1 moves shared memory to DRAM
+   * - ``DMA_STATUS``
+     - 0
+     - ``BUSY``
+     - A start has been accepted and the channel has not finished
+   * - ``DMA_STATUS``
+     - 1
+     - ``DONE``
+     - The last transfer completed without error
+   * - ``DMA_STATUS``
+     - 2
+     - ``ERR``
+     - The last transfer stopped on an error
+   * - ``DMA_STATUS``
+     - 6:4
+     - ``CAUSE``
+     - 0 none, 1 bounds, 2 AXI error response, 3 bank error response
+   * - ``DMA_STATUS``
+     - 8
+     - ``HELD``
+     - ``dma_hold`` of the channel is asserted
+
+A transfer runs as follows.
+
+* Writing ``START`` as one to an idle channel sets ``BUSY`` and clears
+  ``DONE``, ``ERR``, ``CAUSE`` and ``DMA_ERR_ADDR``. A write of ``START`` to a
+  busy channel, and a write to ``DMA_CONFIG``, ``DMA_DRAM_OFS``,
+  ``DMA_SHARED_OFS`` or ``DMA_WORDS`` of a busy channel, answers ``SLVERR``
+  and has no effect.
+* Before the first request the block is checked against the bound partition
+  entry. The entry must be valid with ``dram_en`` set, ``DMA_DRAM_OFS + 64 *
+  DMA_WORDS`` must not exceed ``2^dram_log2`` and ``DMA_SHARED_OFS + 64 *
+  DMA_WORDS`` must not exceed ``2^bank_log2 * 128 KiB``. On a violation the
+  channel moves nothing and ends with ``ERR``, ``CAUSE`` 1 and
+  ``DMA_ERR_ADDR`` zero.
+* A block of zero words passes the check and ends with ``DONE`` without a
+  request.
+* DRAM is accessed in INCR bursts of up to 16 beats (eight words) that never
+  cross a 4 KiB boundary. Several bursts of one channel can be outstanding.
+  The channels share the AXI port and the request network in round-robin
+  order. DMA transactions enter the same-address order of section 2.3.
+* Bank writes are 64-byte write packets and bank reads are 64-byte read
+  packets. Bank read data has buffer space reserved before its request is
+  sent.
+* The channel ends with ``DONE`` once every word has been written and
+  acknowledged (B response for a move to DRAM, bank write response for a move
+  to shared memory).
+
+An ``SLVERR`` or ``DECERR`` response on a DMA burst, or a bank error response,
+stops the channel. Writes that would follow are not issued, transactions in
+flight are completed, and the channel then ends with ``ERR`` and ``CAUSE`` 2
+or 3. ``DMA_ERR_ADDR`` holds the DRAM window offset of the first word of the
+failing burst for ``CAUSE`` 2 and the shared window offset of the failing word
+for ``CAUSE`` 3. Only the first error of a transfer is recorded.
+
+The end of every transfer, with ``DONE`` or ``ERR``, clears ``BUSY`` and sets
+bit c of ``DMA_IRQ`` and ``IRQ_STATUS.DMA`` in the same cycle. Clearing
+``DMA_IRQ`` does not clear ``IRQ_STATUS.DMA``.
+
+While ``dma_hold`` of a channel is asserted by a commit sequence, the channel
+issues no new AXI or bank request and a start waits with ``BUSY`` set.
+Transactions already in flight are completed. ``dma_idle`` of the channel is
+high while it has no transaction in flight. When the hold is released, the
+channel continues with the partition entry that is then active. The bounds
+are not checked again, so a commit that shrinks the windows of a partition
+must not be issued under a running transfer of that partition.
 
 4 Tile Address Map
 ==================
@@ -506,9 +735,9 @@ privileged architecture. ``mtval`` holds the faulting address.
 
 A request that has left the tile can still fail. A bank answers an ownership
 error when the partition in the request is not the bank's owner. The system
-port answers an error when AXI returns ``SLVERR`` or ``DECERR``. Until the
-synchronization unit is built, its endpoint answers every request with an
-error. The table below gives the result in the tile.
+port answers an error when AXI returns ``SLVERR`` or ``DECERR``. The
+synchronization unit answers an error in the cases of section 4.4. The table
+below gives the result in the tile.
 
 .. list-table:: Handling of an error response
    :header-rows: 1
@@ -548,6 +777,130 @@ clears the interrupt by writing zero to ``mbuserrcause``.
      - 0x7C1
      - Bits 1:0 kind (1 scalar store, 2 vector load, 3 vector store), bit 8
        overrun, other bits zero. Read and write
+
+4.4 Synchronization region
+--------------------------
+
+Each partition has four barriers and four mailboxes in the synchronization
+unit. A tile reaches those of its own partition only. The unit takes the
+partition of a request from its own copy of the partition table, so the
+address carries no partition number. The offsets from 0x0300_0000 are listed
+below. Every other offset, including 0x0000 to 0x0FFF, answers an error.
+
+.. list-table:: Synchronization region
+   :header-rows: 1
+   :widths: 18 16 33 33
+
+   * - Offset
+     - Register
+     - Load
+     - Store
+   * - 0x1000 + 0x40b
+     - ``BARRIER`` b
+     - Arrive at barrier b, return its generation count when it completes
+     - Error
+   * - 0x2000 + 0x40m
+     - ``MBOX_DATA`` m
+     - Receive from mailbox m
+     - Send to mailbox m
+   * - 0x2008 + 0x40m
+     - ``MBOX_STATUS`` m
+     - State of mailbox m, without waiting
+     - Error
+   * - 0x3000
+     - ``DOORBELL``
+     - Return this tile's doorbell in bit 0 and clear it
+     - Ring the host, data ignored
+
+Each register is 64 bits wide. An access of 1, 2, 4 or 8 bytes anywhere in
+the register's eight bytes acts on the register, and a load returns the bytes
+at its address from the 64-bit value (little-endian). A send enqueues the
+stored bytes in their lanes and zero in the others. Every access is
+non-posted, stores included, and is answered by exactly one response. Loads
+and stores block the core until the response returns, and a tile has at most
+one access to the region outstanding.
+
+A barrier's participants are the members of the partition that are powered
+on. A tile arrives with a load, which parks until every participant has
+arrived. The barrier then completes, its generation count advances by one
+and every participant's load returns the new count. Each barrier has a 16-bit
+generation count, which is zero after array reset and wraps from 0xFFFF to 0,
+so the first completion returns 1. The value is zero-extended to 64 bits.
+
+A mailbox is a FIFO of eight 64-bit words. Words leave a mailbox in the order
+they were enqueued. A send to a mailbox with fewer than eight words enqueues
+its word and returns. A receive from a mailbox that holds a word takes the
+oldest word. A receive from an empty mailbox parks until a send (from a tile
+or the host) hands it the word directly. A send to a full mailbox parks until
+a receive takes a word, and its word is then enqueued as the newest. When
+several tiles are parked on one mailbox, the next one served is chosen in
+round-robin order of tile number. The fields of ``MBOX_STATUS`` are given
+below, and the host sees the same fields (section 3.3).
+
+.. list-table:: MBOX_STATUS fields
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``EMPTY``
+     - The mailbox holds no word
+   * - 1
+     - ``FULL``
+     - The mailbox holds eight words
+   * - 7:4
+     - ``COUNT``
+     - Number of words held, 0 to 8. Words of parked sends are not counted
+   * - 63:8, 3:2
+     - reserved
+     - 0
+
+The doorbell of tile t drives the machine external interrupt of the tile
+(``mip.MEIP``). It is set by the host through ``TILE_DOORBELL`` and cleared
+by the tile's load of ``DOORBELL``. A store to ``DOORBELL`` sets bit t of
+``HOST_DOORBELL`` and ``IRQ_STATUS.MBOX``. The interrupt follows the doorbell
+by one cycle.
+
+Every request of a tile that the partition controller marks as draining is
+answered at once with retry and has no effect. A parked load or store of a
+draining tile is withdrawn and answered with retry: its arrival is
+un-counted, its send is not enqueued, and its receive takes nothing. When a
+barrier completes or a mailbox serves the parked tile in the same cycle, that
+wins and the access completes normally. The core executes the instruction
+again after a retry. The result of each request is given below, in order of
+precedence.
+
+.. list-table:: Answers of the synchronization unit
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Request
+     - Status
+     - Effect
+   * - From a tile marked draining
+     - Retry
+     - None
+   * - From a tile that is not a powered member of a valid partition
+     - Error
+     - None
+   * - To an offset not in the table, a store to ``BARRIER`` or
+       ``MBOX_STATUS``, or an AMO, LR or SC
+     - Error
+     - None
+   * - Any other
+     - Done
+     - As described above, possibly after parking
+
+The response is one flit. A load's 64-bit value is placed in both halves of
+the 128-bit data field, and the data of every other response is zero. An
+error becomes a precise access fault in the tile (section 4.3). Membership
+changes only at the switch of a commit, following the rules of the
+"Partitioning and live reconfiguration" specification, section 4. An array
+reset empties every mailbox, clears every arrival, doorbell and pending
+operation, and sets every generation count to zero. A tile reset clears
+nothing in the unit, because the tile was drained first.
 
 5 Memory Semantics
 ==================

@@ -30,8 +30,14 @@ The block is split into the modules below.
      - Round-robin choice of completed slots, response flits, credits
    * - ``jv_sys_regs``
      - AXI4-Lite subordinate, ``ID``, ``CONFIG``, interrupt registers
+   * - ``jv_sys_dma_regs``
+     - DMA channel registers, bounds check, step choice, ``dma_idle``
+   * - ``jv_sys_dma_move``
+     - DMA burst mover, bank packets on ``req_out``, responses on ``rsp_in``
+   * - ``jv_sys_dma_axi``
+     - Merge of tile and DMA traffic onto the AXI4 port
    * - ``jv_sys_port``
-     - Top level, idle DMA side and controller sideband
+     - Top level and epoch acknowledge
 
 2 Tile requests
 ===============
@@ -108,20 +114,80 @@ high while the block is idle and its own channel holds nothing. ``arready`` is
 high only while the block is idle, no write address or data is held and
 neither ``awvalid`` nor ``wvalid`` is high. A write whose AW or W has been
 received is therefore completed before any read is accepted. Writes to ``ID``
-and ``CONFIG`` answer ``OKAY`` and change nothing. The DMA range (0x3000 to
-0x3FFF) and the host mailbox range (0x4000 to 0x4FFF) are not built and answer
-``SLVERR``. A forwarded access with ``rsp_err`` set answers ``SLVERR`` with
+and ``CONFIG`` answer ``OKAY`` and change nothing. The partition range goes
+to the partition controller over ``part_reg``, the mailbox range to the
+synchronization unit over ``mbox_reg`` and the DMA range to
+``jv_sys_dma_regs`` over an internal ``jv_reg_if``, which answers in the
+cycle after the request. A forwarded access with ``rsp_err`` set answers ``SLVERR`` with
 read data zero.
 
-4 DMA side and controller sideband
-==================================
+4 DMA engine
+============
 
-The DMA engine is not built. ``req_out`` stays idle, every flit on ``rsp_in``
-is credited back and dropped, and the bound checker flags any such flit.
-``ack_epoch`` follows ``epoch`` one cycle later, ``dma_idle`` is all ones and
-``dma_part`` is zero.
+4.1 Channels and steps
+----------------------
 
-5 Reset
+``jv_sys_dma_regs`` holds the registers and state of the four channels. A
+start moves a channel to a wait state. In the first cycle in which its
+``dma_hold`` is low, the block is checked against the bound partition entry
+and the channel either ends at once (bounds error or zero words) or starts
+running. A running channel is cut into steps of up to eight words that never
+cross a 4 KiB page of the DRAM address. Steps are chosen among the running,
+unheld channels by a round-robin arbiter (``jv_rr_arb``) and handed to the
+mover. ``dma_idle`` of a channel is low while the mover holds a step of that
+channel, and ``dma_part`` is the ``PART`` field of ``DMA_CONFIG``.
+
+4.2 Mover
+---------
+
+``jv_sys_dma_move`` executes one step at a time with a buffer of eight
+64-byte words. A move to shared memory issues one AXI read burst, fills the
+buffer from R (``rready`` stays high because the buffer is free for the whole
+burst) and then sends one 64-byte write packet per word on VC 0. A move to
+DRAM sends one 64-byte read packet per word, fills the buffer from the
+responses and then issues the AXI write burst with all strobes high. Bank
+packets use tag ``i`` for word ``i`` of the step, so a tag is never reused
+before its answer has arrived. The step ends after its last bank response or
+its B response and reports the first error with its window offset.
+
+A read error on any beat suppresses the bank writes of that step. A bank
+error on a read suppresses the AXI write. ``ST_RETRY`` from a bank is treated
+as an error. Responses on ``rsp_in`` are always accepted and credited back in
+the following cycle.
+
+4.3 AXI merge
+-------------
+
+``jv_sys_dma_axi`` places the tile traffic of ``jv_sys_dram`` and the DMA
+traffic on one AXI4 port. AR and AW choose between the two sources in turn
+when both are valid and keep the source while a presented transfer waits for
+its ready. A write burst owns both the AW and the W channel from its AW until
+its last W beat, so W beats follow AW order. R and B are sent to the DMA for
+IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
+
+4.4 Known limitations
+---------------------
+
+The implementation falls short of the interface specification in the points
+below.
+
+* A step covers exactly one burst and the mover serves one step at a time,
+  so only one DMA burst is outstanding for all four channels together. One
+  channel cannot keep the AXI port busy.
+* DMA transactions do not enter the order table of ``jv_sys_dram``, so
+  same-address order between DMA and tile traffic is not enforced.
+* A bank error on a write packet is seen only after every write of the step
+  has been sent. Writes of later steps are not issued.
+* The AXI4 outputs pass through the multiplexers of ``jv_sys_dma_axi`` and are
+  no longer driven directly from flip-flops.
+
+5 Controller sideband
+=====================
+
+``ack_epoch`` follows ``epoch`` one cycle later. ``dma_hold`` and
+``dma_idle`` are described in section 4.1.
+
+6 Reset
 =======
 
 While ``rst_ni`` is low, ``awready``, ``wready``, ``arready``, ``bready``,

@@ -38,8 +38,21 @@ bank and the drain sequence at small sizes (``make formal``).
 The model holds the shared memory as 64-byte words per bank, a DRAM image fed
 by the testbench, the bank reservations per tile and word, the bank owners
 and, per tile, the partition configuration in use. Its reset state is the
-reset table of the interface specification. The checks it makes are listed
-below.
+reset table of the interface specification.
+
+The partition state is predicted from the host's writes at the AXI4-Lite
+port. The model keeps the shadow and active tables, validates each
+``COMMIT`` by the rules of the partitioning specification, classifies the
+affected tiles and banks, and predicts the next epoch, the result code and
+the configuration of every tile, bank, the synchronization unit and the
+system port. A monitor bound to the partition controller compares what the
+controller drives on its sideband outputs with that prediction. The model
+takes a tile's new configuration, a bank's new owner and a tile reset at
+the cycle the controller drives them, which is the only use it makes of the
+sidebands. The synchronization state is kept per partition (barrier
+generation counts, mailbox contents with the sender of each word, parked
+receives) and updated from the tiles' requests and the host's mailbox
+accesses. The checks it makes are listed below.
 
 .. list-table:: Reference model checks
    :header-rows: 1
@@ -68,9 +81,39 @@ below.
    * - DRAM
      - One response per request with the expected status. Read data is
        checked against the DRAM image when the testbench reports its writes
+   * - Partition registers
+     - Every read of the shadow table, the timeouts and ``PART_STATUS``
+       equals the prediction. Shadow writes answer with an error exactly
+       while a sequence runs
+   * - Commit outcome
+     - One interrupt pulse per commit with the predicted result, in order,
+       the ``BUSY`` pulse after the running commit's own
+   * - Sideband outputs
+     - At the switch, the epoch, every affected tile's entry, every bank
+       whose owner changes, the synchronization unit's membership and every
+       system port entry equal the prediction. Quiesce, draining, clock,
+       isolation and reset move only on affected tiles, and nothing changes
+       in a commit that ends without the switch
+   * - Tile drained
+     - No request of a tile is outstanding when it is reconfigured, reset
+       or has its clock stopped, and none is accepted or answered while its
+       clock is stopped
+   * - Barrier
+     - A barrier load returns the next generation count of its partition's
+       barrier, and the first answer of a generation comes only when every
+       participant has a load outstanding
+   * - Mailbox
+     - A received word was sent to that mailbox and not yet taken, and is
+       the oldest outstanding word of its sender. Mailbox status and host
+       refusals fit the words that are surely or possibly held
+   * - Retry and error
+     - Retry only for a tile that was draining while its request was open.
+       An error exactly for an offset not in the map, a store to a barrier
+       or status register, or a tile that is not a powered member
    * - End of test
-     - No request unanswered, no packet unmatched, memory equal to the
-       expected image where the test compares it
+     - No request unanswered, no packet unmatched, no commit result
+       outstanding, memory equal to the expected image where the test
+       compares it
 
 3 Tests
 =======
@@ -177,30 +220,54 @@ built.
      - ``partctrl_reset_traffic``
      - Reset in mid-access and an access in the first cycle after it
      - exists
-   * - part
-     - ``part_commit``
-     - Validation, classification and epoch delivery
-     - planned
-   * - part
-     - ``part_drain_timeout``
-     - Drain timeout restores the old epoch and membership
-     - planned
-   * - part
-     - ``part_pwr_timeout``
-     - Missing power acknowledge leaves the tile isolated with ``PART_ERR``
-     - planned
-   * - vlsu
-     - ``vlsu_pmp_stride``
-     - PMP fault on element 7 of a strided load, ``vstart`` 7
-     - planned
    * - vlane
-     - ``vlane_fixed_point``
-     - Every fixed-point op in all four rounding modes against a C model
-     - planned
+     - ``vlane_fxp_sew8``
+     - Every operand pair of every fixed-point operation at SEW 8 in all four
+       rounding modes, and ``vxsat`` of each pair of the saturating
+       operations alone
+     - exists
+   * - vlane
+     - ``vlane_clip_sew8``
+     - Every 16-bit source of ``vnclip`` and ``vnclipu`` with shifts 0 to 15
+       (upper shift bits random) in all four rounding modes
+     - exists
+   * - vlane
+     - ``vlane_fxp_random``, ``vlane_mac_random``
+     - Random fixed-point, multiply and multiply-add micro-ops at SEW 16 to
+       64 with masks, ``vstart``, ``vl`` and scalar operands (two seeds each)
+     - exists, ``vlane_mac_random`` fails
    * - top
      - ``axil_regs``
      - Register map, reset values, W1C, SLVERR ranges
      - exists
+   * - top
+     - ``vec_int_arith``, ``vec_widen_narrow``, ``vec_compare_mask``,
+       ``vec_mul_mac``, ``vec_divide``, ``vec_fixed_point``,
+       ``vec_permute_reduce``, ``vec_loadstore``
+     - One vector instruction class at every legal SEW and LMUL, masked and
+       unmasked, with tails, compared with Spike (section 7)
+     - exists, fails until the vector unit passes
+   * - top
+     - ``vec_random_1`` to ``vec_random_3``
+     - Random vector programs from ``dv/bin/gen_random_vector``, compared with
+       Spike
+     - exists, fails until the vector unit passes
+   * - top
+     - ``vlsu_pmp_inner_entry``, ``vlsu_pmp_na4_lmul8``
+     - A no-access NAPOT guard inside the range of a U-mode ``vlse32`` and an
+       NA4 entry inside an LMUL 8 unit-stride load, precise fault
+     - exists, fails until the vector unit passes
+   * - top
+     - ``top_vec_eew_reinterpret``
+     - A register written at e8 and read at e32 and e64, partial write at
+       another width
+     - exists, fails until the vector unit passes
+   * - top
+     - ``top_vec_store_after_load``, ``top_vec_scalar_order``,
+       ``top_vec_order_tiles``
+     - Order of vector and scalar accesses to one address on the TCM and in
+       shared memory, the last with a second tile writing the word
+     - exists, fails until the vector unit passes
    * - top
      - ``main_path``
      - A program on every tile through NI, mesh, banks and AXI, compared with Spike
@@ -274,6 +341,90 @@ built.
      - Shared-memory reads progress while the AXI port stalls
      - exists, needs a testbench stall feature
    * - top
+     - ``top_move_one``, ``top_move_four``
+     - One and four running tiles move from P1 to P0 and back while every
+       other tile runs self-checking traffic. The longest gap between
+       scalar responses of each unaffected tile during the commit stays
+       within 32 cycles of its gap in the 3,000 cycles before it
+     - exists
+   * - top
+     - ``top_bank_change``
+     - P0 shrinks to two banks and takes them back in another order under
+       traffic, the other partitions checked for stalls
+     - exists
+   * - top
+     - ``top_clock_gate``, ``top_power_gate``
+     - Clock gate and wake of a running tile, which then resumes. Power
+       gate and power-up, after which the tile is halted, ``RESUME`` has no
+       effect and a ``START`` runs it again with its TCM treated as lost
+     - exists
+   * - top
+     - ``top_drain_timeout``, ``top_host_abort``
+     - A tile holds DRAM writes in an AXI stall. The move ends with
+       ``DRAIN_TIMEOUT`` (timeout 200) or ``ABORTED`` (host ``ABORT``), the
+       old table reads back through ``SHADOW_LOAD``, an idle ``ABORT`` does
+       nothing and the same move then succeeds
+     - exists
+   * - top
+     - ``partctrl_pwrup_timeout``
+     - Wake of a power-gated tile with its acknowledge withheld, together
+       with a bank change of P0. ``PWR_TIMEOUT``, no tile quiesced, the
+       request raised again, the old table in force
+     - exists
+   * - top
+     - ``top_commit_invalid``
+     - One commit per validation rule, each ``INVALID`` with the epoch and
+       every sideband unchanged
+     - exists
+   * - top
+     - ``top_commit_busy``
+     - Two ``COMMIT`` writes and refused shadow writes while a slow drain
+       runs. The running commit takes effect, then one ``BUSY`` result
+     - exists
+   * - top
+     - ``top_tile_reset_traffic``
+     - Reset of a running tile under traffic, a ``STATUS`` read in the first
+       cycle after its reset ends, and a restart
+     - exists
+   * - top
+     - ``top_reset_mid_commit``
+     - Array reset while a commit waits in its drain, reads in the first
+       cycle after the reset ends, then a new layout and commit
+     - exists
+   * - top
+     - ``top_reconfig_random``
+     - Twelve random tables per seed, about one in three made invalid,
+       with moves, bank changes, gating, wakes and resets under traffic
+       (two seeds)
+     - exists
+   * - top
+     - ``sync_barrier_sizes``
+     - Barriers in partitions of one, two, four and eight tiles, with the
+       generation counted by every tile
+     - exists
+   * - top
+     - ``sync_mbox``, ``sync_mbox_backpressure``
+     - Mailboxes between tiles and with the host. Back-to-back sends to a
+       mailbox holding six words with a slow receiver while another
+       partition runs barriers, with no word lost and no barrier stalled
+     - exists
+   * - top
+     - ``sync_cross_partition``
+     - Barrier 0 and mailbox 0 of three partitions side by side, and every
+       access the unit answers with an error
+     - exists
+   * - top
+     - ``sync_random``
+     - Random layouts with barriers, mailbox pairs and host words (two
+       seeds)
+     - exists
+   * - top
+     - ``partctrl_join_barrier``, ``partctrl_drain_barrier``,
+       ``top_reset_parked``, ``partctrl_leave_race``,
+       ``top_drain_timeout_barrier``
+     - Barriers across commits (section 5 and the design review)
+     - exists
+   * - top
      - ``icache_move``
      - Different code at one address in two partitions after a move
      - planned
@@ -314,13 +465,25 @@ are read from the coverage data file.
      - Move, power gate, clock gate, tile reset, drain timeout, power timeout
    * - Gate handshake meets a response
      - A response arriving in each cycle of the handshake window
+   * - Commit result
+     - Every result code of the partitioning specification
+   * - Synchronization answer
+     - Done after parking, retry of a parked and of a new request, error
+   * - Barrier completion
+     - At the last arrival, at the switch after a leave
+   * - Mailbox
+     - Receive parked on empty, send parked on full, host send refused on
+       full, host receive refused on empty
+
+The reconfiguration and synchronization points are not collected by
+covergroups yet. The model prints their counts at the end of every test
+(results by code, retries, errors, generations, mailbox words).
 
 5 Corner Cases
 ==============
 
 The corner cases required of the suite are given below with the test that
-covers each. All of them need units that are not built yet, so all are
-planned.
+covers each.
 
 .. list-table:: Required corner cases
    :header-rows: 1
@@ -331,22 +494,30 @@ planned.
      - Pass condition
    * - A repartition arrives halfway through an indexed vector store with 16
        writes in flight
-     - ``top_move_indexed_store``
-     - Every write performed once, the move completes, memory equals the model
+     - ``top_move_vec_store``
+     - The move is written while at least 16 writes of the indexed store
+       are outstanding. Every write reaches its bank once, the move
+       completes and the tile stores on after it
    * - An AMO targets a bank whose window is being reassigned
-     - ``top_move_amo``
-     - The AMO completes before the switch or is never sent, exactly once
+     - ``top_amo_bank_reassign``
+     - Two banks of P1 move to another partition and back, three times,
+       while P1's tiles make AMOs to every bank. Every AMO reaches its bank
+       once with the old value the model predicts, and no ownership error
    * - A PMP fault on element 7 of a strided load
-     - ``vlsu_pmp_stride``, ``top_pmp_stride``
-     - Load access fault, ``vstart`` 7, elements 0 to 6 written, 7 onward not
+     - ``top_vec_pmp_fault_elem7``, ``vlsu_pmp_inner_entry``
+     - Load access fault, ``vstart`` 7, elements 0 to 6 written, 7 onward not.
+       The load then resumes at element 7 and completes
    * - A response arrives at a tile in the middle of a gate handshake
-     - ``top_gate_response``
-     - The response is delivered before quiesce is reported, no flit to a gated
-       tile
+     - ``top_rsp_during_gate``
+     - The tile's DRAM accesses wait in a 1,200-cycle AXI stall when its
+       clock gate is committed. The commit lasts until the responses are
+       delivered, none is dropped, and no request or response reaches the
+       tile while its clock is stopped
    * - A barrier loses a member before it completes
-     - ``top_barrier_leave``
-     - The barrier completes at the switch exactly once, the leaving tile's
-       arrival is retried
+     - ``sync_barrier_leave``
+     - Three tiles wait at barrier 0 while the fourth runs traffic. The
+       barrier completes at the switch that moves the fourth out, once, and
+       not before
 
 6 Targets
 =========
@@ -369,13 +540,137 @@ The targets of the requirements are measured by the tests below, all run by
      - ``make test``
    * - Uniform random 64-byte reads from all 16 tiles
      - at least 70% of peak bank bandwidth
-     - ``top_perf_bandwidth``
+     - ``smem_bw_uniform``
      - ``make test``
    * - 64-tap int16 FIR from TCM
      - at least 85% of peak MAC rate
-     - ``top_perf_fir``
+     - ``fir_tcm_mac_rate``
      - ``make test``
    * - Unloaded 64-byte read from the farthest bank
      - at most 40 cycles
      - ``latency_far_bank``
      - ``make test``
+
+``top_perf_move`` runs the same layout twice, separated by an array reset:
+P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7 and banks 4 to 7,
+and P2 tiles 8 to 15 and banks 8 to 15. P2 streams the 64-tap FIR kernel of
+``fir_tcm_mac_rate`` with its samples and results in shared memory, and P1
+runs scalar traffic. The FIR blocks that P2 completes in a 30,000-cycle
+window are counted in both runs. In the second run tiles 4 to 7 move to P0
+a quarter of the way into the window. The move time is counted from the
+``COMMIT`` write to the rise of ``irq_o``, and the test prints both figures.
+
+``fir_tcm_mac_rate`` runs the 64-tap FIR on one tile with samples, taps and
+results in the TCM. It times eight blocks of 64 outputs with ``mcycle``,
+after one warm-up block, and checks every output against a scalar loop in the
+same program. The figure is the number of MACs over 8 times the cycles.
+``smem_bw_uniform`` runs on all 16 tiles. After a start handshake in shared
+memory every tile issues 512 ``vle64`` loads of 64 bytes at random 64-byte
+aligned addresses over the 2 MiB window, eight independent loads per round,
+and times them with ``mcycle``. The figure is the bytes read over 256 times
+the longest tile's cycles. Both programs publish their figure in DRAM, the
+testbench prints it as ``tb: figure``, and the program fails with exit code 2
+below the limit.
+
+7 Vector Unit
+=============
+
+7.1 Spike comparison
+--------------------
+
+A test program whose source holds the line ``march: zve64x`` is a vector
+program. ``dv/bin/build_programs`` compiles it with
+``-march=rv64ima_zicsr_zifencei_zve64x_zvl256b`` and runs Spike with the ISA
+string ``rv64ima_zicsr_zifencei_zve64x_zvl256b``, which gives VLEN 256 and
+ELEN 64, together with ``--priv=mu`` and ``--pmpregions=8``. The start-up
+code of a vector program sets ``mstatus.VS`` to dirty and clears all 32
+vector registers, because Spike starts them at zero and the RTL does not.
+The Spike build used is the one of the PyPI package ``spike``, which takes
+VLEN from the ISA string and has no ``--varch`` option.
+
+The retirement trace of a vector instruction comes in two parts. The core
+trace carries privilege, PC, instruction word and scalar register writes
+(``vmv.x.s``, ``vcpop.m``, ``vfirst.m``, ``vsetvl``). The vector trace
+``rtl_vec_hart<id>.log`` is written by ``jv_vec_trace``, bound into
+``jv_vec`` through its interface instances, with one line per dispatched
+instruction in program order. A faulting memory instruction has no line, as
+in Spike. Its fields are listed below.
+
+.. list-table:: Vector trace fields
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Content
+   * - ``e<sew> m<lmul> l<vl>``
+     - vtype and vl at dispatch, vl after a fault-only-first trim
+   * - ``vstart``
+     - vstart at dispatch, compared with Spike's value before the instruction
+   * - ``v<n> <value>``
+     - Every register the instruction wrote, in memory byte order, after its
+       last write. A digit whose value no port shows is printed as ``?``
+   * - ``c3104_vl``
+     - New vl of a trimmed fault-only-first load
+
+The monitor keeps an architectural copy of the 32 registers. A load write is
+decoded at the command's EEW (SEW for indexed loads), a cross-lane write at
+the command's SEW (mask results at the mask layout, whole-register moves at
+``from_w``, widening reductions at 2*SEW) and an arithmetic write at the
+micro-op's destination width. Arithmetic results leave the lanes through no
+port, so the monitor knows which elements an arithmetic micro-op writes but
+not their values, and marks them unknown. A relayout must leave the value of
+its register unchanged, which the monitor checks. ``dv/bin/compare_trace``
+pairs Spike's vector lines with the vector trace and checks vtype, vl,
+vstart, the set of registers written and every known digit. It prints how
+many register writes held unknown digits.
+
+Because arithmetic values are not in the vector trace, every directed and
+random vector program also stores each result with a whole-register store
+to the TCM and reads it back into a scalar register, so every value reaches
+the core trace. Element addresses and vector store data are compared only
+through these read-backs and the later loads of the stored memory.
+
+7.2 Limits of the comparison
+----------------------------
+
+The points below are not covered by the Spike comparison.
+
+* Spike raises an illegal-instruction exception for arithmetic with a
+  nonzero ``vstart``. Nonzero ``vstart`` is therefore compared on loads and
+  stores only, and on arithmetic by the lane testbench.
+* After a trap, Spike's log shows no new ``vstart``, so the expected
+  ``vstart`` of the next vector instruction is wrong unless the handler
+  writes ``vstart`` itself. The vector PMP programs do.
+* ``vmulh``, ``vmulhu``, ``vmulhsu`` and ``vsmul`` at SEW 64 are not part of
+  Zve64x and are not generated.
+* Unordered indexed stores use distinct offsets, because their order among
+  equal addresses is not defined.
+
+7.3 Lane testbench
+------------------
+
+The ``vlane`` bench drives one ``jv_vlane`` (lane 0) through its ports. It
+writes operands through the ``vxl`` and ``vlsu_ld`` ports, issues one micro-op
+per cycle, and reads each destination back through the ``vlsu_st`` port after
+its write-back. The expected values come from ``tb_vlane_model_pkg``, written
+from the rounding, saturation and multiply rules of the RVV 1.0 text. Every
+write-back must arrive 4 cycles after issue, in order, with the micro-op's id
+and last flag, and ``vxsat`` must equal the OR of the saturation of the
+active elements. Inactive elements must keep the old value.
+
+The micro-op forms the bench uses for widening and narrowing are given below.
+
+.. list-table:: Widening and narrowing micro-ops in the lane testbench
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Form
+     - Encoding
+   * - Widening multiply-add
+     - ``d_w`` OW_WIDE, ``act_w`` 2*SEW, ``a_part[0]`` and ``b_part[0]`` the
+       narrow half, ``c_reg`` the wide accumulator. LOP_MACC is the signed
+       form
+   * - Clip
+     - ``a_w`` OW_WIDE, ``act_w`` 2*SEW, result in half ``d_half`` of the
+       destination word, shift amounts from the same half of ``b_reg``
+       (``b_part[0]`` equal to ``d_half``)
