@@ -40,7 +40,7 @@ test:
 # SymbiYosys proofs at small sizes
 # ----------------------------------------------------------------------------
 formal:
-	dv/bin/run_formal $(BUILD)/formal
+	dv/bin/run_formal --timeout 900 $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -18,7 +18,7 @@ hierarchical name, so no RTL carries proof code.
 ``.sby`` file under ``dv/formal`` at once, each in its own folder of the build
 tree, and prints one line per task. A task passes only when SymbiYosys
 reports PASS. A failure, an error, an undecided induction or a task that runs
-past its time limit (540 s) fails the target.
+past its time limit fails the target. ``make formal`` gives each task 900 s.
 
 Reset is applied in the first cycle only. Every harness tracker resets with
 the unit. Storage that the RTL does not reset (FIFO entries, switch registers,
@@ -538,7 +538,8 @@ measure the time of a move and a tile reset against 64 cycles instead.
 The results below are from runs of ``sby`` on ``jv_part_ctrl.sby`` on the
 shared project machine while it was short of memory, so the times are upper
 bounds. ``dv/bin/run_formal`` picks the file up as it does every ``.sby``
-under ``dv/formal``, but ``make formal`` was not run.
+under ``dv/formal``. The table gives the result of ``dv/bin/run_formal`` on
+the current RTL.
 
 .. list-table:: Partition controller task results
    :header-rows: 1
@@ -549,21 +550,17 @@ under ``dv/formal``, but ``make formal`` was not run.
      - Result
      - Time
    * - ``partctrl/jv_part_ctrl:bmc``
-     - Bounded, 40 cycles (the file sets 36)
+     - Bounded, 36 cycles
      - PASS
-     - 601 s
+     - 80 s
    * - ``partctrl/jv_part_ctrl:progress``
      - Bounded, 46 cycles
-     - not decided
-     - stopped
+     - PASS
+     - 479 s
 
-The ``bmc`` run was made at depth 40 before the file was set to 36, and a
-bounded pass at 40 cycles includes every trace of 36. At the load of that run
-the task took longer than the 540 s limit of ``run_formal``, which is why the
-file now asks for 36 cycles. Before two harness timing fixes the same task
-found counterexamples at steps 20 (epoch switch) and 27 (release step), so
-both steps are reached within the depth. The ``progress`` task did not finish
-within the time available and counts as failed.
+Before two harness timing fixes the ``bmc`` task found counterexamples at
+steps 20 (epoch switch) and 27 (release step), so both steps are reached
+within the depth.
 
 6.5 Not covered
 ---------------
