@@ -1486,8 +1486,10 @@ module tb_array
     fork
       commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
       begin
-        wait (model_ref.tile_in_reset[VICTIM_TILE]);
-        wait (!model_ref.tile_in_reset[VICTIM_TILE]);
+        // Polled on the clock: a wait on a class member is evaluated by
+        // Verilator before the model exists
+        while (!model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
+        while (model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
         u_host.read(tile_reg(VICTIM_TILE, TREG_STATUS), data, resp);
         seen = 1'b1;
         if (resp != AXI_OKAY || !data[0]) begin

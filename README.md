@@ -72,7 +72,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
 
 The test command is `make test`. CI (`.ci/run`) runs lint, elab and formal
-side by side, then mutants and test side by side, and prints each log whole.
+side by side, then mutants, then test, and prints each log whole.
 
 The repository holds `rtl/` (one folder and file list per unit, plus
 `rtl/jv_array_4x4.f` and `rtl/jv_array_2x2.f` for the two shipped builds),
