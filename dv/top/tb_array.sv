@@ -1486,8 +1486,8 @@ module tb_array
     fork
       commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
       begin
-        // Polled on the clock: a wait on a class member is evaluated by
-        // Verilator before the model exists
+        // Polled on the clock, because the simulator evaluates a wait on a
+        // class member before the model exists
         while (!model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
         while (model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
         u_host.read(tile_reg(VICTIM_TILE, TREG_STATUS), data, resp);
