@@ -3,18 +3,17 @@
 // lint.vlt : Verilator waivers for the shipped builds
 // ============================================================================
 
-// The package holds constants for the register header, the testbench and
-// units outside this build (DMA, mailbox, sync unit)
+// The package holds constants for the register header and the testbench
+// that no unit reads
 lint_off -rule UNUSEDPARAM -file "*rtl/common/jv_pkg.sv"
 
 // req_vc reads only the endpoint field of its destination argument
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_pkg.sv" -match "*'dst'*"
 
-// The vector unit is not in this build, so the core's dispatch outputs, the
-// vector requester ports of the NI and the TCM have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_mem_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_tcm_if.sv"
+// vtype and vstart travel at XLEN width; the vector unit reads the defined
+// vtype fields and a vstart below VLMAX only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv" -match "*'vtype'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv" -match "*'mem_fault_vstart'*"
 
 // The core reads only the window fields of the tile configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_tcfg_if.sv" -match "*'cfg'*"

@@ -240,11 +240,11 @@ module jv_part_seq
                           || (sh_member[t] && tile_part_q[t] != sh_part[t])
                           || (pwr_q[t] != pwr_state_e'(shadow_pwr_i[t]))
                           || shadow_reset_i[t]
-                          || (member_q[t] && part_change[tile_part_q[t]])
-                          || (sh_member[t] && part_change[sh_part[t]]);
+                          || (member_q[t] && part_change[PART_IDX_W'(tile_part_q[t])])
+                          || (sh_member[t] && part_change[PART_IDX_W'(sh_part[t])]);
     end
     for (int unsigned c = 0; c < N_DMA; c++) begin
-      class_dma[c] = (32'(dma_part_i[c]) < N_PART) && part_change[dma_part_i[c]];
+      class_dma[c] = (32'(dma_part_i[c]) < N_PART) && part_change[PART_IDX_W'(dma_part_i[c])];
     end
   end
 
