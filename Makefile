@@ -6,7 +6,7 @@ BUILD   ?= build
 BUILDS  := jv_array_4x4 jv_array_2x2
 SEEDS   ?=
 
-.PHONY: all lint test elab formal model mutants synth pnr clean
+.PHONY: all lint test test-system elab formal model mutants synth pnr clean
 
 all: lint elab test
 
@@ -35,6 +35,10 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	dv/bin/run_tests --build $(BUILD)/sim
+
+# Reconfiguration, sync and DMA tests on the system bench, outside CI
+test-system:
+	dv/bin/run_tests --list dv/tests_system.list --build $(BUILD)/sim-system
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes

@@ -820,6 +820,9 @@ module tb_array
     end
   endtask
 
+// The reconfiguration, synchronization and DMA tests are built only into the
+// system bench (JV_TB_SYSTEM), whose C++ model is too large to compile in CI
+`ifdef JV_TB_SYSTEM
   // ==========================================================================
   // Partition registers and roles of the reconfiguration program
   // ==========================================================================
@@ -2252,6 +2255,7 @@ module tb_array
   endtask
 
   `include "dv/top/tb_dma_tasks.svh"
+`endif
 
   // ==========================================================================
   // Test processes
@@ -2261,6 +2265,7 @@ module tb_array
   // front end take tens of minutes.
   bit dispatched;
   bit test_done;
+  bit named;
 
   initial begin
     wait (dispatched);
@@ -2310,6 +2315,7 @@ module tb_array
     end
   end
 
+`ifdef JV_TB_SYSTEM
   initial begin
     wait (dispatched);
     if (test_name == "top_move_one") begin
@@ -2589,6 +2595,7 @@ module tb_array
       test_done = 1'b1;
     end
   end
+`endif
 
   // ==========================================================================
   // Sequence
@@ -2605,21 +2612,26 @@ module tb_array
              seed);
 
     dispatched = 1'b1;
-    if (!(test_name inside {"axil_regs", "reset_array", "latency_far_bank", "isa_icache",
-                             "tile_ctrl", "tile_reset", "top_move_one", "top_move_four",
-                             "top_bank_change", "top_amo_bank_reassign", "top_clock_gate",
-                             "top_power_gate", "top_drain_timeout", "top_host_abort",
-                             "partctrl_pwrup_timeout", "top_commit_invalid",
-                             "top_commit_busy", "top_tile_reset_traffic",
-                             "top_reset_mid_commit", "top_rsp_during_gate",
-                             "top_reconfig_random", "top_move_vec_store", "top_perf_move",
-                             "sync_barrier_sizes", "sync_mbox", "sync_mbox_backpressure",
-                             "sync_cross_partition", "sync_random", "sync_barrier_leave",
-                             "partctrl_join_barrier", "partctrl_drain_barrier",
-                             "top_reset_parked", "partctrl_leave_race",
-                             "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
-                             "dma_bounds", "dma_axi_error", "dma_backpressure",
-                             "dma_commit_other", "axil_map_random"})) begin
+    named = test_name inside {"axil_regs", "reset_array", "latency_far_bank", "isa_icache",
+                             "tile_ctrl", "tile_reset"};
+`ifdef JV_TB_SYSTEM
+    named = named || (test_name inside {"top_move_one", "top_move_four", "top_bank_change",
+                                        "top_amo_bank_reassign", "top_clock_gate",
+                                        "top_power_gate", "top_drain_timeout", "top_host_abort",
+                                        "partctrl_pwrup_timeout", "top_commit_invalid",
+                                        "top_commit_busy", "top_tile_reset_traffic",
+                                        "top_reset_mid_commit", "top_rsp_during_gate",
+                                        "top_reconfig_random", "top_move_vec_store",
+                                        "top_perf_move", "sync_barrier_sizes", "sync_mbox",
+                                        "sync_mbox_backpressure", "sync_cross_partition",
+                                        "sync_random", "sync_barrier_leave",
+                                        "partctrl_join_barrier", "partctrl_drain_barrier",
+                                        "top_reset_parked", "partctrl_leave_race",
+                                        "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
+                                        "dma_bounds", "dma_axi_error", "dma_backpressure",
+                                        "dma_commit_other", "axil_map_random"});
+`endif
+    if (!named) begin
       test_program();
       test_done = 1'b1;
     end

@@ -1,0 +1,2 @@
+-f dv/top/bench.f
++define+JV_TB_SYSTEM

@@ -63,7 +63,8 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 
 | Command | What it does |
 |---|---|
-| `make test` | Every self-checking test, ending with `N passed, N failed` |
+| `make test` | Every self-checking test of `dv/tests.list`, ending with `N passed, N failed` |
+| `make test-system` | The reconfiguration, sync and DMA tests at the array level (`dv/tests_system.list`), outside CI |
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the router, the bank and the partition controller's drain sequence at small sizes |
@@ -119,7 +120,28 @@ Murphi runs in `doc/reconfiguration.rst`.
 Each line below is a feature not yet complete, a missed target or budget, a
 failing test or a check not run, with its reason.
 
-TEST_RESULTS_PLACEHOLDER
+Tests that have not passed:
+
+- The 35 reconfiguration, synchronization and DMA tests at the array level
+  (`dv/tests_system.list`: moves of one and four tiles, bank change, AMO on a
+  reassigned bank, clock and power gating, drain timeout, host abort,
+  power-up timeout, invalid and busy commits, tile reset and array reset in
+  mid-traffic, a response during a gate handshake, random commits, the move
+  target `top_perf_move`, the repartition during an indexed store, every
+  sync test including `sync_barrier_leave`, and the seven DMA and register
+  map tests) have been written against the specification but never run.
+  Their testbench (`dv/topsys`) yields about 1 GB of C++ at 4x4. One build
+  had compiled 3 of its 584 files after 20 minutes, on a machine short of
+  memory, so the tests are run by `make test-system` outside CI. The partition controller, the
+  sync unit and the DMA engine have therefore been exercised only in their
+  own unit testbench (17 partition controller tests pass) and in throw-away
+  benches.
+- The vector programs at the array level (`vec_*`, `vec_random_1` to `3`,
+  `top_vec_*`, `vlsu_pmp_*`, `fir_tcm_mac_rate`, `smem_bw_uniform`) are marked
+  known-issue in `dv/tests.list`: they were written against Spike and the
+  specification while the vector unit was being built, and none has passed
+  on the array.
+- `vlane/vlane_mac_random` (see below).
 
 Features not complete:
 
