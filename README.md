@@ -50,7 +50,7 @@ what has not.
 | System port | DRAM path, four DMA channels and the full AXI4-Lite map built |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built, unit testbench and drain-sequence proof |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox built |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Lane fixed-point datapath tested in its own testbench |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Seven vector programs match Spike at array level, twelve fail (section 5). Lane fixed-point datapath tested in its own testbench |
 
 ## 2 Building and testing
 
@@ -104,6 +104,8 @@ The figures below were measured by the make target named with each.
 | Router hop | 2 cycles | 2 cycles on every pair at 4x4 and 2x2 | `make test` (`mesh_pairs_4x4`, `mesh_pairs_2x2`) |
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
+| Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on `vec_int_arith`, `vec_widen_narrow`, `vec_mul_mac`, `vec_divide`, `vec_fixed_point`, `vec_permute_reduce`, `top_vec_eew_reinterpret` | `make test` (2x2 array) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
 | Move of four tiles, third partition's loss | 2,000 cycles, at most 2% | not measured | |
@@ -136,11 +138,19 @@ Tests that have not passed:
   sync unit and the DMA engine have therefore been exercised only in their
   own unit testbench (17 partition controller tests pass) and in throw-away
   benches.
-- The vector programs at the array level (`vec_*`, `vec_random_1` to `3`,
-  `top_vec_*`, `vlsu_pmp_*`, `fir_tcm_mac_rate`, `smem_bw_uniform`) are marked
-  known-issue in `dv/tests.list`: they were written against Spike and the
-  specification while the vector unit was being built, and none has passed
-  on the array.
+- Twelve vector programs fail on the 2x2 array and are marked known-issue in
+  `dv/tests.list`: `vec_compare_mask` (vector trace differs from Spike),
+  `vec_loadstore`, `top_vec_pmp_fault_elem7`, `vlsu_pmp_inner_entry`,
+  `top_vec_store_after_load` and `top_vec_order_tiles` (the core checker's
+  dispatch-wait assertion fires on memory instructions that wait for their
+  element checks), `vec_random_1`, `vec_random_3`, `top_vec_scalar_order` and
+  `vlsu_pmp_na4_lmul8` (the vector trace monitor sees an id reused or a write
+  with no instruction), `vec_random_2` (the TCM checker's vector alignment
+  assertion) and `fir_tcm_mac_rate` (runs into the cycle watchdog).
+  `smem_bw_uniform` needs all 16 tiles; it failed with code 0x107 on the 2x2
+  array and has not run at 4x4.
+- `tile_reset` still fails: the TCM contents of the reset tile are not kept,
+  against the interface specification (section 9.2).
 - `vlane/vlane_mac_random` (see below).
 
 Features not complete:
