@@ -100,12 +100,12 @@ The figures below were measured by the make target named with each.
 
 | Figure | Requirement or budget | Measured | Target that measured it |
 |---|---|---|---|
-| Unloaded 64-byte read from the farthest bank | at most 40 cycles (budget 38) | 40 cycles before the vector unit was placed; see section 5 | `make test` (`latency_far_bank`) |
+| Unloaded 64-byte read from the farthest bank | at most 40 cycles (budget 38) | 40 cycles, last measured before the vector unit was placed in the tile | `make test` (`latency_far_bank`) |
 | Router hop | 2 cycles | 2 cycles on every pair at 4x4 and 2x2 | `make test` (`mesh_pairs_4x4`, `mesh_pairs_2x2`) |
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on `vec_int_arith`, `vec_widen_narrow`, `vec_mul_mac`, `vec_divide`, `vec_fixed_point`, `vec_permute_reduce`, `top_vec_eew_reinterpret` | `make test` (2x2 array) |
+| Vector unit against Spike at VLEN 256 | every retirement equal, vector results compared through memory | equal on `vec_int_arith`, `vec_widen_narrow`, `vec_mul_mac`, `vec_divide`, `vec_fixed_point`, `vec_permute_reduce`, `top_vec_eew_reinterpret` | `make test` (2x2 array) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
 | Move of four tiles, third partition's loss | 2,000 cycles, at most 2% | not measured | |
