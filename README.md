@@ -228,7 +228,10 @@ Verification gaps:
   instruction-fetch error) survives and is owed a test: it needs a DRAM error
   that clears between two fetches of one line, which the DRAM model cannot
   produce yet (`dv/mutants/known_survivors.tsv`). A row whose line moved is
-  applied at the nearest line with the same text.
+  applied at the nearest line with the same text. Row 10's text now stands in
+  the acknowledge registers of the split controller, which
+  `partctrl_random_regs` does not exercise, so the row is assigned
+  `partctrl_move`, which kills it.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   the safety properties and depth 46 for progress within 42 cycles. The
   progress task took 479 s of the 900-second limit that `make formal` gives
