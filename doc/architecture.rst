@@ -380,6 +380,15 @@ count of element groups written. A consumer may process element group g once
 its producer has written g, which gives chaining at element-group granularity
 and also resolves WAR and WAW hazards.
 
+Scoreboard identifiers are given out in dispatch order and come back in
+program order, and an instruction is accepted from the core only once its
+identifier has come back. An instruction with no body element (vl of zero, or
+``vstart`` not below vl) passes through the lanes as one empty micro-op, so its
+completion is seen like that of any other. A masked load or store that also
+uses v0 as data or index needs v0 in two layouts. v0 is rearranged to the mask
+layout before the command goes to the VLSU, which takes the mask with the
+command, and back to the data layout before the VRF grant.
+
 5.4 Vector lanes and cross-lane unit
 ------------------------------------
 

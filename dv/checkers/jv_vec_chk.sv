@@ -37,7 +37,6 @@ module jv_vec_chk
     input logic                disp_idle,
     input logic                alloc,
     input logic [   VID_W-1:0] alloc_id,
-    input logic                alloc_noop,
     input logic [SB_DEPTH-1:0] entry_valid,
     input logic [SB_DEPTH-1:0] retire
 );
@@ -129,7 +128,7 @@ module jv_vec_chk
     end else begin
       if (alloc) next_id <= next_id + 1'b1;
       accepted <= accepted + 32'(disp_valid && disp_ready);
-      finished <= finished + 32'($countones(retire)) + 32'(alloc && alloc_noop);
+      finished <= finished + 32'($countones(retire));
     end
   end
 
@@ -187,7 +186,6 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .disp_idle(disp.idle),
     .alloc(u_vseq.alloc),
     .alloc_id(u_vseq.alloc_id),
-    .alloc_noop(u_vseq.alloc_instr.noop),
     .entry_valid(u_vseq.entry_valid),
     .retire(u_vseq.u_sb.retire)
 );

@@ -739,6 +739,7 @@ module jv_core
   // Vector dispatch and completion
   logic        w_vsent_q;
   logic        w_vshown_q;
+  logic        w_vrange_ok;
   logic        w_vwait;
   logic        w_vwaiting;
   logic        w_vdone;
@@ -779,7 +780,9 @@ module jv_core
                           (w_ctrl_q.mem == MEM_LOAD || w_ctrl_q.mem == MEM_LR)) ? 1'b0 :
                          (vload_unsent || vstore_unsent));
 
-  assign w_vwait     = w_ctrl_q.vxres || (w_ctrl_q.vmem && !w_range_ok_q);
+  // Only unit-stride forms carry a range result, the rest wait for the VLSU
+  assign w_vrange_ok = w_range_ok_q && w_ctrl_q.vrange;
+  assign w_vwait     = w_ctrl_q.vxres || (w_ctrl_q.vmem && !w_vrange_ok);
   assign vdisp.valid = w_go && w_ctrl_q.vec && !w_vsent_q &&
                        (!w_ctrl_q.vmem || vdisp.remote_below_limit || w_vshown_q);
   assign vdisp_fire  = vdisp.valid && vdisp.ready;
@@ -1020,7 +1023,7 @@ module jv_core
   assign vdisp.vxrm     = vxrm;
   assign vdisp.rs1      = w_result_q;
   assign vdisp.rs2      = w_store_q;
-  assign vdisp.range_ok = w_range_ok_q && w_ctrl_q.vrange;
+  assign vdisp.range_ok = w_vrange_ok;
   assign vdisp.pmp_cfg  = pmp_cfg;
   assign vdisp.pmp_addr = pmp_addr;
   assign vdisp.priv_m   = priv_data_m;

@@ -19,6 +19,8 @@ module jv_vseq
   // Dispatch queue and layout tags
   // ==========================================================================
   logic                     alloc;
+  logic                     noop_check;
+  logic                     alloc_post;
   logic      [   VID_W-1:0] alloc_id;
   vinstr_t                  alloc_instr;
   logic      [ N_VREGS-1:0] alloc_relayout;
@@ -53,6 +55,8 @@ module jv_vseq
       .alloc_id_o      (alloc_id),
       .alloc_instr_o   (alloc_instr),
       .alloc_relayout_o(alloc_relayout),
+      .alloc_check_o   (noop_check),
+      .alloc_post_o    (alloc_post),
       .rl_valid_o      (rl_valid),
       .rl_head_o       (rl_head),
       .rl_pop_i        (rl_pop),
@@ -67,30 +71,31 @@ module jv_vseq
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  vinstr_t               entry           [SB_DEPTH];
-  logic    [  CNT_W-1:0] entry_issued    [SB_DEPTH];
-  logic    [  CNT_W-1:0] entry_written   [SB_DEPTH];
-  logic    [N_VREGS-1:0] entry_rl        [SB_DEPTH];
-  logic    [N_VREGS-1:0] busy_w          [SB_DEPTH];
-  logic    [N_VREGS-1:0] busy_r          [SB_DEPTH];
-  logic    [N_VREGS-1:0] busy_all_w;
-  logic    [N_VREGS-1:0] busy_all_r;
-  logic                  arith_sel_valid;
-  logic    [  VID_W-1:0] arith_sel;
-  logic                  mem_sel_valid;
-  logic    [  VID_W-1:0] mem_sel;
+  vinstr_t                entry           [SB_DEPTH];
+  logic    [   CNT_W-1:0] entry_issued    [SB_DEPTH];
+  logic    [   CNT_W-1:0] entry_written   [SB_DEPTH];
+  logic    [ N_VREGS-1:0] entry_rl        [SB_DEPTH];
+  logic    [SB_DEPTH-1:0] entry_post;
+  logic    [ N_VREGS-1:0] busy_w          [SB_DEPTH];
+  logic    [ N_VREGS-1:0] busy_r          [SB_DEPTH];
+  logic    [ N_VREGS-1:0] busy_all_w;
+  logic    [ N_VREGS-1:0] busy_all_r;
+  logic                   arith_sel_valid;
+  logic    [   VID_W-1:0] arith_sel;
+  logic                   mem_sel_valid;
+  logic    [   VID_W-1:0] mem_sel;
 
-  logic                  arith_fire;
-  logic    [  VID_W-1:0] arith_fire_id;
-  logic                  arith_fire_last;
-  logic                  xl_fire;
-  logic    [  VID_W-1:0] xl_id;
-  logic                  xl_done;
-  logic    [  VID_W-1:0] xl_done_id;
-  logic                  mem_fire;
-  logic    [  VID_W-1:0] mem_id;
-  logic                  lw_gnt;
-  logic                  xl_idle;
+  logic                   arith_fire;
+  logic    [   VID_W-1:0] arith_fire_id;
+  logic                   arith_fire_last;
+  logic                   xl_fire;
+  logic    [   VID_W-1:0] xl_id;
+  logic                   xl_done;
+  logic    [   VID_W-1:0] xl_done_id;
+  logic                   mem_fire;
+  logic    [   VID_W-1:0] mem_id;
+  logic                   lw_gnt;
+  logic                   xl_idle;
 
   jv_vseq_sb u_sb (
       .clk_i            (clk_i),
@@ -99,6 +104,7 @@ module jv_vseq
       .alloc_id_i       (alloc_id),
       .alloc_instr_i    (alloc_instr),
       .alloc_relayout_i (alloc_relayout),
+      .alloc_post_i     (alloc_post),
       .arith_fire_i     (arith_fire),
       .arith_id_i       (arith_fire_id),
       .arith_last_i     (arith_fire_last),
@@ -126,6 +132,7 @@ module jv_vseq
       .entry_issued_o   (entry_issued),
       .entry_written_o  (entry_written),
       .entry_rl_o       (entry_rl),
+      .entry_post_o     (entry_post),
       .busy_w_o         (busy_w),
       .busy_r_o         (busy_r),
       .busy_all_w_o     (busy_all_w),
@@ -164,6 +171,8 @@ module jv_vseq
       .rst_ni           (rst_ni),
       .entry_i          (entry),
       .entry_valid_i    (entry_valid),
+      .entry_sent_i     (entry_sent),
+      .entry_post_i     (entry_post),
       .entry_rl_i       (entry_rl),
       .busy_w_i         (busy_w),
       .busy_r_i         (busy_r),
@@ -198,7 +207,6 @@ module jv_vseq
   // remote work, so the core's order and drain rules see them
   logic ld_queued;
   logic st_queued;
-  logic noop_check;
 
   always_comb begin
     ld_queued = stage_load;
@@ -210,10 +218,6 @@ module jv_vseq
       end
     end
   end
-
-  // Nothing is processed, but the core still waits for the check result
-  assign noop_check = alloc && alloc_instr.noop && alloc_instr.cls inside {CL_LOAD, CL_STORE} &&
-                      !alloc_instr.range_ok;
 
   assign disp.mem_done = (vmem.chk_valid && !vmem.chk_fault && !vmem.chk_trim) || noop_check;
   assign disp.mem_fault = vmem.chk_valid && vmem.chk_fault;

@@ -610,9 +610,10 @@ module jv_vseq_decode
           d.chain_wr    = 1'b1;
           d.v0_rd       = 1'b0;
         end
-        // Mask loads and stores move ceil(vl / 8) bytes in the mask layout
+        // Mask loads and stores move ceil(vl / 8) bytes in the mask layout. The
+        // command names EW_1 so that every reader of it sees the layout written.
         if (d.mode == VM_MASK) begin
-          d.eew         = EW_8;
+          d.eew         = EW_1;
           d.dst         = mask_group(vd);
           d.data_regs   = CNT_W'(1);
           d.vl          = VL_W'((vl + VL_W'(7)) >> 3);

@@ -12,6 +12,8 @@ module jv_vseq_mem
     // Scoreboard
     input vinstr_t                entry_i          [SB_DEPTH],
     input logic    [SB_DEPTH-1:0] entry_valid_i,
+    input logic    [SB_DEPTH-1:0] entry_sent_i,
+    input logic    [SB_DEPTH-1:0] entry_post_i,
     input logic    [ N_VREGS-1:0] entry_rl_i       [SB_DEPTH],
     input logic    [ N_VREGS-1:0] busy_w_i         [SB_DEPTH],
     input logic    [ N_VREGS-1:0] busy_r_i         [SB_DEPTH],
@@ -95,7 +97,8 @@ module jv_vseq_mem
   assign rl_free = entry_valid_i[rl_head_i.id] ?
                    !busy_w_i[rl_head_i.id][rl_head_i.vreg] && !busy_r_i[rl_head_i.id][rl_head_i.vreg] :
                    !busy_all_w_i[rl_head_i.vreg] && !busy_all_r_i[rl_head_i.vreg];
-  assign rl_ok = rl_valid_i && rl_free;
+  assign rl_ok = rl_valid_i && rl_free &&
+                 (!rl_head_i.post || (entry_valid_i[rl_head_i.id] && entry_sent_i[rl_head_i.id]));
 
   assign xi = entry_i[arith_sel_i];
   assign xi_src = (xi.src1.used ? group_mask(
@@ -186,8 +189,10 @@ module jv_vseq_mem
   // ==========================================================================
   assign vmem.lw_gnt = vmem.lw_req && !busy_w_i[vmem.lw_id][vmem.lw_reg] &&
                        !busy_r_i[vmem.lw_id][vmem.lw_reg];
-  assign vmem.sr_gnt = vmem.sr_req && !busy_w_i[vmem.sr_id][vmem.sr_reg];
-  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[vmem.ix_id][vmem.ix_reg];
+  assign vmem.sr_gnt = vmem.sr_req && !busy_w_i[vmem.sr_id][vmem.sr_reg] &&
+                       !(entry_post_i[vmem.sr_id] && vmem.sr_reg == '0);
+  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[vmem.ix_id][vmem.ix_reg] &&
+                       !(entry_post_i[vmem.ix_id] && vmem.ix_reg == '0);
   assign lw_gnt_o = vmem.lw_gnt;
 
 endmodule

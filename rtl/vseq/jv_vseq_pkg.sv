@@ -89,8 +89,10 @@ package jv_vseq_pkg;
     logic [63:0]     pc;
   } vinstr_t;
 
-  // Relayout of one register on behalf of instruction id
+  // Relayout of one register on behalf of instruction id. A post relayout
+  // runs once the instruction's command has been sent.
   typedef struct packed {
+    logic              post;
     logic [VID_W-1:0]  id;
     logic [VREG_W-1:0] vreg;
     ew_e               from_w;

@@ -28,6 +28,8 @@ module jv_vseq_queue
     output logic    [   VID_W-1:0] alloc_id_o,
     output vinstr_t                alloc_instr_o,
     output logic    [ N_VREGS-1:0] alloc_relayout_o,
+    output logic                   alloc_check_o,
+    output logic                   alloc_post_o,
 
     // Relayouts waiting for the cross-lane unit
     output logic                   rl_valid_o,
@@ -62,8 +64,29 @@ module jv_vseq_queue
   logic [N_VREGS-1:0] rl_finished;
   logic [  VID_W-1:0] alloc_id_q;
 
-  assign disp_ready_o = !stage_valid_q || advance;
-  assign accept       = disp_valid_i && disp_ready_o;
+  // Ids are counted from the core's acceptances and handed back in program
+  // order. An instruction is taken only when the id it will get has been
+  // handed back, so no id is reused while an older instruction is in flight.
+  logic [  VID_W-1:0] head_id_q;
+  logic [    VID_W:0] held_q;
+  logic               release_id;
+  logic [    VID_W:0] held_after;
+
+  assign release_id = (held_q != '0) && !entry_busy_i[head_id_q];
+  assign held_after = held_q - (VID_W + 1)'(release_id);
+  assign disp_ready_o = (!stage_valid_q || advance) &&
+                        ((held_q + (VID_W + 1)'(stage_valid_q)) < (VID_W + 1)'(SB_DEPTH));
+  assign accept = disp_valid_i && disp_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      head_id_q <= '0;
+      held_q    <= '0;
+    end else begin
+      if (release_id) head_id_q <= head_id_q + 1'b1;
+      held_q <= held_after + (VID_W + 1)'(advance);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -133,7 +156,8 @@ module jv_vseq_queue
 
   // Registers read at another layout, or written in part at another layout
   logic [N_VREGS-1:0] need;
-  ew_e                want [N_VREGS];
+  ew_e                want        [N_VREGS];
+  ew_e                v0_data_lay;
 
   function automatic logic in_group(logic used, logic [VREG_W-1:0] base, logic [CNT_W-1:0] regs,
                                     logic [VREG_W-1:0] r);
@@ -143,6 +167,7 @@ module jv_vseq_queue
   endfunction
 
   always_comb begin
+    v0_data_lay = tag_q[0];
     for (int unsigned r = 0; r < N_VREGS; r++) begin
       want[r] = tag_q[r];
       if (in_group(
@@ -155,10 +180,24 @@ module jv_vseq_queue
         want[r] = shaped.src1.lay;
       if (in_group(shaped.src2.used, shaped.src2.base, shaped.src2.regs, VREG_W'(r)))
         want[r] = shaped.src2.lay;
+      if (r == 0) v0_data_lay = want[r];
       if (r == 0 && shaped.v0_rd) want[r] = EW_1;
       need[r] = stage_valid_q && !shaped.noop && (want[r] != tag_q[r]);
     end
   end
+
+  // A masked load or store whose index or data group holds v0 reads v0 in two
+  // layouts. The load-store unit takes the mask with the command, so v0 goes
+  // to the mask layout first and back to the data layout after the command.
+  logic v0_split;
+
+  assign v0_split = stage_valid_q && !shaped.noop && shaped.v0_rd &&
+                    (shaped.cls inside {CL_LOAD, CL_STORE}) &&
+                    (in_group(
+      shaped.srcd.used, shaped.srcd.base, shaped.srcd.regs, '0
+  ) || in_group(
+      shaped.src2.used, shaped.src2.base, shaped.src2.regs, '0
+  )) && (v0_data_lay != EW_1);
 
   // ==========================================================================
   // Relayout pushes, one register per cycle
@@ -178,11 +217,22 @@ module jv_vseq_queue
     end
   end
 
-  assign rl_push       = stage_valid_q && entry_free && (need != '0) && !rl_full;
-  assign rl_new.id     = alloc_id_q;
-  assign rl_new.vreg   = rl_reg;
-  assign rl_new.from_w = tag_q[rl_reg];
-  assign rl_new.to_w   = want[rl_reg];
+  logic      post_push;
+  relayout_t rl_post;
+
+  assign rl_push        = stage_valid_q && entry_free && (need != '0) && !rl_full;
+  assign rl_new.post    = 1'b0;
+  assign rl_new.id      = alloc_id_q;
+  assign rl_new.vreg    = rl_reg;
+  assign rl_new.from_w  = tag_q[rl_reg];
+  assign rl_new.to_w    = want[rl_reg];
+
+  assign post_push      = advance && v0_split;
+  assign rl_post.post   = 1'b1;
+  assign rl_post.id     = alloc_id_q;
+  assign rl_post.vreg   = '0;
+  assign rl_post.from_w = EW_1;
+  assign rl_post.to_w   = v0_data_lay;
 
   logic rl_ready;
 
@@ -194,9 +244,9 @@ module jv_vseq_queue
   ) u_rl_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(rl_push),
+      .push_valid_i(rl_push || post_push),
       .push_ready_o(rl_ready),
-      .push_data_i (rl_new),
+      .push_data_i (post_push ? rl_post : rl_new),
       .pop_valid_o (rl_valid_o),
       .pop_ready_i (rl_pop_i),
       .pop_data_o  (rl_head_o),
@@ -204,15 +254,42 @@ module jv_vseq_queue
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rl_full          = !rl_ready;
+  assign rl_full = !rl_ready;
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
-  assign advance          = stage_valid_q && entry_free && (need == '0);
-  assign alloc_o          = advance;
-  assign alloc_id_o       = alloc_id_q;
-  assign alloc_instr_o    = shaped;
+  // An instruction without elements still passes through the lanes as one
+  // micro-op with vl 0, so that its completion is seen like any other. It
+  // names v0 as destination to keep external writes to v0 out of its
+  // write-back cycle.
+  vinstr_t empty;
+
+  always_comb begin
+    empty          = '0;
+    empty.cls      = CL_ARITH;
+    empty.noop     = 1'b1;
+    empty.known    = shaped.known;
+    empty.dst.used = 1'b1;
+    empty.dst.regs = CNT_W'(1);
+    empty.dst.lay  = tag_q[0];
+    empty.op       = LOP_ADD;
+    empty.sew      = EW_8;
+    empty.act_w    = EW_8;
+    empty.vm       = 1'b1;
+    empty.pc       = shaped.pc;
+  end
+
+  assign alloc_post_o = post_push;
+
+  // Nothing is processed, but the core still waits for the check result
+  assign alloc_check_o = advance && shaped.noop && (shaped.cls inside {CL_LOAD, CL_STORE}) &&
+                         !shaped.range_ok;
+
+  assign advance = stage_valid_q && entry_free && (need == '0) && !(v0_split && rl_full);
+  assign alloc_o = advance;
+  assign alloc_id_o = alloc_id_q;
+  assign alloc_instr_o = shaped.noop ? empty : shaped;
   assign alloc_relayout_o = stage_rl_q & ~rl_finished;
 
   // A relayout can complete before its instruction is allocated
@@ -248,6 +325,7 @@ module jv_vseq_queue
             tag_q[r] <= shaped.dst.lay;
         end
       end
+      if (post_push) tag_q[0] <= v0_data_lay;
     end
   end
 

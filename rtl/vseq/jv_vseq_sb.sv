@@ -14,6 +14,7 @@ module jv_vseq_sb
     input  logic [VID_W-1:0]               alloc_id_i,
     input  vinstr_t                        alloc_instr_i,
     input  logic [N_VREGS-1:0]             alloc_relayout_i,
+    input  logic                           alloc_post_i,
 
     // Progress events
     input  logic                           arith_fire_i,
@@ -45,6 +46,7 @@ module jv_vseq_sb
     output logic    [CNT_W-1:0]            entry_issued_o [SB_DEPTH],
     output logic    [CNT_W-1:0]            entry_written_o[SB_DEPTH],
     output logic    [N_VREGS-1:0]          entry_rl_o     [SB_DEPTH],
+    output logic    [SB_DEPTH-1:0]         entry_post_o,
 
     // Registers an entry may not yet read, or not yet write
     output logic    [N_VREGS-1:0]          busy_w_o       [SB_DEPTH],
@@ -70,6 +72,7 @@ module jv_vseq_sb
   logic [CNT_W-1:0]   rd_cnt_q  [SB_DEPTH];
   logic [CNT_W-1:0]   wr_cnt_q  [SB_DEPTH];
   logic [N_VREGS-1:0] rl_q      [SB_DEPTH];
+  logic [SB_DEPTH-1:0] post_q;
   logic [SB_DEPTH-1:0] older_q  [SB_DEPTH];
 
   logic [SB_DEPTH-1:0] retire;
@@ -88,8 +91,9 @@ module jv_vseq_sb
         rd_cnt_q[e]   <= '0;
         wr_cnt_q[e]   <= '0;
         rl_q[e]       <= '0;
+        post_q[e]     <= 1'b0;
       end else if (alloc_i && alloc_id_i == VID_W'(e)) begin
-        valid_q[e]    <= !alloc_instr_i.noop;
+        valid_q[e]    <= 1'b1;
         issued_q[e]   <= 1'b0;
         done_q[e]     <= 1'b0;
         chk_wait_q[e] <= (alloc_instr_i.cls inside {CL_LOAD, CL_STORE}) &&
@@ -97,6 +101,7 @@ module jv_vseq_sb
         rd_cnt_q[e]   <= '0;
         wr_cnt_q[e]   <= '0;
         rl_q[e]       <= alloc_relayout_i;
+        post_q[e]     <= alloc_post_i;
       end else if (valid_q[e]) begin
         // Lane issue and write-back
         if (arith_fire_i && arith_id_i == VID_W'(e)) begin
@@ -111,7 +116,15 @@ module jv_vseq_sb
         // Cross-lane unit
         if (xl_fire_i && xl_id_i == VID_W'(e)) issued_q[e] <= 1'b1;
         if (xl_done_i && xl_done_id_i == VID_W'(e)) done_q[e] <= 1'b1;
-        if (rl_done_i && rl_done_id_i == VID_W'(e)) rl_q[e][rl_done_reg_i] <= 1'b0;
+        // The relayout of v0 into the mask layout always completes before
+        // the one back to the data layout
+        if (rl_done_i && rl_done_id_i == VID_W'(e)) begin
+          if (rl_q[e][rl_done_reg_i]) begin
+            rl_q[e][rl_done_reg_i] <= 1'b0;
+          end else if (rl_done_reg_i == '0) begin
+            post_q[e] <= 1'b0;
+          end
+        end
 
         // Load-store unit. A load writes its registers in order, so a grant
         // on offset k means the registers below k are complete.
@@ -128,7 +141,7 @@ module jv_vseq_sb
     end
 
     // Relayouts may still be queued for an entry that is otherwise complete
-    assign retire[e] = valid_q[e] && done_q[e] && !chk_wait_q[e] && (rl_q[e] == '0);
+    assign retire[e] = valid_q[e] && done_q[e] && !chk_wait_q[e] && (rl_q[e] == '0) && !post_q[e];
   end
 
   always_ff @(posedge clk_i) begin
@@ -204,7 +217,7 @@ module jv_vseq_sb
         src_done = '1;
       end
 
-      pend_w[e] = valid_q[e] ? ((dst_all & ~dst_done) | rl_q[e]) : '0;
+      pend_w[e] = valid_q[e] ? ((dst_all & ~dst_done) | rl_q[e] | N_VREGS'(post_q[e])) : '0;
       pend_r[e] = valid_q[e] ? (src_all & ~src_done) : '0;
     end
   end
@@ -273,6 +286,8 @@ module jv_vseq_sb
       entry_rl_o[e]      = rl_q[e];
     end
   end
+
+  assign entry_post_o  = post_q;
 
   assign entry_valid_o = valid_q;
   assign entry_sent_o  = issued_q;

@@ -1,2 +1,0 @@
--f dv/top/bench.f
-+define+JV_TB_SYSTEM
