@@ -53,7 +53,11 @@ module jv_vlsu_chk
     input logic            issue_end,
     input logic [VL_W-1:0] issue_elem,
     input logic            alloc,
-    input logic [     1:0] alloc_slot
+    input logic [     1:0] alloc_slot,
+
+    // Check report
+    input logic check_valid,
+    input logic fault_held
 );
 
   default clocking cb @(posedge clk_i);
@@ -196,6 +200,11 @@ module jv_vlsu_chk
   a_chk_owed :
   assert property (chk_valid |-> checks_q != '0);
 
+  // A held fault is released at retirement, and no other report may wait
+  // behind it
+  a_fault_held_alone :
+  assert property (fault_held |-> !check_valid);
+
   a_idle_empty :
   assert property (idle |-> outst_q == '0 && tcm_q == '0 && ids_q == '0);
 
@@ -246,5 +255,7 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .issue_end      (u_issue.item_i.kind == jv_vlsu_pkg::IT_END),
     .issue_elem     (u_issue.item_i.elem),
     .alloc          (vmem.cmd_valid && vmem.cmd_ready),
-    .alloc_slot     (alloc_ptr_q)
+    .alloc_slot     (alloc_ptr_q),
+    .check_valid    (check_valid),
+    .fault_held     (held_q)
 );

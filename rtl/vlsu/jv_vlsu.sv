@@ -95,7 +95,9 @@ module jv_vlsu
   end
 
   // Remote requests this command may still send. Unit-stride counts its
-  // words, every other access counts one request per element.
+  // words and drops one per request sent. Every other access counts one per
+  // element and drops one per element issued, TCM elements included, so the
+  // count is an upper bound until the command has issued.
   assign start_byte = cmd.base + (64'(cmd.vstart) << elem_log2);
   assign end_byte   = cmd.base + (64'(evl) << elem_log2) - 64'd1;
 
@@ -127,12 +129,15 @@ module jv_vlsu
   logic                                    retire;
   logic                                    gen_start;
   logic                                    gen_ready;
+  logic                                    gen_busy;
   logic                                    issued;
   slot_t                                   issued_slot;
   logic                                    returned;
   slot_t                                   returned_slot;
   logic                                    sent;
   slot_t                                   sent_slot;
+  logic                                    consumed;
+  slot_t                                   consumed_slot;
 
   assign vmem.cmd_ready = !valid_q[alloc_ptr_q];
   assign accept = vmem.cmd_valid && vmem.cmd_ready;
@@ -166,8 +171,11 @@ module jv_vlsu
         gen_ptr_q <= gen_ptr_q + 1'b1;
       end
       ungen_q <= ungen_q + (SLOT_W + 1)'(accept) - (SLOT_W + 1)'(gen_start);
-      if (sent && remain_q[sent_slot] != '0) begin
+      if (sent && slots_q[sent_slot].row && remain_q[sent_slot] != '0) begin
         remain_q[sent_slot] <= remain_q[sent_slot] - 1'b1;
+      end
+      if (consumed && !slots_q[consumed_slot].row && remain_q[consumed_slot] != '0) begin
+        remain_q[consumed_slot] <= remain_q[consumed_slot] - 1'b1;
       end
       if (issued) begin
         issued_q[issued_slot] <= 1'b1;
@@ -226,6 +234,11 @@ module jv_vlsu
   logic [N_SLOTS-1:0] stop;
   logic ix_req;
   logic sr_req;
+  logic sr_gnt;
+  logic [VID_W-1:0] sr_id;
+  logic [VREG_W-1:0] sr_reg;
+  logic old_req;
+  logic [VREG_W-1:0] old_reg;
 
   jv_vlsu_addr u_addr (
       .clk_i        (clk_i),
@@ -233,6 +246,7 @@ module jv_vlsu
       .start_valid_i(ungen_q != '0),
       .start_slot_i (gen_ptr_q),
       .start_ready_o(gen_ready),
+      .busy_o       (gen_busy),
       .cmds_i       (slots_q),
       .masks_i      (masks_q),
       .stop_i       (stop),
@@ -246,7 +260,8 @@ module jv_vlsu
       .item_o       (item)
   );
 
-  assign addr_busy     = (ungen_q != '0) || !gen_ready || item_valid;
+  // Idle must not depend on gen_ready, which follows the TCM and NI ready
+  assign addr_busy     = (ungen_q != '0) || gen_busy || item_valid;
   assign vmem.ix_req   = ix_req;
   assign vrf_ix.rd_en  = ix_req && vmem.ix_gnt;
   assign vrf_ix.rd_reg = vmem.ix_reg;
@@ -254,74 +269,131 @@ module jv_vlsu
   // ==========================================================================
   // Checks and issue
   // ==========================================================================
-  logic          ret_valid;
-  logic          ret_ready;
-  ret_t          ret_entry;
-  logic          outst_ready;
-  outst_t        outst;
-  logic          tcm_credit;
-  logic          tcm_accept;
-  logic   [31:0] mem_addr;
+  logic              ret_valid;
+  logic              ret_ready;
+  ret_t              ret_entry;
+  logic              outst_ready;
+  outst_t            outst;
+  logic              tcm_credit;
+  logic              tcm_accept;
+  logic   [    31:0] mem_addr;
+  logic              check_valid;
+  logic              check_fault;
+  logic              check_trim;
+  logic   [VL_W-1:0] check_vstart;
+  logic   [    63:0] check_addr;
+  logic   [     4:0] check_cause;
+  slot_t             check_slot;
 
   jv_vlsu_issue #(
       .N_PMP(N_PMP)
   ) u_issue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cmds_i       (slots_q),
-      .alloc_i      (accept),
-      .alloc_slot_i (alloc_ptr_q),
-      .pmp_cfg_i    (pmp_cfg_i),
-      .pmp_addr_i   (pmp_addr_i),
-      .priv_m_i     (priv_m_i),
-      .cfg_i        (cfg_i),
-      .item_valid_i (item_valid),
-      .item_ready_o (item_ready),
-      .item_i       (item),
-      .stop_o       (stop),
-      .chk_valid_o  (vmem.chk_valid),
-      .chk_fault_o  (vmem.chk_fault),
-      .chk_trim_o   (vmem.chk_trim),
-      .chk_vstart_o (vmem.chk_vstart),
-      .chk_addr_o   (vmem.chk_addr),
-      .chk_cause_o  (vmem.chk_cause),
-      .sr_req_o     (sr_req),
-      .sr_id_o      (vmem.sr_id),
-      .sr_reg_o     (vmem.sr_reg),
-      .sr_gnt_i     (vmem.sr_gnt),
-      .sr_data_i    (vrf_st.rd_data),
-      .tcm_valid_o  (tcm.req_valid),
-      .tcm_ready_i  (tcm.req_ready),
-      .tcm_op_o     (tcm.req_op),
-      .tcm_addr_o   (tcm.req_addr),
-      .tcm_wdata_o  (tcm.req_wdata),
-      .tcm_wmask_o  (tcm.req_wmask),
-      .tcm_credit_i (tcm_credit),
-      .mem_valid_o  (mem.req_valid),
-      .mem_ready_i  (mem.req_ready),
-      .mem_op_o     (mem.req_op),
-      .mem_size_o   (mem.req_size),
-      .mem_addr_o   (mem_addr),
-      .mem_wdata_o  (mem.req_wdata),
-      .mem_wmask_o  (mem.req_wmask),
-      .outst_ready_i(outst_ready),
-      .outst_o      (outst),
-      .ret_valid_o  (ret_valid),
-      .ret_ready_i  (ret_ready),
-      .ret_o        (ret_entry),
-      .issued_o     (issued),
-      .issued_slot_o(issued_slot),
-      .sent_o       (sent),
-      .sent_slot_o  (sent_slot),
-      .busy_o       (issue_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmds_i         (slots_q),
+      .alloc_i        (accept),
+      .alloc_slot_i   (alloc_ptr_q),
+      .pmp_cfg_i      (pmp_cfg_i),
+      .pmp_addr_i     (pmp_addr_i),
+      .priv_m_i       (priv_m_i),
+      .cfg_i          (cfg_i),
+      .item_valid_i   (item_valid),
+      .item_ready_o   (item_ready),
+      .item_i         (item),
+      .stop_o         (stop),
+      .chk_valid_o    (check_valid),
+      .chk_fault_o    (check_fault),
+      .chk_trim_o     (check_trim),
+      .chk_vstart_o   (check_vstart),
+      .chk_addr_o     (check_addr),
+      .chk_cause_o    (check_cause),
+      .chk_slot_o     (check_slot),
+      .sr_req_o       (sr_req),
+      .sr_id_o        (sr_id),
+      .sr_reg_o       (sr_reg),
+      .sr_gnt_i       (sr_gnt),
+      .sr_data_i      (vrf_st.rd_data),
+      .tcm_valid_o    (tcm.req_valid),
+      .tcm_ready_i    (tcm.req_ready),
+      .tcm_op_o       (tcm.req_op),
+      .tcm_addr_o     (tcm.req_addr),
+      .tcm_wdata_o    (tcm.req_wdata),
+      .tcm_wmask_o    (tcm.req_wmask),
+      .tcm_credit_i   (tcm_credit),
+      .mem_valid_o    (mem.req_valid),
+      .mem_ready_i    (mem.req_ready),
+      .mem_op_o       (mem.req_op),
+      .mem_size_o     (mem.req_size),
+      .mem_addr_o     (mem_addr),
+      .mem_wdata_o    (mem.req_wdata),
+      .mem_wmask_o    (mem.req_wmask),
+      .outst_ready_i  (outst_ready),
+      .outst_o        (outst),
+      .ret_valid_o    (ret_valid),
+      .ret_ready_i    (ret_ready),
+      .ret_o          (ret_entry),
+      .issued_o       (issued),
+      .issued_slot_o  (issued_slot),
+      .sent_o         (sent),
+      .sent_slot_o    (sent_slot),
+      .consumed_o     (consumed),
+      .consumed_slot_o(consumed_slot),
+      .busy_o         (issue_busy)
   );
 
-  assign vmem.sr_req   = sr_req;
-  assign vrf_st.rd_en  = sr_req && vmem.sr_gnt;
-  assign vrf_st.rd_reg = vmem.sr_reg;
-  assign mem.req_addr  = PADDR_W'(mem_addr);
-  assign tcm.req_size  = SZ_32;
-  assign tcm_accept    = tcm.req_valid && tcm.req_ready;
+  // ==========================================================================
+  // Check report
+  // ==========================================================================
+  // A fault is held until its instruction retires, so that the elements
+  // below it are in the VRF when the core traps and the id is released.
+  // Passes and trims are reported at once. No younger checked command can
+  // arrive meanwhile, because the core holds it until the report.
+  logic             held_q;
+  slot_t            held_slot_q;
+  logic  [VL_W-1:0] held_vstart_q;
+  logic  [    63:0] held_addr_q;
+  logic  [     4:0] held_cause_q;
+  logic             held_release;
+
+  assign held_release = held_q && retire && (head_ptr_q == held_slot_q);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+    end else if (check_valid && check_fault) begin
+      held_q <= 1'b1;
+    end else if (held_release) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid && check_fault) begin
+      held_slot_q   <= check_slot;
+      held_vstart_q <= check_vstart;
+      held_addr_q   <= check_addr;
+      held_cause_q  <= check_cause;
+    end
+  end
+
+  assign vmem.chk_valid  = held_release || (check_valid && !check_fault);
+  assign vmem.chk_fault  = held_release;
+  assign vmem.chk_trim   = !held_release && check_trim;
+  assign vmem.chk_vstart = held_release ? held_vstart_q : check_vstart;
+  assign vmem.chk_addr   = held_release ? held_addr_q : check_addr;
+  assign vmem.chk_cause  = held_release ? held_cause_q : check_cause;
+
+  // The return stage borrows the store data port to merge mask bits and
+  // goes first, because it may hold the oldest instruction
+  assign vmem.sr_req     = old_req || sr_req;
+  assign vmem.sr_id      = old_req ? vmem.lw_id : sr_id;
+  assign vmem.sr_reg     = old_req ? old_reg : sr_reg;
+  assign sr_gnt          = vmem.sr_gnt && !old_req;
+  assign vrf_st.rd_en    = vmem.sr_req && vmem.sr_gnt;
+  assign vrf_st.rd_reg   = vmem.sr_reg;
+  assign mem.req_addr    = PADDR_W'(mem_addr);
+  assign tcm.req_size    = SZ_32;
+  assign tcm_accept      = tcm.req_valid && tcm.req_ready;
 
   // ==========================================================================
   // Responses and write-back
@@ -355,6 +427,10 @@ module jv_vlsu
       .lw_gnt_i       (vmem.lw_gnt),
       .wr_data_o      (vrf_ld.wr_data),
       .wr_be_o        (vrf_ld.wr_be),
+      .old_req_o      (old_req),
+      .old_reg_o      (old_reg),
+      .old_gnt_i      (vmem.sr_gnt && old_req),
+      .old_data_i     (vrf_st.rd_data),
       .returned_o     (returned),
       .returned_slot_o(returned_slot),
       .bus_err_o      (vmem.bus_err),

@@ -12,6 +12,7 @@ module jv_vlsu_addr
     input  logic  start_valid_i,
     input  slot_t start_slot_i,
     output logic  start_ready_o,
+    output logic  busy_o,
 
     input slot_cmd_t                         cmds_i [N_SLOTS],
     input logic      [N_SLOTS-1:0][VLEN-1:0] masks_i,
@@ -50,6 +51,7 @@ module jv_vlsu_addr
   logic                        out_free;
   logic                        step;
   logic                        start;
+  logic                        finish;
   logic      [            2:0] group_log2;
 
   assign cmd           = cmds_i[slot_q];
@@ -57,8 +59,10 @@ module jv_vlsu_addr
   assign out_free      = !out_valid_q || item_ready_i;
   assign group_log2    = 3'd5 - 3'(cmd.elem_log2);
 
-  assign start_ready_o = !busy_q;
-  assign start         = start_valid_i && !busy_q;
+  // The next command starts in the cycle the current one finishes
+  assign start_ready_o = !busy_q || finish;
+  assign start         = start_valid_i && start_ready_o;
+  assign busy_o        = busy_q;
 
   // ==========================================================================
   // Unit-stride chunks
@@ -166,7 +170,6 @@ module jv_vlsu_addr
   // ==========================================================================
   // Step
   // ==========================================================================
-  logic  finish;
   logic  emit;
   item_t item;
 

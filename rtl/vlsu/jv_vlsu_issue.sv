@@ -28,12 +28,13 @@ module jv_vlsu_issue
     input  item_t               item_i,
     output logic  [N_SLOTS-1:0] stop_o,
 
-    output logic            chk_valid_o,
-    output logic            chk_fault_o,
-    output logic            chk_trim_o,
-    output logic [VL_W-1:0] chk_vstart_o,
-    output logic [    63:0] chk_addr_o,
-    output logic [     4:0] chk_cause_o,
+    output logic             chk_valid_o,
+    output logic             chk_fault_o,
+    output logic             chk_trim_o,
+    output logic  [VL_W-1:0] chk_vstart_o,
+    output logic  [    63:0] chk_addr_o,
+    output logic  [     4:0] chk_cause_o,
+    output slot_t            chk_slot_o,
 
     output logic              sr_req_o,
     output logic [ VID_W-1:0] sr_id_o,
@@ -67,6 +68,8 @@ module jv_vlsu_issue
     output slot_t issued_slot_o,
     output logic  sent_o,
     output slot_t sent_slot_o,
+    output logic  consumed_o,
+    output slot_t consumed_slot_o,
     output logic  busy_o
 );
 
@@ -177,6 +180,7 @@ module jv_vlsu_issue
       chk_trim_o   <= a_fault && acmd.ff && item_i.elem != '0;
       chk_vstart_o <= item_i.elem;
       chk_addr_o   <= item_i.addr;
+      chk_slot_o   <= item_i.slot;
       if (a_misaligned) begin
         chk_cause_o <= acmd.store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       end else begin
@@ -343,7 +347,7 @@ module jv_vlsu_issue
   end
 
   assign tcm_op_o    = is_store ? TOP_WRITE : TOP_READ;
-  assign tcm_addr_o  = c_q.addr[TCM_ADDR_W-1:0];
+  assign tcm_addr_o  = {c_q.addr[TCM_ADDR_W-1:5], 5'd0};
   assign tcm_wdata_o = is_chunk ? chunk_data : {4{elem_dword}};
   assign tcm_wmask_o = is_chunk ? chunk_mask : (c_q.addr[5] ? elem_mask[63:32] : elem_mask[31:0]);
 
@@ -409,21 +413,23 @@ module jv_vlsu_issue
   // ==========================================================================
   // Return entries and progress
   // ==========================================================================
-  assign ret_valid_o   = c_go && !is_store;
-  assign ret_o.slot    = c_q.slot;
-  assign ret_o.kind    = c_q.kind;
-  assign ret_o.remote  = c_q.remote;
-  assign ret_o.phantom = c_q.phantom;
-  assign ret_o.offset  = c_q.remote ? c_q.addr[5:0] : {1'b0, c_q.addr[4:0]};
-  assign ret_o.vreg    = c_q.vreg;
-  assign ret_o.pos     = c_q.pos;
-  assign ret_o.group   = c_q.group;
-  assign ret_o.be      = c_q.be;
+  assign ret_valid_o     = c_go && !is_store;
+  assign ret_o.slot      = c_q.slot;
+  assign ret_o.kind      = c_q.kind;
+  assign ret_o.remote    = c_q.remote;
+  assign ret_o.phantom   = c_q.phantom;
+  assign ret_o.offset    = c_q.remote ? c_q.addr[5:0] : {1'b0, c_q.addr[4:0]};
+  assign ret_o.vreg      = c_q.vreg;
+  assign ret_o.pos       = c_q.pos;
+  assign ret_o.group     = c_q.group;
+  assign ret_o.be        = c_q.be;
 
-  assign issued_o      = c_go && c_end;
-  assign issued_slot_o = c_q.slot;
-  assign sent_o        = send;
-  assign sent_slot_o   = pend_slot_q;
-  assign busy_o        = c_valid_q || pend_valid_q;
+  assign issued_o        = c_go && c_end;
+  assign issued_slot_o   = c_q.slot;
+  assign sent_o          = send;
+  assign sent_slot_o     = pend_slot_q;
+  assign consumed_o      = c_go && (c_q.kind == IT_ELEM);
+  assign consumed_slot_o = c_q.slot;
+  assign busy_o          = c_valid_q || pend_valid_q;
 
 endmodule

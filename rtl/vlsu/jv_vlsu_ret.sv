@@ -39,6 +39,11 @@ module jv_vlsu_ret
     output logic [   VLEN-1:0] wr_data_o,
     output logic [GROUP_B-1:0] wr_be_o,
 
+    output logic              old_req_o,
+    output logic [VREG_W-1:0] old_reg_o,
+    input  logic              old_gnt_i,
+    input  logic [  VLEN-1:0] old_data_i,
+
     output logic         returned_o,
     output slot_t        returned_slot_o,
     output logic         bus_err_o,
@@ -263,6 +268,7 @@ module jv_vlsu_ret
   // Element placement
   // ==========================================================================
   logic [VLEN-1:0]    elem_data;
+  logic [VLEN-1:0]    elem_bits;
   logic [GROUP_B-1:0] elem_be;
 
   always_comb begin
@@ -270,6 +276,7 @@ module jv_vlsu_ret
     logic [ 2:0] lane_byte;
     logic [63:0] masked;
     elem_data = '0;
+    elem_bits = '0;
     elem_be   = '0;
     masked    = '0;
     bytes     = 8'((9'd1 << (4'd1 << ecmd.elem_log2)) - 9'd1);
@@ -278,6 +285,8 @@ module jv_vlsu_ret
       for (int l = 0; l < 4; l++) begin
         elem_data[64*l+2*entry.pos] = value[l];
         elem_data[64*l+2*entry.pos+1] = value[l+4];
+        elem_bits[64*l+2*entry.pos] = 1'b1;
+        elem_bits[64*l+2*entry.pos+1] = 1'b1;
         elem_be[8*l+32'(entry.pos[4:2])] = 1'b1;
       end
     end else begin
@@ -289,6 +298,12 @@ module jv_vlsu_ret
     end
   end
 
+  function automatic logic [VLEN-1:0] bytes_to_bits(logic [GROUP_B-1:0] be);
+    logic [VLEN-1:0] bits;
+    for (int b = 0; b < GROUP_B; b++) bits[8*b+:8] = {8{be[b]}};
+    return bits;
+  endfunction
+
   // ==========================================================================
   // Write-back
   // ==========================================================================
@@ -299,6 +314,15 @@ module jv_vlsu_ret
   logic [ VREG_W-1:0] wbuf_reg_q;
   logic [   VLEN-1:0] wbuf_data_q;
   logic [GROUP_B-1:0] wbuf_be_q;
+  logic [   VLEN-1:0] wbuf_bits_q;
+  logic               lw_fire;
+  logic               want_write;
+  logic [   VLEN-1:0] new_data;
+  logic [   VLEN-1:0] new_bits;
+  logic [GROUP_B-1:0] new_be;
+  logic               need_old;
+  logic               old_valid_q;
+  logic [   VLEN-1:0] old_q;
   logic               flush;
   logic               write_group;
   logic               consume;
@@ -319,24 +343,52 @@ module jv_vlsu_ret
         IT_CHUNK: begin
           if (entry.group) begin
             write_group = data_ok;
-            consume     = data_ok && lw_gnt_i;
+            consume     = data_ok && lw_fire;
           end else begin
             consume = data_ok;
           end
         end
         default: begin
           flush   = wbuf_valid_q;
-          consume = !wbuf_valid_q || lw_gnt_i;
+          consume = !wbuf_valid_q || lw_fire;
         end
       endcase
     end
   end
 
-  assign lw_req_o     = flush || write_group;
-  assign lw_id_o      = ecmd.id;
-  assign lw_reg_o     = flush ? wbuf_reg_q : entry.vreg;
-  assign wr_data_o    = flush ? wbuf_data_q : mem_to_lane(group_mem, ecmd.layout);
-  assign wr_be_o      = flush ? wbuf_be_q : be_to_lane(entry.be, ecmd.layout);
+  // A mask-layout write that covers only some bits of its lane bytes reads
+  // the register first and keeps its other bits, because the VRF has byte
+  // enables only. The read uses the store data port, one cycle ahead.
+  assign new_data   = flush ? wbuf_data_q : mem_to_lane(group_mem, ecmd.layout);
+  assign new_bits   = flush ? wbuf_bits_q : mem_to_lane(bytes_to_bits(entry.be), EW_1);
+  assign new_be     = flush ? wbuf_be_q : be_to_lane(entry.be, ecmd.layout);
+  assign want_write = flush || write_group;
+  assign need_old   = (ecmd.layout == EW_1) && (new_bits != bytes_to_bits(new_be));
+
+  assign old_req_o  = want_write && need_old && !old_valid_q;
+  assign old_reg_o  = lw_reg_o;
+  assign lw_req_o   = want_write && (!need_old || old_valid_q);
+  assign lw_fire    = lw_req_o && lw_gnt_i;
+  assign lw_id_o    = ecmd.id;
+  assign lw_reg_o   = flush ? wbuf_reg_q : entry.vreg;
+  assign wr_data_o  = need_old ? ((new_data & new_bits) | (old_q & ~new_bits)) : new_data;
+  assign wr_be_o    = new_be;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      old_valid_q <= 1'b0;
+    end else if (old_req_o && old_gnt_i) begin
+      old_valid_q <= 1'b1;
+    end else if (lw_fire) begin
+      old_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (old_req_o && old_gnt_i) begin
+      old_q <= old_data_i;
+    end
+  end
 
   assign entry_pop    = consume;
   assign tcm_data_pop = consume && needs_data && !entry.remote;
@@ -347,7 +399,7 @@ module jv_vlsu_ret
       wbuf_valid_q <= 1'b0;
       used_q       <= '0;
     end else begin
-      if (flush && lw_gnt_i) begin
+      if (flush && lw_fire) begin
         wbuf_valid_q <= 1'b0;
       end else if (consume && entry.kind == IT_ELEM) begin
         wbuf_valid_q <= 1'b1;
@@ -365,6 +417,7 @@ module jv_vlsu_ret
       wbuf_reg_q  <= entry.vreg;
       wbuf_data_q <= (wbuf_valid_q ? wbuf_data_q : '0) | elem_data;
       wbuf_be_q   <= (wbuf_valid_q ? wbuf_be_q : '0) | elem_be;
+      wbuf_bits_q <= (wbuf_valid_q ? wbuf_bits_q : '0) | elem_bits;
     end
     if (consume && entry.kind == IT_CHUNK) begin
       prev_chunk_q <= chunk;
