@@ -179,11 +179,17 @@ module tb_vlane;
 
   // Issues the staged item, waiting while the lane is not ready
   task automatic issue_staged();
+    bit ready_seen;
     if (!staged_valid) return;
     arith.valid = 1'b1;
     arith.uop   = staged.uop;
+    ready_seen  = arith.ready;
     @(posedge clk);
-    while (!arith.ready) @(posedge clk);
+    while (!ready_seen) begin
+      @(negedge clk);
+      ready_seen = arith.ready;
+      @(posedge clk);
+    end
     pending.push_back(staged);
     staged_valid = 1'b0;
     @(negedge clk);
@@ -208,6 +214,7 @@ module tb_vlane;
   task automatic send(lane_uop_t u, logic [LANE_W-1:0] a_word, logic [LANE_W-1:0] b_word);
     item_t it;
     int unsigned set;
+    bit ready_seen;
     set       = next_set;
     next_set  = (next_set + 1) % N_SETS;
     u.a_reg   = VREG_W'(REG_A0 + set);
@@ -234,10 +241,16 @@ module tb_vlane;
       arith.valid = 1'b1;
       arith.uop   = staged.uop;
     end
+
+    // Ready is sampled before the edge, because a long operation drops it
+    // at the very edge that takes it
+    ready_seen = arith.ready;
     @(posedge clk);
-    while (staged_valid && !arith.ready) begin
+    while (staged_valid && !ready_seen) begin
+      @(negedge clk);
       vxl.wr_en     = 1'b0;
       vlsu_ld.wr_en = 1'b0;
+      ready_seen    = arith.ready;
       @(posedge clk);
     end
     if (staged_valid) pending.push_back(staged);
@@ -269,10 +282,19 @@ module tb_vlane;
   // ==========================================================================
   // Checker
   // ==========================================================================
-  // Every write-back must come exactly LATENCY cycles after its issue, in
-  // issue order, with the item's id. The destination is read back in the
-  // next cycle through the vlsu_st port.
+  // Every write-back must come LATENCY cycles after its issue, in issue
+  // order, with the item's id. A SEW 64 multiply takes two passes and writes
+  // one cycle later, and no micro-op may be taken between its issue and its
+  // write. The destination is read back in the next cycle through the
+  // vlsu_st port.
   longint unsigned issue_cycle[$];
+
+  function automatic int unsigned latency_of(lane_uop_t u);
+    bit multiply;
+    multiply = u.op inside {LOP_MUL, LOP_MULH, LOP_MULHU, LOP_MULHSU, LOP_MACC, LOP_NMSAC,
+                            LOP_MADD, LOP_NMSUB};
+    return (multiply && u.sew == EW_64 && u.d_w != OW_WIDE) ? LATENCY + 1 : LATENCY;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_ni && arith.valid && arith.ready) issue_cycle.push_back(cycle);
@@ -307,16 +329,26 @@ module tb_vlane;
       end else begin
         item_t it;
         longint unsigned issued;
-        it     = pending.pop_front();
-        issued = issue_cycle.pop_front();
-        if (cycle - issued != LATENCY) begin
+        int unsigned expected;
+        it       = pending.pop_front();
+        issued   = issue_cycle.pop_front();
+        expected = latency_of(it.uop);
+        if (cycle - issued != expected) begin
           error($sformatf(
                 "%s sew %s d_w %s: write-back %0d cycles after issue, expected %0d",
                 it.uop.op.name(),
                 it.uop.sew.name(),
                 it.uop.d_w.name(),
                 cycle - issued,
-                LATENCY
+                expected
+                ));
+        end
+        if (expected != LATENCY && issue_cycle.size() != 0 && issue_cycle[0] < cycle) begin
+          error($sformatf(
+                "%s sew %s: micro-op taken %0d cycles after it, before its late write",
+                it.uop.op.name(),
+                it.uop.sew.name(),
+                issue_cycle[0] - issued
                 ));
         end
         if (arith.wb_id != it.uop.id || arith.wb_last != it.uop.last) begin

@@ -186,10 +186,11 @@ module jv_vlane_mac
   // ==========================================================================
   // Stage 2: combine the products
   // ==========================================================================
-  logic  [      63:0] term      [SUBS];
-  logic  [      63:0] slice_sum [   2];
+  logic  [      63:0] term        [SUBS];
+  logic  [      63:0] slice_sum   [   2];
   logic  [PROD_W-1:0] product;
   logic  [PROD_W-1:0] product_q;
+  logic  [      63:0] low_product;
   late_t              ctrl2_q;
   logic  [      63:0] addend2_q;
 
@@ -200,7 +201,8 @@ module jv_vlane_mac
     for (int s = 0; s < 2; s++) begin
       slice_sum[s] = term[4*s] + (term[4*s+1] << 16) + (term[4*s+2] << 16) + (term[4*s+3] << 32);
     end
-    product = '0;
+    low_product = ctrl1_q.pass2 ? product_q[63:0] : slice_sum[0];
+    product     = '0;
     case (ctrl1_q.sew)
       EW_8: begin
         for (int m = 0; m < 8; m++) begin
@@ -214,12 +216,9 @@ module jv_vlane_mac
       end
       EW_32: product = {slice_sum[1], slice_sum[0]};
       default: begin
-        if (!ctrl1_q.pass2) begin
-          product[63:0] = term[0] + (term[1] << 16) + (term[2] << 16) + (term[3] << 32) +
-                          (term[4] << 32) + (term[5] << 48) + (term[6] << 48);
-        end else begin
-          product[63:0] = product_q[63:0] + (term[4] << 32) + (term[5] << 48) + (term[6] << 48);
-        end
+        // The cross term of either pass only reaches the upper half
+        product[31:0]  = low_product[31:0];
+        product[63:32] = low_product[63:32] + slice_sum[1][31:0];
       end
     endcase
   end

@@ -49,21 +49,32 @@ module jv_vlane_vrf
   // ==========================================================================
   // The ports never write one register in the same cycle. Should they, the
   // load port wins over the arithmetic port and the cross-lane port over both.
+  // Choosing between the byte-wide ports before the bit-wide arithmetic write
+  // maps to fewer cells than a priority chain per bit.
+  logic [N_VREGS-1:0] arith_hit;
+
+  always_comb begin
+    for (int r = 0; r < N_VREGS; r++) begin
+      arith_hit[r] = wr_en_i && wr_reg_i == VREG_W'(r);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < N_VREGS; r++) begin
       for (int i = 0; i < LANE_B; i++) begin
-        logic [7:0] next;
-        next = regs_q[r][8*i+:8];
-        if (wr_en_i && wr_reg_i == VREG_W'(r)) begin
-          next = (wr_data_i[8*i+:8] & wr_bits_i[8*i+:8]) | (next & ~wr_bits_i[8*i+:8]);
+        logic       ld_hit;
+        logic       xl_hit;
+        logic [7:0] arith_bits;
+        logic [7:0] old_byte;
+        old_byte   = regs_q[r][8*i+:8];
+        ld_hit     = vlsu_ld.wr_en && vlsu_ld.wr_reg == VREG_W'(r) && vlsu_ld.wr_be[i];
+        xl_hit     = vxl.wr_en && vxl.wr_reg == VREG_W'(r) && vxl.wr_be[i];
+        arith_bits = arith_hit[r] ? wr_bits_i[8*i+:8] : 8'h00;
+        if (ld_hit || xl_hit) begin
+          regs_q[r][8*i+:8] <= xl_hit ? vxl.wr_data[8*i+:8] : vlsu_ld.wr_data[8*i+:8];
+        end else begin
+          regs_q[r][8*i+:8] <= (wr_data_i[8*i+:8] & arith_bits) | (old_byte & ~arith_bits);
         end
-        if (vlsu_ld.wr_en && vlsu_ld.wr_reg == VREG_W'(r) && vlsu_ld.wr_be[i]) begin
-          next = vlsu_ld.wr_data[8*i+:8];
-        end
-        if (vxl.wr_en && vxl.wr_reg == VREG_W'(r) && vxl.wr_be[i]) begin
-          next = vxl.wr_data[8*i+:8];
-        end
-        regs_q[r][8*i+:8] <= next;
       end
     end
   end

@@ -199,6 +199,7 @@ module jv_vxlane
   logic [ VL_W-1:0] dst_q;
   logic [     63:0] acc_q;
   logic             found_q;
+  logic             any_active_q;
   logic [CNT_W-1:0] load_q;
   logic [CNT_W-1:0] copy_rd_q;
   logic             copy_valid_q;
@@ -408,6 +409,7 @@ module jv_vxlane
       dst_q         <= '0;
       acc_q         <= '0;
       found_q       <= 1'b0;
+      any_active_q  <= 1'b0;
       index_ready_q <= 1'b0;
       load_q        <= '0;
       copy_rd_q     <= '0;
@@ -434,6 +436,7 @@ module jv_vxlane
             o_be_q        <= '0;
             o_reg_q       <= '0;
             found_q       <= 1'b0;
+            any_active_q  <= 1'b0;
             index_ready_q <= 1'b0;
             dst_q         <= '0;
             acc_q         <= '0;
@@ -508,6 +511,7 @@ module jv_vxlane
               end
               CL_MASKOUT: begin
                 if (active) begin
+                  any_active_q <= 1'b1;
                   if (src_bit) begin
                     found_q <= 1'b1;
                   end
@@ -587,8 +591,9 @@ module jv_vxlane
     final_mem   = o_buf_q;
     final_be    = o_be_q;
     if (state_q == ST_FLUSH) begin
+      // A mask result with no active element is not written, as in Spike
       if (class_q == CL_MASKOUT) begin
-        final_write = 1'b1;
+        final_write = any_active_q;
         final_mem   = d_buf_q;
         final_be    = '1;
       end else if (class_q == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
