@@ -235,7 +235,7 @@ built.
      - ``vlane_fxp_random``, ``vlane_mac_random``
      - Random fixed-point, multiply and multiply-add micro-ops at SEW 16 to
        64 with masks, ``vstart``, ``vl`` and scalar operands (two seeds each)
-     - exists, ``vlane_mac_random`` fails
+     - exists
    * - top
      - ``axil_regs``
      - Register map, reset values, W1C, SLVERR ranges
@@ -593,8 +593,9 @@ trace carries privilege, PC, instruction word and scalar register writes
 (``vmv.x.s``, ``vcpop.m``, ``vfirst.m``, ``vsetvl``). The vector trace
 ``rtl_vec_hart<id>.log`` is written by ``jv_vec_trace``, bound into
 ``jv_vec`` through its interface instances, with one line per dispatched
-instruction in program order. A faulting memory instruction has no line, as
-in Spike. Its fields are listed below.
+instruction in program order. A faulting memory instruction has a line only
+when it wrote a register before the fault, as in Spike. Its fields are listed
+below.
 
 .. list-table:: Vector trace fields
    :header-rows: 1
@@ -608,7 +609,7 @@ in Spike. Its fields are listed below.
      - vstart at dispatch, compared with Spike's value before the instruction
    * - ``v<n> <value>``
      - Every register the instruction wrote, in memory byte order, after its
-       last write. A digit whose value no port shows is printed as ``?``
+       last write. A digit not written since reset is printed as ``?``
    * - ``c3104_vl``
      - New vl of a trimmed fault-only-first load
 
@@ -616,18 +617,18 @@ The monitor keeps an architectural copy of the 32 registers. A load write is
 decoded at the command's EEW (SEW for indexed loads), a cross-lane write at
 the command's SEW (mask results at the mask layout, whole-register moves at
 ``from_w``, widening reductions at 2*SEW) and an arithmetic write at the
-micro-op's destination width. Arithmetic results leave the lanes through no
-port, so the monitor knows which elements an arithmetic micro-op writes but
-not their values, and marks them unknown. A relayout must leave the value of
-its register unchanged, which the monitor checks. ``dv/bin/compare_trace``
-pairs Spike's vector lines with the vector trace and checks vtype, vl,
-vstart, the set of registers written and every known digit. It prints how
-many register writes held unknown digits.
+micro-op's destination width. Arithmetic writes are taken at each lane's VRF
+write port by a tap bound into ``jv_vlane_vrf``. A relayout must leave the
+value of its register unchanged, which the monitor checks.
+``dv/bin/compare_trace`` pairs Spike's vector lines with the vector trace and
+checks vtype, vl, vstart and, for every register either side wrote, its value
+after the instruction against the other side's value. A register that only
+one side wrote is accepted when its value is unchanged, and such writes are
+counted in the output.
 
-Because arithmetic values are not in the vector trace, every directed and
-random vector program also stores each result with a whole-register store
-to the TCM and reads it back into a scalar register, so every value reaches
-the core trace. Element addresses and vector store data are compared only
+Every directed and random vector program also stores each result with a
+whole-register store to the TCM and reads it back into a scalar register, so
+every value also reaches the core trace. Element addresses and vector store data are compared only
 through these read-backs and the later loads of the stored memory.
 
 7.2 Limits of the comparison
@@ -636,8 +637,9 @@ through these read-backs and the later loads of the stored memory.
 The points below are not covered by the Spike comparison.
 
 * Spike raises an illegal-instruction exception for arithmetic with a
-  nonzero ``vstart``. Nonzero ``vstart`` is therefore compared on loads and
-  stores only, and on arithmetic by the lane testbench.
+  nonzero ``vstart``, as the design does. ``vec_vstart`` compares that trap,
+  and nonzero ``vstart`` on loads and stores at every SEW and LMUL. Arithmetic
+  from a nonzero ``vstart`` is tested by the lane testbench only.
 * After a trap, Spike's log shows no new ``vstart``, so the expected
   ``vstart`` of the next vector instruction is wrong unless the handler
   writes ``vstart`` itself. The vector PMP programs do.
@@ -654,7 +656,9 @@ writes operands through the ``vxl`` and ``vlsu_ld`` ports, issues one micro-op
 per cycle, and reads each destination back through the ``vlsu_st`` port after
 its write-back. The expected values come from ``tb_vlane_model_pkg``, written
 from the rounding, saturation and multiply rules of the RVV 1.0 text. Every
-write-back must arrive 4 cycles after issue, in order, with the micro-op's id
+write-back must arrive 4 cycles after issue (5 for a SEW 64 multiply, which
+holds ready low from issue until its write, so no micro-op is taken in
+between), in order, with the micro-op's id
 and last flag, and ``vxsat`` must equal the OR of the saturation of the
 active elements. Inactive elements must keep the old value.
 

@@ -24,7 +24,10 @@ module jv_vec_trace
     input logic [63:0] disp_vl,
     input logic [63:0] disp_vstart,
     input logic        disp_priv_m,
-    input logic        disp_idle
+    input logic        disp_idle,
+
+    // Scoreboard retirement, one bit per id
+    input logic [SB_DEPTH-1:0] retire
 );
 
   // ==========================================================================
@@ -32,13 +35,12 @@ module jv_vec_trace
   // ==========================================================================
   // One record per dispatched instruction, indexed by its scoreboard id. A
   // register written by the instruction is captured after each of its
-  // writes, in memory byte order. Bits whose value the monitor cannot see
-  // (arithmetic results, which leave the lanes through no port) are marked
-  // unknown and printed as '?'.
+  // writes, in memory byte order. Bits not written since reset are unknown
+  // and printed as '?'.
   typedef struct {
     logic               valid;
     logic               done;
-    logic               dropped;
+    logic               faulted;
     logic               trimmed;
     logic [31:0]        instr;
     logic [63:0]        pc;
@@ -49,27 +51,44 @@ module jv_vec_trace
     logic [N_VREGS-1:0] written;
   } record_t;
 
-  record_t                     rec        [SB_DEPTH];
-  logic            [ VLEN-1:0] value      [SB_DEPTH] [N_VREGS];
-  logic            [ VLEN-1:0] known      [SB_DEPTH] [N_VREGS];
-  logic            [ VLEN-1:0] arch       [ N_VREGS];
-  logic            [ VLEN-1:0] arch_ok    [ N_VREGS];
-  vmem_cmd_t                   mem_cmd    [SB_DEPTH];
+  record_t                      rec         [SB_DEPTH];
+  logic            [  VLEN-1:0] value       [SB_DEPTH] [N_VREGS];
+  logic            [  VLEN-1:0] known       [SB_DEPTH] [N_VREGS];
+  logic            [  VLEN-1:0] arch        [ N_VREGS];
+  logic            [  VLEN-1:0] arch_ok     [ N_VREGS];
+  vmem_cmd_t                    mem_cmd     [SB_DEPTH];
 
-  longint unsigned             dispatched;
-  longint unsigned             emitted;
-  int                          fd;
-  bit                          enabled;
-  int                          hart;
-  string                       dir;
+  longint unsigned              dispatched;
+  longint unsigned              emitted;
+  int                           fd;
+  int                           events;
+  bit                           enabled;
+  int                           hart;
+  string                        dir;
+
+  // Loop bounds are variables set once, so that Verilator keeps the loops
+  // rolled. Unrolled over every bit they made this monitor the largest
+  // function of the array build.
+  int unsigned                  vlen_bits;
+  int unsigned                  vlen_bytes;
+  int unsigned                  vlen_digits;
+  int unsigned                  reg_count;
 
   // Arithmetic micro-ops in flight between issue and write-back, with v0 as
   // it was at issue
-  lane_uop_t                   uop_queue  [       $];
-  logic            [ VLEN-1:0] uop_v0     [       $];
-  logic            [VID_W-1:0] chk_ids    [       $];
-  vxl_cmd_t                    xl_cmd;
-  logic                        xl_busy;
+  lane_uop_t                    uop_queue   [       $];
+  logic            [  VLEN-1:0] uop_v0      [       $];
+  logic            [ VID_W-1:0] chk_ids     [       $];
+  vxl_cmd_t                     xl_cmd;
+  logic                         xl_busy;
+
+  // Arithmetic writes at the lanes' VRF ports, noted half a cycle ahead of
+  // the edge that writes them
+  logic                         lane_wr_en  [ N_LANES];
+  logic            [VREG_W-1:0] lane_wr_reg [ N_LANES];
+  logic            [LANE_W-1:0] lane_wr_data[ N_LANES];
+  logic            [LANE_W-1:0] lane_wr_bits[ N_LANES];
+  longint unsigned              lane_notes  [ N_LANES];
 
   // ==========================================================================
   // Layout
@@ -92,28 +111,41 @@ module jv_vec_trace
     endcase
   endfunction
 
-  // Memory bit of bit p of lane l at width w: element 4 (p / w) + l, bit
-  // p mod w. At EW_1 this is mask bit 4 p + l.
-  function automatic int unsigned memory_bit(int unsigned lane, int unsigned p, int unsigned w);
+  // Memory bit of lane-order bit i at width w: lane i / 64, element
+  // 4 (p / w) + lane with p = i mod 64, bit p mod w. At EW_1 this is mask bit
+  // 4 p + lane.
+  function automatic int unsigned memory_bit(int unsigned i, int unsigned w);
+    int unsigned lane, p;
+    lane = i / LANE_W;
+    p    = i % LANE_W;
     return (4 * (p / w) + lane) * w + (p % w);
   endfunction
 
-  // Applies a lane-order write to the architectural copy and, for an
-  // instruction's own write, to its record
-  function automatic void apply_write(int id, logic [VREG_W-1:0] register, logic [VLEN-1:0] data,
-                                      logic [VLENB-1:0] be, ew_e ew, bit own);
-    int unsigned w, m;
-    w = width_of(ew);
-    for (int unsigned l = 0; l < N_LANES; l++) begin
-      for (int unsigned p = 0; p < LANE_W; p++) begin
-        if (be[LANE_B*l+p/8]) begin
-          m = memory_bit(l, p, w);
-          arch[register][m]    = data[LANE_W*l+p];
-          arch_ok[register][m] = 1'b1;
-        end
-      end
+  function automatic logic [VLEN-1:0] to_memory(logic [VLEN-1:0] lanes, int unsigned w);
+    logic [VLEN-1:0] memory;
+    memory = '0;
+    for (int unsigned i = 0; i < vlen_bits; i++) memory[memory_bit(i, w)] = lanes[i];
+    return memory;
+  endfunction
+
+  function automatic logic [VLEN-1:0] byte_mask(logic [VLENB-1:0] be);
+    logic [VLEN-1:0] mask;
+    mask = '0;
+    for (int unsigned b = 0; b < vlen_bytes; b++) begin
+      if (be[b]) mask |= VLEN'(8'hFF) << (8 * b);
     end
-    if (own && be != '0) capture(id, register);
+    return mask;
+  endfunction
+
+  // Applies a lane-order write with bit enables to the architectural copy
+  // and, for an instruction's own write, to its record
+  function automatic void apply_write(int id, logic [VREG_W-1:0] register, logic [VLEN-1:0] data,
+                                      logic [VLEN-1:0] bits, ew_e ew, bit own);
+    logic [VLEN-1:0] mask;
+    mask              = to_memory(bits, width_of(ew));
+    arch[register]    = (arch[register] & ~mask) | (to_memory(data, width_of(ew)) & mask);
+    arch_ok[register] = arch_ok[register] | mask;
+    if (own && bits != '0) capture(id, register);
   endfunction
 
   function automatic void capture(int id, logic [VREG_W-1:0] register);
@@ -126,19 +158,31 @@ module jv_vec_trace
     known[id][register]       = arch_ok[register];
   endfunction
 
-  // Marks the active elements of an arithmetic write as unknown. Element e
-  // of the group sits at element e mod (VLEN / w) of its register, whatever
-  // the lane layout.
-  function automatic void apply_uop(lane_uop_t u, logic [VLEN-1:0] v0_word);
-    int unsigned w, aw, slots, e, m;
-    bit  any;
-    ew_e dw;
+  // Called by the write tap of each lane before the clock edge
+  function automatic void note_lane_write(int lane, logic wr_en, logic [VREG_W-1:0] wr_reg,
+                                          logic [LANE_W-1:0] wr_data, logic [LANE_W-1:0] wr_bits);
+    lane_wr_en[lane]   = wr_en;
+    lane_wr_reg[lane]  = wr_reg;
+    lane_wr_data[lane] = wr_data;
+    lane_wr_bits[lane] = wr_bits;
+    lane_notes[lane]++;
+  endfunction
+
+  function automatic ew_e written_width(lane_uop_t u);
     case (u.d_w)
-      OW_WIDE: dw = double_of(u.sew);
-      OW_MASK: dw = EW_1;
-      default: dw = u.sew;
+      OW_WIDE: return double_of(u.sew);
+      OW_MASK: return EW_1;
+      default: return u.sew;
     endcase
-    w     = width_of(dw);
+  endfunction
+
+  // Applies the lane writes of one arithmetic write-back. The register is
+  // recorded as written when the micro-op has an active element, which is
+  // when Spike logs it.
+  function automatic void apply_uop(lane_uop_t u, logic [VLEN-1:0] v0_word);
+    int unsigned aw, slots, e;
+    bit any;
+    logic [VLEN-1:0] data, bits;
     aw    = width_of(u.act_w);
     slots = LANE_W / aw;
     any   = 1'b0;
@@ -148,10 +192,27 @@ module jv_vec_trace
         if (e < int'(u.vstart) || e >= int'(u.vl)) continue;
         if (!u.vm && !u.mask_operand && !v0_word[LANE_W*l+e/4]) continue;
         any = 1'b1;
-        m   = (e % (VLEN / w)) * w;
-        for (int unsigned p = 0; p < w; p++) arch_ok[u.d_reg][m+p] = 1'b0;
       end
     end
+
+    data = '0;
+    bits = '0;
+    for (int unsigned l = 0; l < N_LANES; l++) begin
+      if (lane_notes[l] == 0) begin
+        $fatal(1, "jv_vec_trace: no write tap reports lane %0d", l);
+      end
+      if (!lane_wr_en[l]) begin
+        $error("jv_vec_trace: write-back of id %0d without a write in lane %0d", u.id, l);
+        continue;
+      end
+      if (lane_wr_bits[l] != '0 && lane_wr_reg[l] != u.d_reg) begin
+        $error("jv_vec_trace: lane %0d writes v%0d, micro-op of id %0d has v%0d", l,
+               lane_wr_reg[l], u.id, u.d_reg);
+      end
+      data[LANE_W*l+:LANE_W] = lane_wr_data[l];
+      bits[LANE_W*l+:LANE_W] = lane_wr_bits[l];
+    end
+    apply_write(int'(u.id), u.d_reg, data, bits, written_width(u), 1'b0);
     if (any) capture(int'(u.id), u.d_reg);
   endfunction
 
@@ -175,7 +236,7 @@ module jv_vec_trace
   function automatic string hex_of(logic [VLEN-1:0] data, logic [VLEN-1:0] ok);
     string text;
     text = "0x";
-    for (int n = VLEN / 4 - 1; n >= 0; n--) begin
+    for (int n = int'(vlen_digits) - 1; n >= 0; n--) begin
       if (ok[4*n+:4] != 4'hF) text = {text, "?"};
       else text = {text, $sformatf("%h", data[4*n+:4])};
     end
@@ -195,7 +256,7 @@ module jv_vec_trace
         ),
         rec[id].vstart
     );
-    for (int r = 0; r < N_VREGS; r++) begin
+    for (int r = 0; r < int'(reg_count); r++) begin
       if (rec[id].written[r]) begin
         line = {
           line,
@@ -214,7 +275,8 @@ module jv_vec_trace
     while (emitted < dispatched) begin
       id = int'(emitted % 64'(SB_DEPTH));
       if (!rec[id].done) break;
-      if (!rec[id].dropped && enabled) emit(id);
+      // A faulting access is printed only if it wrote a register, as Spike does
+      if (enabled && !(rec[id].faulted && rec[id].written == '0)) emit(id);
       rec[id].valid = 1'b0;
       emitted++;
     end
@@ -226,14 +288,23 @@ module jv_vec_trace
   initial begin
     string path;
     int    at;
-    fd         = 0;
-    dispatched = 0;
-    emitted    = 0;
-    xl_busy    = 1'b0;
-    hart       = -1;
-    enabled    = $value$plusargs("trace_dir=%s", dir);
+    fd          = 0;
+    events      = 0;
+    vlen_bits   = VLEN;
+    vlen_bytes  = VLENB;
+    vlen_digits = VLEN / 4;
+    reg_count   = N_VREGS;
+    dispatched  = 0;
+    emitted     = 0;
+    xl_busy     = 1'b0;
+    hart        = -1;
+    enabled     = $value$plusargs("trace_dir=%s", dir);
     foreach (rec[i]) rec[i].valid = 1'b0;
     foreach (arch_ok[r]) arch_ok[r] = '0;
+    foreach (lane_notes[l]) begin
+      lane_notes[l] = 0;
+      lane_wr_en[l] = 1'b0;
+    end
 
     // The node index of the enclosing array instance names the hart
     path = $sformatf("%m");
@@ -252,8 +323,16 @@ module jv_vec_trace
       if (hart < 0) $fatal(1, "jv_vec_trace: no node index in %s", path);
       fd = $fopen($sformatf("%s/rtl_vec_hart%0d.log", dir, hart), "w");
       if (fd == 0) $fatal(1, "jv_vec_trace: cannot open %s", dir);
+      if ($test$plusargs("vec_trace_events")) begin
+        events = $fopen($sformatf("%s/rtl_vec_events_hart%0d.log", dir, hart), "w");
+      end
     end
   end
+
+  // Optional event log for triage
+  function automatic void note(string text);
+    if (events != 0) $fwrite(events, "%0t %s\n", $time, text);
+  endfunction
 
   final begin
     if (fd != 0) begin
@@ -263,6 +342,7 @@ module jv_vec_trace
       end
       $fclose(fd);
     end
+    if (events != 0) $fclose(events);
   end
 
   /* verilator lint_off BLKSEQ */
@@ -275,7 +355,7 @@ module jv_vec_trace
     end else begin
       int id;
 
-      // Idle means every instruction dispatched old_value this cycle is done
+      // Idle means every instruction dispatched before this cycle is done
       if (disp_idle) begin
         for (longint unsigned n = emitted; n < dispatched; n++) begin
           rec[int'(n%64'(SB_DEPTH))].done = 1'b1;
@@ -285,21 +365,44 @@ module jv_vec_trace
       // Commands and their layouts
       if (vmem.cmd_valid && vmem.cmd_ready) begin
         mem_cmd[vmem.cmd.id] = vmem.cmd;
+        note($sformatf(
+             "mem cmd id %0d store %0d mode %s vl %0d vstart %0d range_ok %0d",
+             vmem.cmd.id,
+             vmem.cmd.store,
+             vmem.cmd.mode.name(),
+             vmem.cmd.vl,
+             vmem.cmd.vstart,
+             vmem.cmd.range_ok
+             ));
         if (!vmem.cmd.range_ok) chk_ids.push_back(vmem.cmd.id);
       end
       if (vxlc.cmd_valid && vxlc.cmd_ready) begin
-        xl_cmd  = vxlc.cmd;
+        xl_cmd = vxlc.cmd;
+        note($sformatf(
+             "xl cmd id %0d op %s vd %0d vs2 %0d",
+             vxlc.cmd.id,
+             vxlc.cmd.op.name(),
+             vxlc.cmd.vd,
+             vxlc.cmd.vs2
+             ));
         xl_busy = 1'b1;
       end
 
-      // Element checks: a fault drops the instruction, a trim cuts its vl
+      // Element checks: a fault ends the instruction, a trim cuts its vl
       if (vmem.chk_valid) begin
         if (chk_ids.size() == 0) begin
           $error("jv_vec_trace: check result with no checked command");
         end else begin
           id = int'(chk_ids.pop_front());
+          note($sformatf(
+               "chk id %0d fault %0d trim %0d vstart %0d",
+               id,
+               vmem.chk_fault,
+               vmem.chk_trim,
+               vmem.chk_vstart
+               ));
           if (vmem.chk_fault) begin
-            rec[id].dropped = 1'b1;
+            rec[id].faulted = 1'b1;
             rec[id].done    = 1'b1;
           end
           if (vmem.chk_trim) begin
@@ -315,7 +418,7 @@ module jv_vec_trace
         if (!vmem.lw_gnt || vmem.lw_reg != vlsu_ld.wr_reg) begin
           $error("jv_vec_trace: load write to v%0d without its grant", vlsu_ld.wr_reg);
         end
-        apply_write(id, vlsu_ld.wr_reg, vlsu_ld.wr_data, vlsu_ld.wr_be,
+        apply_write(id, vlsu_ld.wr_reg, vlsu_ld.wr_data, byte_mask(vlsu_ld.wr_be),
                     (mem_cmd[id].mode == VM_IDX_UNO || mem_cmd[id].mode == VM_IDX_ORD)
                     ? mem_cmd[id].sew : mem_cmd[id].eew,
                     1'b1);
@@ -328,12 +431,17 @@ module jv_vec_trace
         end else if (xl_cmd.op == XOP_RELAYOUT) begin
           check_relayout(vxl.wr_reg, vxl.wr_data, vxl.wr_be, xl_cmd.sew);
         end else begin
-          apply_write(int'(xl_cmd.id), vxl.wr_reg, vxl.wr_data, vxl.wr_be, xl_write_width(xl_cmd),
-                      1'b1);
+          apply_write(int'(xl_cmd.id), vxl.wr_reg, vxl.wr_data, byte_mask(vxl.wr_be),
+                      xl_write_width(xl_cmd), 1'b1);
         end
       end
 
       // Arithmetic write-back, in issue order at a fixed latency
+      for (int l = 0; l < N_LANES; l++) begin
+        if (lane_wr_en[l] && !arith.wb_valid) begin
+          $error("jv_vec_trace: lane %0d writes v%0d with no write-back", l, lane_wr_reg[l]);
+        end
+      end
       if (arith.wb_valid) begin
         if (uop_queue.size() == 0) begin
           $error("jv_vec_trace: arithmetic write-back with no micro-op in flight");
@@ -345,7 +453,10 @@ module jv_vec_trace
             $error("jv_vec_trace: write-back id %0d, oldest micro-op has id %0d", arith.wb_id,
                    u.id);
           end
-          if (arith.wb_last) rec[arith.wb_id].done = 1'b1;
+          if (arith.wb_last) begin
+            rec[arith.wb_id].done = 1'b1;
+            note($sformatf("wb last id %0d", arith.wb_id));
+          end
         end
       end
       if (arith.valid && arith.ready) begin
@@ -354,8 +465,18 @@ module jv_vec_trace
       end
 
       // Completions
-      if (vmem.done_valid) rec[vmem.done_id].done = 1'b1;
+      if (vmem.done_valid) begin
+        rec[vmem.done_id].done = 1'b1;
+        note($sformatf("mem done id %0d", vmem.done_id));
+      end
+      for (int e = 0; e < SB_DEPTH; e++) begin
+        if (retire[e]) begin
+          rec[e].done = 1'b1;
+          note($sformatf("retire id %0d", e));
+        end
+      end
       if (vxlc.done_valid) begin
+        note($sformatf("xl done id %0d", vxlc.done_id));
         if (xl_busy && xl_cmd.op != XOP_RELAYOUT) rec[vxlc.done_id].done = 1'b1;
         xl_busy = 1'b0;
       end
@@ -363,10 +484,10 @@ module jv_vec_trace
       // Dispatch
       if (disp_valid && disp_ready) begin
         id = int'(dispatched % 64'(SB_DEPTH));
-        if (rec[id].valid) $error("jv_vec_trace: id %0d reused old_value completion", id);
+        if (rec[id].valid) $error("jv_vec_trace: id %0d reused before completion", id);
         rec[id].valid   = 1'b1;
         rec[id].done    = 1'b0;
-        rec[id].dropped = 1'b0;
+        rec[id].faulted = 1'b0;
         rec[id].trimmed = 1'b0;
         rec[id].instr   = disp_instr;
         rec[id].pc      = disp_pc;
@@ -375,6 +496,14 @@ module jv_vec_trace
         rec[id].vstart  = disp_vstart;
         rec[id].priv    = disp_priv_m ? 2'd3 : 2'd0;
         rec[id].written = '0;
+        note($sformatf(
+             "dispatch id %0d pc %h instr %h vl %0d vstart %0d",
+             id,
+             disp_pc,
+             disp_instr,
+             disp_vl,
+             disp_vstart
+             ));
         dispatched++;
       end
 
@@ -396,14 +525,11 @@ module jv_vec_trace
   function automatic void check_relayout(logic [VREG_W-1:0] register, logic [VLEN-1:0] data,
                                          logic [VLENB-1:0] be, ew_e ew);
     logic [VLEN-1:0] old_value, old_ok;
-    old_value    = arch[register];
-    old_ok = arch_ok[register];
-    apply_write(0, register, data, be, ew, 1'b0);
-    for (int unsigned b = 0; b < VLEN; b++) begin
-      if (old_ok[b] && arch_ok[register][b] && old_value[b] != arch[register][b]) begin
-        $error("jv_vec_trace: relayout of v%0d to %s changes bit %0d", register, ew.name(), b);
-        break;
-      end
+    old_value = arch[register];
+    old_ok    = arch_ok[register];
+    apply_write(0, register, data, byte_mask(be), ew, 1'b0);
+    if (((old_value ^ arch[register]) & old_ok) != '0) begin
+      $error("jv_vec_trace: relayout of v%0d to %s changes its value", register, ew.name());
     end
   endfunction
 
@@ -429,5 +555,42 @@ bind jv_vec jv_vec_trace u_vec_trace (
     .disp_vl    (jv_tile.vdisp.vl),
     .disp_vstart(jv_tile.vdisp.vstart),
     .disp_priv_m(jv_tile.vdisp.priv_m),
-    .disp_idle  (jv_tile.vdisp.idle)
+    .disp_idle  (jv_tile.vdisp.idle),
+
+    // Scoreboard retirement is the one completion every instruction has, a
+    // no-op included, and no port shows it
+    .retire(u_vseq.u_sb.retire)
+);
+
+// ============================================================================
+// Lane write tap
+// ============================================================================
+// The lanes' arithmetic write data reaches no port of jv_vec, so a tap in
+// each lane VRF hands it to the trace of its own vector unit. It reports on
+// the falling edge, which keeps the order with the trace's rising-edge
+// monitor fixed.
+module jv_vec_write_tap
+  import jv_vec_pkg::*;
+(
+    input logic              clk_i,
+    input logic [       1:0] lane,
+    input logic              wr_en,
+    input logic [VREG_W-1:0] wr_reg,
+    input logic [LANE_W-1:0] wr_data,
+    input logic [LANE_W-1:0] wr_bits
+);
+
+  always @(negedge clk_i) begin
+    jv_vec.u_vec_trace.note_lane_write(int'(lane), wr_en, wr_reg, wr_data, wr_bits);
+  end
+
+endmodule
+
+bind jv_vlane_vrf jv_vec_write_tap u_vec_write_tap (
+    .clk_i  (clk_i),
+    .lane   (jv_vlane.lane_i),
+    .wr_en  (wr_en_i),
+    .wr_reg (wr_reg_i),
+    .wr_data(wr_data_i),
+    .wr_bits(wr_bits_i)
 );

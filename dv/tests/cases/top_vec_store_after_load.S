@@ -27,6 +27,18 @@ main:
   li    t2, 512
   li    s1, 0
   li    s2, 4
+
+  # The shared memory is not reset, so the words the strided load reads are
+  # cleared first to match the reference model
+  mv    t3, a1
+  li    t4, 64
+2:
+  sw    zero, 0(t3)
+  add   t3, t3, t2
+  addi  t4, t4, -1
+  bnez  t4, 2b
+  fence
+
 1:
   li    t0, 64
   vsetvli t1, t0, e32, m8, tu, mu

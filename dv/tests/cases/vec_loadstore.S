@@ -182,6 +182,11 @@ main:
   vse8.v v16, (t1)
   clear TCM_END - 64, 64
 
+  # Destination areas are read back a dword at a time and are not reset, so
+  # they start cleared as in the reference model
+  clear DST_TCM, 4096
+  clear DST_SMEM, 4096
+
   each_cfg ls_cfg
 
   # Whole-register and mask loads and stores
