@@ -2,11 +2,11 @@
 # Makefile : Julier-VPU build, lint and test entry points
 # ============================================================================
 
-BUILD   ?= build
-BUILDS  := jv_array_4x4 jv_array_2x2
-SEEDS   ?=
+BUILD     ?= build
+BUILDS    := jv_array_4x4 jv_array_2x2
+TEST_ARGS ?=
 
-.PHONY: all lint test test-system elab formal model mutants synth pnr clean
+.PHONY: all lint test elab formal model mutants synth pnr clean
 
 all: lint elab test
 
@@ -34,11 +34,7 @@ elab:
 # Simulation tests
 # ----------------------------------------------------------------------------
 test:
-	dv/bin/run_tests --build $(BUILD)/sim
-
-# Reconfiguration, sync and DMA tests on the system bench, outside CI
-test-system:
-	dv/bin/run_tests --list dv/tests_system.list --build $(BUILD)/sim-system
+	dv/bin/run_tests --build $(BUILD)/sim $(TEST_ARGS)
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes
