@@ -2,7 +2,8 @@
 # config.mk : OpenROAD flow configuration for every Julier-VPU block
 # ============================================================================
 # JV_TOP names the block (a unit top or jv_array), JV_SOURCES its files and
-# JV_PARAMS its top-level parameters; syn/run_flow.sh sets all three.
+# JV_PARAMS its top-level parameters and JV_BLACKBOXES the modules left
+# empty; syn/run_flow.sh sets all four.
 
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(JV_TOP)
@@ -21,6 +22,12 @@ export ADDER_MAP_FILE     :=
 # Unit tops keep their interface ports, which slang then splits into plain
 # ports, so a unit is synthesized without a wrapper
 export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
+
+# Levels of the array leave tiles or nodes empty. slang cannot black-box a
+# module with interface ports, so syn/blackbox.tcl empties them after
+# elaboration instead of SYNTH_BLACKBOXES.
+export JV_BLACKBOXES
+export SYNTH_CANONICALIZE_TCL = $(JV_ROOT)/syn/blackbox.tcl
 
 # SRAM macros behind jv_sram_sp
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \

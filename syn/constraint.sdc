@@ -7,13 +7,29 @@ set clock_port   [lindex [get_ports -quiet {clk clk_i}] 0]
 set period       2500
 set io_max_delay 1000
 set io_min_delay 50
+set eject_delay  250
 
 create_clock -name core_clk -period $period $clock_port
 set_clock_uncertainty 50 [get_clocks core_clk]
 
+# ============================================================================
 # Port budgets, maximum and minimum
+# ============================================================================
 set data_inputs  [delete_from_list [all_inputs] $clock_port]
 set_input_delay  -max $io_max_delay -clock core_clk $data_inputs
 set_input_delay  -min $io_min_delay -clock core_clk $data_inputs
 set_output_delay -max $io_max_delay -clock core_clk [all_outputs]
 set_output_delay -min $io_min_delay -clock core_clk [all_outputs]
+
+# ============================================================================
+# Exception: router ejection links into the mesh stop
+# ============================================================================
+# The ejection links of jv_mesh_stop stay inside the node and are driven
+# straight from the output flip-flops of jv_router, so they get 250 ps for
+# the clock to output delay and the wire instead of the 1,000 ps of a port.
+# The whole path is timed without port budgets in the jv_node run.
+set eject_inputs [get_ports -quiet {req_eject_i.* rsp_eject_i.*}]
+if {[llength $eject_inputs] > 0} {
+  set eject_inputs [delete_from_list $eject_inputs [all_outputs]]
+  set_input_delay -max $eject_delay -clock core_clk $eject_inputs
+}

@@ -5,7 +5,8 @@
 # Usage: syn/run_flow.sh synth|pnr BUILD_DIR [TOP FILELIST [PARAMS]]
 # Without TOP the whole 4x4 array is synthesized (synth) or the 2x2 array
 # laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
-# NUM_CORES (default 2) sets the threads of one run.
+# NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
+# modules that are left as empty boxes, for the levels of the array.
 set -euo pipefail
 
 step=$1
@@ -57,6 +58,7 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   JV_TOP="$top" \
   JV_SOURCES="$sources" \
   JV_PARAMS="$params" \
+  JV_BLACKBOXES="${BLACKBOXES:-}" \
   NUM_CORES="${NUM_CORES:-2}" \
   $targets
 

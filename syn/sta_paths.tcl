@@ -1,0 +1,38 @@
+# ============================================================================
+# sta_paths.tcl : Failing endpoints and selected paths of a netlist
+# ============================================================================
+# Run as: TOP=jv_vlsu RESULTS=<flow results folder> sta -exit syn/sta_paths.tcl
+# FROM lists port patterns whose worst path is reported twice, under the
+# constraint file and again with the 1,000 ps input budget of a port.
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# ============================================================================
+# Slow corner and netlist
+# ============================================================================
+foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
+  read_liberty $lib
+}
+read_liberty $lib_dir/fakeram7_256x256.lib
+read_liberty $lib_dir/fakeram7_64x256.lib
+read_verilog $::env(RESULTS)/1_2_yosys.v
+link_design $::env(TOP)
+read_sdc $::env(RESULTS)/1_synth.sdc
+
+# ============================================================================
+# Failing endpoints
+# ============================================================================
+report_wns
+report_tns
+report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
+  -format end -slack_max 0
+
+# ============================================================================
+# Paths from selected ports
+# ============================================================================
+if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
+  set from_ports [delete_from_list [get_ports $::env(FROM)] [all_outputs]]
+  report_checks -path_delay max -from $from_ports
+  set_input_delay -max 1000 -clock core_clk $from_ports
+  report_checks -path_delay max -from $from_ports
+}
