@@ -28,7 +28,9 @@ interface jv_tile_ctrl_if;
   modport tile(input cfg, input quiesce, input halt, input start, input start_pc,
                output ack_epoch, output quiesced, output stopped);
 
-  modport node(input clk_en, input iso, input rst);
+  modport node(input cfg, input quiesce, input halt, input start, input start_pc,
+               output ack_epoch, output quiesced, output stopped,
+               input clk_en, input iso, input rst);
 
   modport mon(input cfg, input quiesce, input halt, input start, input start_pc,
               input ack_epoch, input quiesced, input stopped,

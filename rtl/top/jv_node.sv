@@ -44,7 +44,7 @@ module jv_node #(
     jv_link_if.rx         sync_rsp_i,
 
     // Partition controller sideband
-    jv_tile_ctrl_if       tile_ctrl,
+    jv_tile_ctrl_if.node  tile_ctrl,
     jv_bank_ctrl_if.bank  bank_ctrl,
 
     input  logic          irq_ext_i
