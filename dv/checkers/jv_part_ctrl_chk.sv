@@ -36,6 +36,7 @@ module jv_part_ctrl_chk
     input logic         [N_TILES-1:0]            tile_iso_q,
     input logic         [N_TILES-1:0]            tile_rst_q,
     input logic         [N_TILES-1:0]            tile_pwr_req_q,
+    input logic         [N_TILES-1:0]            ack_hold_q,
     input part_cfg_t    [N_PART-1:0]             active_part,
     input logic [                           4:0] seq_state,
     input part_result_e                          result,
@@ -208,6 +209,14 @@ module jv_part_ctrl_chk
   else $error("a failed commit changed the table or epoch");
 
   // ==========================================================================
+  // Hold in reset after array reset
+  // ==========================================================================
+  // The hold is set by the reset itself, so the first cycle after it is left out
+  a_ack_hold_only_falls :
+  assert property ($past(rst_ni) |-> (ack_hold_q & ~$past(ack_hold_q)) == '0)
+  else $error("power acknowledge hold rose after array reset");
+
+  // ==========================================================================
   // Unaffected tiles
   // ==========================================================================
   for (genvar t = 0; t < N_TILES; t++) begin : g_tile
@@ -268,6 +277,7 @@ bind jv_part_ctrl jv_part_ctrl_chk #(
     .tile_iso_q     (tile_iso_q),
     .tile_rst_q     (tile_rst_q),
     .tile_pwr_req_q (tile_pwr_req_q),
+    .ack_hold_q     (ack_hold_q),
     .active_part    (active_part),
     .seq_state      (u_seq.state_q),
     .result         (result),

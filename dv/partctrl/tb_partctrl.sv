@@ -69,6 +69,8 @@ module tb_partctrl;
   // epoch instead, as one that has not yet taken the configuration would.
   localparam epoch_t STALE_ACK = 8'hA5;
   logic        [N_TILES-1:0] hold_tile_ack = '0;
+  // freeze_tile_ack keeps a tile reporting the epoch it last took
+  logic        [N_TILES-1:0] freeze_tile_ack = '0;
   logic        [N_TILES-1:0] hold_bank_ack = '0;
   logic                      hold_sys_ack = 1'b0;
   logic                      hold_sync_ack = 1'b0;
@@ -115,7 +117,8 @@ module tb_partctrl;
           tile_cfg_q <= tile_if[t].cfg;
         end
 
-        if (tile_if[t].clk_en && tile_cfg_q.epoch != tile_ack && !hold_tile_ack[t]) begin
+        if (tile_if[t].clk_en && tile_cfg_q.epoch != tile_ack && !hold_tile_ack[t]
+            && !freeze_tile_ack[t]) begin
           if (tile_delay == 0) begin
             tile_delay <= 1 + $urandom_range(0, 7);
           end else if (tile_delay == 1) begin
@@ -208,6 +211,8 @@ module tb_partctrl;
   // Power switch: the acknowledge follows the request after a few cycles
   // unless pwr_stuck holds it where it is
   logic [N_TILES-1:0] pwr_stuck = '0;
+  // Acknowledge driven while the array is in reset
+  logic [N_TILES-1:0] ack_at_reset = '0;
 
   for (genvar t = 0; t < N_TILES; t++) begin : g_pwr
     int unsigned pwr_delay;
@@ -215,7 +220,7 @@ module tb_partctrl;
 
     always @(posedge clk) begin
       if (!rst_n) begin
-        ack       <= 1'b0;
+        ack       <= ack_at_reset[t];
         pwr_delay <= 0;
       end else if (pwr_req[t] != ack && !pwr_stuck[t]) begin
         if (pwr_delay == 0) begin
@@ -823,6 +828,7 @@ module tb_partctrl;
     expect_affected = '0;
     hold_busy       = '0;
     pwr_stuck       = '0;
+    freeze_tile_ack = '0;
     dma_busy        = '0;
     dma_part        = '0;
   endtask
@@ -1273,9 +1279,17 @@ module tb_partctrl;
     fork
       commit(PRES_OK, cycles);
       begin
+        logic in_reset;
+        in_reset = 1'b0;
         while (irq == '0) begin
           @(posedge clk);
           if (tile_rst_now[4] && tile_clk_now[4]) reset_cycles++;
+          // STATUS reads halted as soon as the reset ends
+          if (in_reset && !tile_rst_now[4]) begin
+            reg_read(tile_reg(4, TREG_STATUS), data);
+            if (data[TSTAT_HALTED] !== 1'b1) fail($sformatf("STATUS %h after the reset", data));
+          end
+          in_reset = tile_rst_now[4];
           for (int unsigned t = 0; t < N_TILES; t++) begin
             if (t != 4 && (tile_rst_now[t] !== 1'b0 || tile_clk_now[t] !== 1'b1
                            || tile_quiesce_now[t] !== 1'b0)) begin
@@ -1415,6 +1429,294 @@ module tb_partctrl;
   endtask
 
   // ==========================================================================
+  // Tests from counterexamples
+  // ==========================================================================
+  // Sequencer state read through the hierarchy, with the encoding of jv_part_seq
+  localparam logic [4:0] SEQ_RELEASE = 5'd11;
+
+  logic [4:0] seq_state_seen;
+
+  always @(posedge clk) begin
+    seq_state_seen <= dut.u_seq.state_q;
+  end
+
+  // A clock-gated member keeps quiesce through an aborted bank change and
+  // leaves it only in the release step of the commit that wakes it
+  task automatic test_abort_gated();
+    int unsigned cycles;
+    logic        dropped;
+    logic        dropped_in_release;
+    start_test();
+    split_two();
+
+    set_tile(1, PWR_CLOCK);
+    expect_affected = 16'h0002;
+    commit(PRES_OK, cycles);
+    if (tile_clk_now[1] !== 1'b0 || tile_quiesce_now[1] !== 1'b1) fail("tile 1 not clock-gated");
+
+    // Bank change of partition 0 while tile 2 holds a long access
+    reg_write(REG_DRAIN_TIMEOUT, 32'd12);
+    hold_busy[2] = 1'b1;
+    set_part(0, 1'b1, 2, 0, 16'h00FF);
+    expect_affected = 16'h00FF;
+    dropped = 1'b0;
+    fork
+      commit(PRES_DRAIN_TIMEOUT, cycles);
+      begin
+        while (irq == '0) begin
+          @(posedge clk);
+          if (tile_quiesce_now[1] !== 1'b1) dropped = 1'b1;
+        end
+      end
+    join
+    repeat (20) @(posedge clk);
+    if (dropped || tile_quiesce_now[1] !== 1'b1) fail("gated tile 1 lost quiesce in the abort");
+    for (int unsigned t = 0; t < 8; t++) begin
+      if (t != 1 && tile_quiesce_now[t] !== 1'b0) fail($sformatf("tile %0d still quiesced", t));
+    end
+    if (tile_clk_now[1] !== 1'b0) fail("abort turned the clock of tile 1 on");
+
+    // Wake tile 1 with the old table otherwise
+    hold_busy[2] = 1'b0;
+    reg_write(REG_DRAIN_TIMEOUT, 32'd4096);
+    reg_write(REG_SHADOW_LOAD, 32'h1);
+    set_tile(1, PWR_ON);
+    expect_affected    = 16'h0002;
+    dropped            = 1'b0;
+    dropped_in_release = 1'b0;
+    fork
+      commit(PRES_OK, cycles);
+      begin
+        logic was_quiesced;
+        was_quiesced = tile_quiesce_now[1];
+        while (irq == '0) begin
+          @(posedge clk);
+          #1;
+          if (was_quiesced && !tile_quiesce_now[1]) begin
+            if (dropped) fail("tile 1 quiesce fell twice");
+            dropped            = 1'b1;
+            dropped_in_release = (seq_state_seen == SEQ_RELEASE);
+          end
+          if (!was_quiesced && tile_quiesce_now[1]) fail("tile 1 quiesce rose again in the wake");
+          was_quiesced = tile_quiesce_now[1];
+        end
+      end
+    join
+    if (!dropped) fail("tile 1 still quiesced after its wake");
+    if (!dropped_in_release) fail("tile 1 left quiesce outside the release step");
+    if (tile_clk_now[1] !== 1'b1 || tile_cfg_now[1].epoch !== sys_if.epoch) begin
+      fail("tile 1 not woken with the new epoch");
+    end
+    expect_affected = '0;
+  endtask
+
+  // A move follows the release of another move as early as the register bus
+  // allows. Tile 2 keeps reporting the stale quiesced level until two cycles
+  // after the second quiesce rises, inside the round trip, and then issues a
+  // request that stays open for 40 cycles.
+  localparam int unsigned STALE_CYCLES = 2;
+  localparam int unsigned OPEN_CYCLES = 40;
+
+  task automatic test_stale_quiesced();
+    int unsigned cycles;
+    int unsigned released_at;
+    int unsigned quiesced_at;
+    int unsigned switched_at;
+    int unsigned raised_at;
+    epoch_t      epoch_before;
+    start_test();
+    split_two();
+    reg_write(tile_reg(2, TREG_CTRL), 32'(1 << TCTRL_START));
+    repeat (10) @(posedge clk);
+
+    released_at = 0;
+    quiesced_at = 0;
+    switched_at = 0;
+    raised_at   = 0;
+    set_part(0, 1'b1, 3, 0, 16'h00FB);
+    set_part(1, 1'b1, 3, 8, 16'hFF04);
+    expect_affected = 16'h0004;
+    epoch_before    = sys_if.epoch;
+    reg_write(REG_COMMIT, 32'h1);
+    while (tile_quiesce_now[2] !== 1'b1) @(posedge clk);
+    while (tile_quiesce_now[2] !== 1'b0) @(posedge clk);
+    released_at = cycle;
+    tile_quiesced[2] = 1'b1;
+
+    // Second move, back to partition 0, written as soon as the first ends
+    while (dut.busy) @(posedge clk);
+    if (sys_if.epoch == epoch_before) fail("first move did not switch");
+    epoch_before = sys_if.epoch;
+    reg_write(part_reg(0, PREG_MEMBERS), 32'h00FF);
+    reg_write(part_reg(1, PREG_MEMBERS), 32'hFF00);
+    fork
+      commit(PRES_OK, cycles);
+      begin
+        while (tile_quiesce_now[2] !== 1'b1) @(posedge clk);
+        raised_at = cycle;
+        repeat (STALE_CYCLES) @(posedge clk);
+        tile_quiesced[2] = 1'b0;
+        hold_busy[2]     = 1'b1;
+        repeat (OPEN_CYCLES) @(posedge clk);
+        hold_busy[2] = 1'b0;
+        while (!model_quiesced[2]) @(posedge clk);
+        quiesced_at = cycle;
+      end
+      begin
+        while (sys_if.epoch == epoch_before) @(posedge clk);
+        switched_at = cycle;
+      end
+    join
+    $display("stale quiesced: second quiesce %0d cycles after the release, switch %0d after it",
+             raised_at - released_at, switched_at - raised_at);
+    if (switched_at <= quiesced_at) begin
+      fail($sformatf("switch at cycle %0d, new quiesced at %0d", switched_at, quiesced_at));
+    end
+    if (tile_cfg_now[2].part !== sys_if.part[0]) fail("tile 2 not back in partition 0");
+    expect_affected = '0;
+  endtask
+
+  // Tile 1 is reset by many commits while tile 0 is left out, so the epoch
+  // wraps past values tile 0 still reports; then tile 0 moves with its
+  // acknowledge frozen
+  localparam int unsigned WRAP_COMMITS = 300;
+  localparam int unsigned FROZEN_CYCLES = 200;
+
+  task automatic reset_tile_one(inout int unsigned wraps);
+    int unsigned cycles;
+    epoch_t      previous;
+    previous = sys_if.epoch;
+    set_tile(1, PWR_ON, 1'b0, 1'b1);
+    commit(PRES_OK, cycles);
+    if (sys_if.epoch == '0) fail("epoch went back to 0");
+    if (sys_if.epoch < previous) begin
+      wraps++;
+      if (previous != 8'd255 || sys_if.epoch != 8'd1) begin
+        fail($sformatf("epoch wrapped from %0d to %0d", previous, sys_if.epoch));
+      end
+    end else if (sys_if.epoch != previous + 1) begin
+      fail($sformatf("epoch stepped from %0d to %0d", previous, sys_if.epoch));
+    end
+  endtask
+
+  task automatic frozen_move(input logic [N_TILES-1:0] members_0,
+                             input logic [N_TILES-1:0] members_1,
+                             input logic [N_TILES-1:0] affected,
+                             input epoch_t expected_epoch);
+    int unsigned cycles;
+    int unsigned done_before;
+    epoch_t      previous;
+    epoch_t      reported;
+    reported = g_rx[0].tile_ack;
+    previous = sys_if.epoch;
+    freeze_tile_ack[0] = 1'b1;
+    done_before = irq_done_count;
+    set_part(0, 1'b1, 3, 0, members_0);
+    set_part(1, 1'b1, 3, 8, members_1);
+    expect_affected = affected;
+    fork
+      commit(PRES_OK, cycles, FROZEN_CYCLES + 2000);
+      begin
+        while (sys_if.epoch == previous) @(posedge clk);
+        if (sys_if.epoch !== expected_epoch) begin
+          fail($sformatf("move switched to epoch %0d, expected %0d, tile 0 reports %0d",
+                         sys_if.epoch, expected_epoch, reported));
+        end
+        repeat (FROZEN_CYCLES) begin
+          @(posedge clk);
+          if (tile_quiesce_now[0] !== 1'b1 || irq_done_count != done_before) begin
+            fail("tile 0 released on an acknowledge it never gave");
+            break;
+          end
+        end
+        freeze_tile_ack[0] = 1'b0;
+      end
+    join
+    if (tile_cfg_now[0].epoch !== sys_if.epoch) fail("tile 0 not configured with the new epoch");
+    expect_affected = 16'h0002;
+  endtask
+
+  task automatic test_epoch_wrap();
+    int unsigned wraps;
+    start_test();
+    expect_affected = 16'h0002;
+    wraps = 0;
+
+    // Tile 0 keeps the reset acknowledge of 0 through the wrap
+    for (int unsigned n = 0; n < WRAP_COMMITS; n++) reset_tile_one(wraps);
+    if (wraps != 1) fail($sformatf("epoch wrapped %0d times in %0d commits", wraps, WRAP_COMMITS));
+    if (g_rx[0].tile_ack !== '0) fail("tile 0 acknowledged a commit it was left out of");
+    frozen_move(16'h00FE, 16'hFF01, '1, epoch_t'(WRAP_COMMITS % 255 + 1));
+
+    // Tile 0 now reports a live epoch; wrap the counter back onto it
+    while (sys_if.epoch != epoch_t'(g_rx[0].tile_ack - 1)) reset_tile_one(wraps);
+    if (wraps != 2) fail($sformatf("epoch wrapped %0d times", wraps));
+    frozen_move(16'h00FF, 16'hFF00, 16'h0003, epoch_t'(g_rx[0].tile_ack + 1));
+    expect_affected = '0;
+  endtask
+
+  // A tile whose power acknowledge is high when the array leaves reset is
+  // held in reset until the acknowledge falls
+  task automatic test_pwr_ack_reset();
+    logic [31:0] data;
+    int unsigned held;
+    ack_at_reset = 16'h0020;
+    pwr_stuck    = 16'h0020;
+    apply_reset(3);
+    #1;
+    for (int unsigned t = 0; t < N_TILES; t++) begin
+      if (tile_rst_now[t] !== (t == 5)) begin
+        fail($sformatf("tile %0d reset %b after array reset", t, tile_rst_now[t]));
+      end
+    end
+    wait_acked(100);
+    repeat (50) @(posedge clk);
+    if (tile_rst_now[5] !== 1'b1) fail("tile 5 left reset with its acknowledge high");
+    reg_read(tile_reg(5, TREG_STATUS), data);
+    if (data[TSTAT_RESET] !== 1'b1) fail($sformatf("STATUS of the held tile %h", data));
+    reg_write(tile_reg(5, TREG_CTRL), 32'(1 << TCTRL_START), 1'b1);
+    if (tile_halt_now[5] !== 1'b1) fail("held tile not halted");
+    reg_write(tile_reg(4, TREG_CTRL), 32'(1 << TCTRL_START));
+
+    // The acknowledge falls: reset ends, halted, with the reset configuration
+    pwr_stuck = '0;
+    held = 0;
+    while (tile_rst_now[5] && held < 100) begin
+      @(posedge clk);
+      held++;
+    end
+    if (tile_rst_now[5] !== 1'b0) fail("tile 5 still in reset after its acknowledge fell");
+    if (pwr_ack[5] !== 1'b0) fail("tile 5 left reset with its acknowledge high");
+    repeat (10) @(posedge clk);
+    check_pwr_ack_tile(5);
+    reg_write(tile_reg(5, TREG_CTRL), 32'(1 << TCTRL_START));
+    repeat (2) @(posedge clk);
+    if (tile_halt_now[5] !== 1'b0) fail("START of tile 5 refused after its reset");
+
+    // A later fall and rise of the acknowledge does not reset the tile again
+    ack_at_reset = '0;
+    force g_pwr[5].ack = 1'b1;
+    repeat (5) @(posedge clk);
+    #1;
+    if (tile_rst_now[5] !== 1'b0) fail("tile 5 reset by an acknowledge that rose after reset");
+    release g_pwr[5].ack;
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic check_pwr_ack_tile(int unsigned t);
+    part_cfg_t entry;
+    entry = expected_entry(0);
+    if (tile_cfg_now[t].part !== entry || tile_cfg_now[t].epoch !== '0) begin
+      fail("held tile configuration");
+    end
+    if (tile_halt_now[t] !== 1'b1) fail("held tile not halted after its reset");
+    if (tile_clk_now[t] !== 1'b1 || tile_iso_now[t] !== 1'b0 || pwr_req[t] !== 1'b0) begin
+      fail("held tile power controls");
+    end
+  endtask
+
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
   initial begin
@@ -1429,24 +1731,28 @@ module tb_partctrl;
     end
 
     case (test)
-      "partctrl_reset_table":   test_reset_table();
-      "partctrl_ack_wait":      test_ack_wait();
-      "partctrl_tile_ctrl":     test_tile_ctrl();
-      "partctrl_unmapped":      test_unmapped();
-      "partctrl_reset_traffic": test_reset_traffic();
-      "partctrl_random_regs":   test_random_regs();
-      "partctrl_part_regs":     test_part_regs();
-      "partctrl_validate":      test_validate();
-      "partctrl_move":          test_move();
-      "partctrl_bank_swap":     test_bank_swap();
-      "partctrl_drain_timeout": test_drain_timeout();
-      "partctrl_abort":         test_abort();
-      "partctrl_commit_busy":   test_commit_busy();
-      "partctrl_tile_reset":    test_tile_reset();
-      "partctrl_power_cycle":   test_power_cycle();
-      "partctrl_pwrup_timeout": test_pwrup_timeout();
-      "partctrl_gate_timeout":  test_gate_timeout();
-      default:                  $fatal(1, "unknown test %s", test);
+      "partctrl_reset_table":    test_reset_table();
+      "partctrl_ack_wait":       test_ack_wait();
+      "partctrl_tile_ctrl":      test_tile_ctrl();
+      "partctrl_unmapped":       test_unmapped();
+      "partctrl_reset_traffic":  test_reset_traffic();
+      "partctrl_random_regs":    test_random_regs();
+      "partctrl_part_regs":      test_part_regs();
+      "partctrl_validate":       test_validate();
+      "partctrl_move":           test_move();
+      "partctrl_bank_swap":      test_bank_swap();
+      "partctrl_drain_timeout":  test_drain_timeout();
+      "partctrl_abort":          test_abort();
+      "partctrl_commit_busy":    test_commit_busy();
+      "partctrl_tile_reset":     test_tile_reset();
+      "partctrl_power_cycle":    test_power_cycle();
+      "partctrl_pwrup_timeout":  test_pwrup_timeout();
+      "partctrl_gate_timeout":   test_gate_timeout();
+      "partctrl_abort_gated":    test_abort_gated();
+      "partctrl_stale_quiesced": test_stale_quiesced();
+      "partctrl_epoch_wrap":     test_epoch_wrap();
+      "partctrl_pwr_ack_reset":  test_pwr_ack_reset();
+      default:                   $fatal(1, "unknown test %s", test);
     endcase
 
     repeat (10) @(posedge clk);

@@ -82,6 +82,32 @@ module jv_part_ctrl
   end
 
   // ==========================================================================
+  // Power acknowledge at array reset
+  // ==========================================================================
+  // A tile whose switch still acknowledges a power-down when the array leaves
+  // reset is held in reset until the acknowledge falls. The sample flop has no
+  // reset so that it holds the acknowledge seen during reset in the first
+  // cycle after it.
+  logic [N_TILES-1:0] pwr_ack_sample_q;
+  logic [N_TILES-1:0] ack_hold_q;
+  logic [N_TILES-1:0] ack_hold;
+  logic [N_TILES-1:0] tile_rst;
+
+  always_ff @(posedge clk_i) begin
+    pwr_ack_sample_q <= tile_pwr_ack_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ack_hold_q <= '1;
+    end else begin
+      ack_hold_q <= ack_hold_q & pwr_ack_sample_q;
+    end
+  end
+
+  assign ack_hold = ack_hold_q & pwr_ack_sample_q;
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
   part_cfg_t    [ N_PART-1:0]              shadow_part;
@@ -152,7 +178,7 @@ module jv_part_ctrl
       .tile_stopped_i  (tile_stopped_q),
       .tile_quiesced_i (tile_quiesced_q),
       .tile_quiesce_i  (tile_quiesce_q),
-      .tile_rst_i      (tile_rst_q),
+      .tile_rst_i      (tile_rst),
       .halt_set_i      (halt_set),
       .restart_i       (restart),
       .halt_o          (halt),
@@ -223,6 +249,7 @@ module jv_part_ctrl
       .dma_idle_i      (dma_idle_q),
       .dma_part_i      (dma_part_q),
       .pwr_ack_i       (pwr_ack_q),
+      .rst_hold_i      (ack_hold),
       .active_part_o   (active_part),
       .active_members_o(active_members),
       .active_pwr_o    (active_pwr),
@@ -246,6 +273,8 @@ module jv_part_ctrl
   // ==========================================================================
   // Sideband outputs
   // ==========================================================================
+  assign tile_rst = tile_rst_q | ack_hold;
+
   for (genvar t = 0; t < N_TILES; t++) begin : g_tile_out
     assign tile_ctrl[t].cfg      = tile_cfg_q[t];
     assign tile_ctrl[t].quiesce  = tile_quiesce_q[t];
@@ -254,7 +283,7 @@ module jv_part_ctrl
     assign tile_ctrl[t].start_pc = start_pc[t];
     assign tile_ctrl[t].clk_en   = tile_clk_en_q[t];
     assign tile_ctrl[t].iso      = tile_iso_q[t];
-    assign tile_ctrl[t].rst      = tile_rst_q[t];
+    assign tile_ctrl[t].rst      = tile_rst[t];
     assign bank_ctrl[t].cfg      = bank_cfg_q[t];
   end
 

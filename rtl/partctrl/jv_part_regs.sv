@@ -127,6 +127,7 @@ module jv_part_regs
   logic      [N_TILES-1:0][   XLEN-1:0] start_pc_q;
   logic      [N_TILES-1:0]              start_q;
   logic      [N_TILES-1:0]              halt_q;
+  logic      [N_TILES-1:0]              reset_stop_q;
   logic      [N_TILES-1:0]              started_q;
 
   // ==========================================================================
@@ -148,7 +149,8 @@ module jv_part_regs
   assign ctrl_conflict = (ctrl_action & (ctrl_action - 3'd1)) != '0;
   assign tile_off      = tile_rst_i[reg_tile] || (active_pwr_i[reg_tile] != PWR_ON);
   assign tile_blocked  = tile_off || tile_quiesce_i[reg_tile];
-  assign tile_halted   = (halt_q[reg_tile] && tile_stopped_i[reg_tile]) || tile_off;
+  assign tile_halted   = (halt_q[reg_tile] && (tile_stopped_i[reg_tile] || reset_stop_q[reg_tile]))
+                         || tile_off;
   assign start_refused = ctrl_action[TCTRL_START] && !tile_halted;
   assign part_entry    = shadow_part_q[reg_part];
 
@@ -382,10 +384,22 @@ module jv_part_regs
       start_pc_q   <= '0;
       start_q      <= '0;
       halt_q       <= '1;
+      reset_stop_q <= '1;
       started_q    <= '0;
     end else begin
       start_q <= '0;
       for (int unsigned t = 0; t < N_TILES; t++) begin
+        // A tile leaves reset stopped, but its stopped report arrives some
+        // cycles later and the release step comes later still. Halt is set
+        // in reset and the reset counts as stopped until the report arrives,
+        // so STATUS reads halted from the first cycle after the reset.
+        if (tile_rst_i[t]) begin
+          halt_q[t]       <= 1'b1;
+          reset_stop_q[t] <= 1'b1;
+        end else if (tile_stopped_i[t] || start_q[t]) begin
+          reset_stop_q[t] <= 1'b0;
+        end
+
         if (write_ok && in_tile_block && reg_tile == TILE_IDX_W'(t)) begin
           for (int unsigned b = 0; b < 4; b++) begin
             if (reg_offset == TREG_START_LO && wstrb[b]) begin

@@ -45,6 +45,7 @@ module jv_part_seq
     input logic   [  N_DMA-1:0]             dma_idle_i,
     input logic   [  N_DMA-1:0][PART_W-1:0] dma_part_i,
     input logic   [N_TILES-1:0]             pwr_ack_i,
+    input logic   [N_TILES-1:0]             rst_hold_i,
 
     // Active table
     output part_cfg_t  [ N_PART-1:0]              active_part_o,
@@ -260,7 +261,7 @@ module jv_part_seq
   logic                 booting;
 
   assign booting   = (state_q == S_BOOT);
-  assign tile_wait = booting ? ~rst_q : (await_tile_q & ~rst_q);
+  assign tile_wait = booting ? ~(rst_q | rst_hold_i) : (await_tile_q & ~(rst_q | rst_hold_i));
   assign bank_wait = booting ? '1 : bank_change_q;
 
   jv_part_ack #(

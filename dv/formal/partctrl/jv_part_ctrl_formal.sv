@@ -161,6 +161,13 @@ module jv_part_ctrl_formal
     assign pwr_ack[t]             = FAIR ? fair_pwr_ack_q[t] : free_pwr_ack[t];
   end
 
+  // A power acknowledge high at array reset holds the tile in reset. The
+  // proofs leave that case out and start with every acknowledge low. The unit
+  // test partctrl_pwr_ack_reset exercises it in simulation.
+  always_comb begin
+    assume (rst_ni || pwr_ack == '0);
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fair_sys_ack_q  <= '0;
