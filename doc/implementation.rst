@@ -212,7 +212,7 @@ and without wire load, so it is optimistic for long nets.
      - 0
      - -148
      - ``disp.ready`` (``u_queue/stage_instr_q[14]``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_vseq rtl/vseq/vseq.f``
+     - ``syn/run_flow.sh synth build/flow jv_vseq rtl/vseq/vseq.f``
    * - ``jv_vlane``
      - not finished
      - 40,000
@@ -220,7 +220,7 @@ and without wire load, so it is optimistic for long nets.
      - 
      - 
      - Stopped at 8.7 GiB, see below
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_vlane rtl/vlane/vlane.f``
+     - ``syn/run_flow.sh synth build/flow jv_vlane rtl/vlane/vlane.f``
    * - ``jv_vxlane``
      - 30,323
      - 30,000
@@ -236,7 +236,7 @@ and without wire load, so it is optimistic for long nets.
      - 0
      - -623
      - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_vlsu rtl/jv_array_4x4.f``
+     - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
    * - ``jv_router``, ``X 1 Y 1``
      - 43,949
      - 20,000
@@ -252,7 +252,7 @@ and without wire load, so it is optimistic for long nets.
      - 0
      - +74
      - ``sys_req_o.dst[0]`` (``sys_req_o.credit[1]``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_mesh_stop rtl/router/router.f "NODE 0 HAS_SYS 1"``
+     - ``syn/run_flow.sh synth build/flow jv_mesh_stop rtl/router/router.f "NODE 0 HAS_SYS 1"``
    * - ``jv_smem_bank``
      - 58,941
      - 20,000
@@ -268,7 +268,7 @@ and without wire load, so it is optimistic for long nets.
      - 0
      - +849
      - ``u_regs/shadow_part_o[564]`` (``reg_bus.req_addr[2]``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_part_ctrl rtl/partctrl/partctrl.f``
+     - ``syn/run_flow.sh synth build/flow jv_part_ctrl rtl/partctrl/partctrl.f``
    * - ``jv_sync``
      - 30,651
      - 20,000
@@ -276,7 +276,7 @@ and without wire load, so it is optimistic for long nets.
      - 1
      - +647
      - ``u_exec/u_barrier/arrived_q[212]`` (``u_exec/epoch_d2_q[7]``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_sync rtl/sync/sync.f``
+     - ``syn/run_flow.sh synth build/flow jv_sync rtl/sync/sync.f``
    * - ``jv_sys_port``
      - 86,199
      - 40,000
@@ -284,12 +284,13 @@ and without wire load, so it is optimistic for long nets.
      - 0
      - +65
      - ``m_axi_wdata[27]`` (``rst_ni``)
-     - ``syn/run_flow.sh synth build/h_synth/flow jv_sys_port rtl/sysport/sysport.f``
+     - ``syn/run_flow.sh synth build/flow jv_sys_port rtl/sysport/sysport.f``
 
-The rows with ``build/h_synth`` in their command were run on one copy of
-``rtl/``, so that edits made during a run could not mix into it. A later edit
-of the RTL can change those figures. The other rows are from earlier runs
-and were not repeated.
+The rows of the sequencer, lane, VLSU, mesh stop, partition controller, sync
+unit and system port were run on one copy of ``rtl/`` taken before the last
+RTL changes of the vector unit, partition controller and DMA engine, so a
+later run can differ. The other rows are from earlier runs and were not
+repeated.
 
 The VLSU budget covers the VLSU together with the TCM control. ``jv_tcm`` is
 a separate instance in the tile and is not part of ``jv_vlsu``, so the two
@@ -397,7 +398,7 @@ netlist of a run at the slow corner:
 
 .. code-block:: sh
 
-   TOP=jv_vseq RESULTS=build/h_synth/flow/jv_vseq/results/asap7/jv_vseq/jv \
+   TOP=jv_vseq RESULTS=build/flow/jv_vseq/results/asap7/jv_vseq/jv \
      sta -exit syn/sta_paths.tcl
 
 Every failing endpoint of ``jv_vseq`` is an output reached from a register
@@ -432,7 +433,7 @@ path has +659 ps. Both figures come from the netlist of the row above:
 .. code-block:: sh
 
    TOP=jv_mesh_stop FROM='req_eject_i.* rsp_eject_i.*' \
-     RESULTS=build/h_synth/flow/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
+     RESULTS=build/flow/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
      sta -exit syn/sta_paths.tcl
 
 4 Array
@@ -477,27 +478,27 @@ empty boxes.
      - 11
      - -1,159
      - ``u_core/u_fetch/u_icache/valid_q[0][27]`` (``u_vec.u_vseq/u_sb/instr_q[0][1325]``)
-     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/h_synth/flow jv_tile rtl/jv_array_4x4.f``
+     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/flow jv_tile rtl/jv_array_4x4.f``
    * - ``jv_node``, ``X 0 Y 0 HAS_SYS 1``, tile empty
      - 161,955
      - 26,856
      - 16
      - -172
      - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_synth/flow jv_node rtl/jv_array_4x4.f "X 0 Y 0 HAS_SYS 1"``
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/flow jv_node rtl/jv_array_4x4.f "X 0 Y 0 HAS_SYS 1"``
    * - ``jv_array``, nodes empty
      - not finished
      -
      -
      -
      - Stopped during elaboration, see below
-     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/h_synth/flow jv_array rtl/jv_array_4x4.f``
+     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/flow jv_array rtl/jv_array_4x4.f``
 
 The paths of a level are listed as in section 3.1, for example:
 
 .. code-block:: sh
 
-   TOP=jv_node RESULTS=build/h_synth/flow/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node RESULTS=build/flow/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
 In the tile the core has 117,061 cells, the NI 39,972, the TCM 23,936 and
@@ -535,16 +536,17 @@ elaboration (``1_1_yosys_canonicalize``), at 371 MiB. slang reports
 ``interface port on kept module boundary must be a modport`` for the
 ``tile_ctrl`` port of ``jv_node`` and for its connection in ``jv_array``,
 because hierarchical synthesis keeps the node as a module and the port has
-no modport. The levels above were run on a copy of the RTL in which the
-``node`` modport of ``jv_tile_ctrl_if`` lists every signal of the node side
-and ``jv_node`` declares ``jv_tile_ctrl_if.node tile_ctrl``.
+no modport. The ``node`` modport of ``jv_tile_ctrl_if`` now lists every
+signal of the node side and ``jv_node`` declares
+``jv_tile_ctrl_if.node tile_ctrl``. The levels above were run with that
+change, and the full run has not been repeated since.
 
 The array level with empty nodes did not finish either. Elaborating the 16
 nodes and tiles before they are emptied took more than 29 minutes and
 3.7 GiB, and the run was stopped still inside elaboration to leave time for
 the tile. A full array in one run on that copy would elaborate the same
-design and then map 16 tiles and 16 nodes, so it was not attempted. The next attempt at the
-array level passes the node as a stub with split ports instead of
+design and then map 16 tiles and 16 nodes, so it was not attempted. The next
+attempt at the array level passes the node as a stub with split ports instead of
 elaborating it, so that only the system port, the partition controller and
 the sync unit are mapped.
 

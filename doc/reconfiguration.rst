@@ -842,11 +842,8 @@ The RTL of ``jv_part_ctrl`` builds the partition registers of section 6 and
 the commit sequence of sections 2 and 3. It is split into the register block
 (``jv_part_regs``), the validator (``jv_part_check``), the sequencer with the
 active table (``jv_part_seq``) and the acknowledge and epoch search unit
-(``jv_part_ack``). Two items of the specification are not built:
+(``jv_part_ack``). One item of the specification is not built:
 
-* The hold in reset after array reset of a tile whose ``tile_pwr_ack_i`` is
-  still high (Julier-VPU Interface Specification, section 9.1). Every tile
-  leaves array reset powered on.
 * A bank applies an owner change once its read, merge and write-back stages
   are empty. Requests still in its header queue at that time are checked
   against the new owner, so a request of the old owner that is queued but not
@@ -939,19 +936,25 @@ configuration and acknowledge after random delays. The tests are run by
      - Power-gate a tile together with a move of another tile, with the
        power acknowledge withheld. The moved tile is released before the gate
        handshake ends, and the result is ``GATE_TIMEOUT`` (D3).
+   * - ``partctrl_pwr_ack_reset``
+     - The power acknowledge of a tile stays high through array reset. The
+       tile is held in reset with its STATUS reset bit set and START refused,
+       and once the acknowledge falls it is released halted with epoch 0.
 
 10.2 Tests from counterexamples
 -------------------------------
 
-Each counterexample becomes a test of the commit sequence. The tests below
-are not yet built. ``partctrl_pwrup_timeout`` and ``partctrl_gate_timeout``
-(D3) are in section 10.1.
+Each counterexample becomes a test of the commit sequence.
+``partctrl_abort_gated``, ``partctrl_stale_quiesced`` and
+``partctrl_epoch_wrap`` run in the unit testbench, and
+``partctrl_join_barrier`` at the array level. ``partctrl_pwrup_timeout`` and
+``partctrl_gate_timeout`` (D3) are in section 10.1.
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
-   * - Test (planned)
+   * - Test
      - Stimulus and expected outcome
    * - ``partctrl_abort_gated``
      - Clock-gate tile 1, then commit a bank change of its partition with a
@@ -970,7 +973,8 @@ are not yet built. ``partctrl_pwrup_timeout`` and ``partctrl_gate_timeout``
      - Run 300 commits that reset tile 1, with tile 0 left out, then move
        tile 0 with its acknowledge delayed. The epoch goes from 255 to 1,
        skips the value tile 0 still reports, and the controller never takes
-       the reset acknowledge of 0 (section 1.3, D5).
+       the reset acknowledge of 0 (section 1.3, D5). A second run of 254
+       commits wraps the epoch again and the move skips the same value.
    * - ``smem_stale_sc`` (bank and core)
      - LR to a lock word in bank 0, SC to a scratch word in bank 1, another
        tile writes the lock word, LR and SC from a second thread on the same
