@@ -33,9 +33,9 @@ The block is split into the modules below.
    * - ``jv_sys_dma_regs``
      - DMA channel registers, bounds check, step choice, ``dma_idle``
    * - ``jv_sys_dma_move``
-     - DMA burst mover, bank packets on ``req_out``, responses on ``rsp_in``
+     - Four DMA burst slots, bank packets on ``req_out``, responses on ``rsp_in``
    * - ``jv_sys_dma_axi``
-     - Merge of tile and DMA traffic onto the AXI4 port
+     - Merge of tile and DMA traffic into the AXI4 output registers
    * - ``jv_sys_port``
      - Top level and epoch acknowledge
 
@@ -68,6 +68,13 @@ its B response. A read does not issue while a write slot on the same line is
 outstanding. A write does not issue while any slot on the same line is
 outstanding. A transaction enters the table in the cycle it is placed in the
 AR or AW register, before the subordinate sees it.
+
+DMA bursts take part in the same table through the claims of section 4.2.
+A tile read waits while a DMA burst toward DRAM claims its line, and a tile
+write waits while any DMA burst claims it. The port holds at most 16
+transactions outstanding. A tile request issues only while fewer than 16 are
+counted, and a DMA burst only while at most 13 are counted, because one cycle
+can issue a tile request, a DMA read and a DMA write together.
 
 2.3 Responses
 -------------
@@ -132,54 +139,79 @@ start moves a channel to a wait state. In the first cycle in which its
 ``dma_hold`` is low, the block is checked against the bound partition entry
 and the channel either ends at once (bounds error or zero words) or starts
 running. A running channel is cut into steps of up to eight words that never
-cross a 4 KiB page of the DRAM address. Steps are chosen among the running,
-unheld channels by a round-robin arbiter (``jv_rr_arb``) and handed to the
-mover. ``dma_idle`` of a channel is low while the mover holds a step of that
-channel, and ``dma_part`` is the ``PART`` field of ``DMA_CONFIG``.
+cross a 4 KiB page of the DRAM address. Steps are chosen among the running
+channels that are neither held nor stopped by an error, with a round-robin
+arbiter (``jv_rr_arb``), and each step is handed to a free slot of the mover.
+A channel can have steps in several slots at once. It ends once no step is
+left to hand out, or an error was reported, and none of its slots is busy.
+The first error reported by a slot is kept and shown in ``DMA_STATUS`` and
+``DMA_ERR_ADDR`` at the end. A step in a slot counts as in flight, so a held
+channel completes the steps it has already handed out. ``dma_idle`` of a
+channel is low while any slot holds a step of it, and ``dma_part`` is the
+``PART`` field of ``DMA_CONFIG``.
 
-4.2 Mover
----------
+4.2 Burst slots
+---------------
 
-``jv_sys_dma_move`` executes one step at a time with a buffer of eight
-64-byte words. A move to shared memory issues one AXI read burst, fills the
-buffer from R (``rready`` stays high because the buffer is free for the whole
-burst) and then sends one 64-byte write packet per word on VC 0. A move to
-DRAM sends one 64-byte read packet per word, fills the buffer from the
-responses and then issues the AXI write burst with all strobes high. Bank
-packets use tag ``i`` for word ``i`` of the step, so a tag is never reused
-before its answer has arrived. The step ends after its last bank response or
-its B response and reports the first error with its window offset.
+``jv_sys_dma_move`` has four slots, each with a buffer of eight 64-byte words,
+so up to four bursts of any mix of channels are in progress. A step that
+moves DRAM to shared memory waits in its slot until its AXI read may issue,
+fills the buffer from R and then sends one 64-byte write packet per word on
+VC 0. A step that moves shared memory to DRAM sends one 64-byte read packet
+per word, fills the buffer from the responses and then issues its AXI write
+burst with all strobes high. Since every slot owns its buffer, R beats and
+bank responses always have space and ``rready`` stays high. Bank packets use
+tag ``{slot, word}``. Slots take turns on ``req_out`` at packet boundaries
+and on AR and AW with round-robin arbiters.
 
-A read error on any beat suppresses the bank writes of that step. A bank
-error on a read suppresses the AXI write. ``ST_RETRY`` from a bank is treated
-as an error. Responses on ``rsp_in`` are always accepted and credited back in
-the following cycle.
+Several bursts of one channel share its AXI ID. A slot counts the older
+outstanding bursts of its channel when its AR or AW is taken and accepts R
+beats or a B response only once that count has reached zero, which follows
+the in-order return of one ID. The AW bursts of one channel are issued in
+step order, so an error on B never cancels the write of an older step.
+
+A slot claims the lines of its burst from its step onward, a read claim
+until the last R beat and a write claim until the B response. Tile requests
+that arrive later wait behind a claim (section 2.2). The AR or AW of a slot
+waits for tile transactions outstanding on its lines and for overlapping
+bursts of other slots that are already on the port: a read for writes, a
+write for reads and writes. An AR also waits for an overlapping AW that is
+presented in the same cycle.
+
+An ``SLVERR`` or ``DECERR`` on any beat, an error on B, or a bank response
+other than ``ST_OK`` stops the channel from the next cycle. Its slots then
+start no new packet, AR or AW, transactions in flight complete, and a slot
+whose step has not reached its writes ends without them. ``ST_RETRY`` from a
+bank is treated as an error. Responses on ``rsp_in`` are always accepted and
+credited back in the following cycle.
 
 4.3 AXI merge
 -------------
 
 ``jv_sys_dma_axi`` places the tile traffic of ``jv_sys_dram`` and the DMA
-traffic on one AXI4 port. AR and AW choose between the two sources in turn
-when both are valid and keep the source while a presented transfer waits for
-its ready. A write burst owns both the AW and the W channel from its AW until
-its last W beat, so W beats follow AW order. R and B are sent to the DMA for
+traffic in the AR, AW and W output registers, so every AXI4 output comes from
+a flip-flop. AR and AW choose between the two sources in turn when both are
+valid. An AW is taken only while no burst holds the W channel, and its source
+then holds W until its last beat. The first W beat can enter its register in
+the same cycle as its AW. W beats therefore follow AW order and never reach
+the port before their own AW. R and B are sent to the DMA for
 IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
 
 4.4 Known limitations
 ---------------------
 
-The implementation falls short of the interface specification in the points
-below.
+The implementation falls short of the interface specification or the
+budgets in the points below.
 
-* A step covers exactly one burst and the mover serves one step at a time,
-  so only one DMA burst is outstanding for all four channels together. One
-  channel cannot keep the AXI port busy.
-* DMA transactions do not enter the order table of ``jv_sys_dram``, so
-  same-address order between DMA and tile traffic is not enforced.
-* A bank error on a write packet is seen only after every write of the step
-  has been sent. Writes of later steps are not issued.
-* The AXI4 outputs pass through the multiplexers of ``jv_sys_dma_axi`` and are
-  no longer driven directly from flip-flops.
+* The four slot buffers are flip-flops (16,384 bits). With a single buffer
+  the system port had 38,612 cells after ``make synth`` against its budget
+  of 40,000, so this version will exceed the budget until the buffers move
+  into a RAM macro. It has not been synthesized.
+* A DMA burst enters the order table when its slot takes the step, not when
+  the channel accepted the transfer. A tile request that reaches the port
+  after the start of a transfer but before the step of an overlapping burst
+  is therefore ordered ahead of that burst.
+* Bank write packets of a step are sent only after its last R beat.
 
 5 Controller sideband
 =====================

@@ -75,7 +75,11 @@ module jv_sys_port_chk (
     input jv_pkg::rsp_pl_t       dma_rsp_payload,
     input logic                  dma_step_take,
     input logic            [1:0] dma_step_chan,
-    input logic            [3:0] dma_hold
+    input logic            [3:0] dma_hold,
+    input logic                  dma_r_beat,
+    input logic            [3:0] dma_r_slot,
+    input logic                  dma_b_resp,
+    input logic            [3:0] dma_b_slot
 );
 
   import jv_pkg::*;
@@ -178,80 +182,120 @@ module jv_sys_port_chk (
 
   a_outstanding :
   assert property (axi_out <= 16);
+  // The AW of a burst is taken or presented before its first W beat is taken
   a_w_after_aw :
-  assert property (w_take |-> aw_seen + int'(aw_take) > w_bursts);
+  assert property (w_take |-> aw_seen + int'(m_axi_awvalid) > w_bursts);
 
   // ==========================================================================
   // WLAST and the order table, observed on the AXI ports
   // ==========================================================================
-  // A write burst's beats are counted and matched with its AW in order. At
-  // each AR or AW handshake no transaction on the same 64-byte line may be
-  // outstanding or waiting on the other channel, except reads behind reads.
-  int unsigned        aw_len_q [ $];
-  int unsigned        w_count_q[ $];
-  int unsigned        w_beats;
-  logic        [15:0] rd_out;
-  logic        [15:0] wr_out;
-  logic        [33:0] rd_line  [16];
-  logic        [33:0] wr_line  [16];
+  // A write burst's beats are counted and matched with its AW in order.
+  // Every transaction is kept with its 64-byte lines until RLAST or B, and
+  // at each AR or AW handshake no overlapping transaction may be outstanding
+  // or waiting on the other channel, except reads beside reads. Tile IDs
+  // are never reused while outstanding. DMA IDs carry several bursts, which
+  // finish in issue order.
+  typedef struct {
+    logic [3:0]  id;
+    logic        write;
+    logic [33:0] first;
+    logic [33:0] last;
+  } axi_txn_t;
 
-  function automatic logic line_busy(logic [33:0] line, logic [15:0] out, logic [33:0] lines[16]);
-    for (int unsigned i = 0; i < 16; i++) begin
-      if (out[i] && lines[i] == line) begin
+  int unsigned aw_len_q [$];
+  int unsigned w_count_q[$];
+  int unsigned w_beats;
+  axi_txn_t    txn_q    [$];
+
+  function automatic logic [33:0] last_line(logic [39:0] addr, logic [7:0] len);
+    return addr[39:6] + 34'(len[7:1]);
+  endfunction
+
+  function automatic logic txn_busy(logic [33:0] first, logic [33:0] last, bit reads_too);
+    foreach (txn_q[i]) begin
+      if ((txn_q[i].write || reads_too) && txn_q[i].first <= last && first <= txn_q[i].last) begin
         return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
+  function automatic logic id_busy(logic [3:0] id, bit write);
+    foreach (txn_q[i]) begin
+      if (txn_q[i].id == id && txn_q[i].write == write) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int oldest(logic [3:0] id, bit write);
+    foreach (txn_q[i]) begin
+      if (txn_q[i].id == id && txn_q[i].write == write) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  logic [33:0] aw_first;
+  logic [33:0] aw_last;
+  logic [33:0] ar_first;
+  logic [33:0] ar_last;
+
+  assign aw_first = m_axi_awaddr[39:6];
+  assign aw_last  = last_line(m_axi_awaddr, m_axi_awlen);
+  assign ar_first = m_axi_araddr[39:6];
+  assign ar_last  = last_line(m_axi_araddr, m_axi_arlen);
+
   always_ff @(posedge clk_i) begin
+    int index;
     if (!rst_ni) begin
       aw_len_q.delete();
       w_count_q.delete();
+      txn_q.delete();
       w_beats <= 0;
-      rd_out  <= '0;
-      wr_out  <= '0;
     end else begin
       if (m_axi_awvalid && m_axi_awready) begin
         aw_len_q.push_back(int'(m_axi_awlen) + 1);
         a_aw_order :
-        assert (!line_busy(
-            m_axi_awaddr[39:6], rd_out, rd_line
-        ) && !line_busy(
-            m_axi_awaddr[39:6], wr_out, wr_line
-        ) && !(m_axi_arvalid && m_axi_araddr[39:6] == m_axi_awaddr[39:6]))
-        else $error("write to line %h issued over an outstanding access", m_axi_awaddr[39:6]);
+        assert (!txn_busy(
+            aw_first, aw_last, 1'b1
+        ) && !(m_axi_arvalid && ar_first <= aw_last && aw_first <= ar_last))
+        else $error("write to lines %h to %h issued over an outstanding access", aw_first, aw_last);
         a_aw_id_free :
-        assert (!wr_out[m_axi_awid])
+        assert (m_axi_awid >= 4'd12 || !id_busy(m_axi_awid, 1'b1))
         else $error("write id %0d reused while outstanding", m_axi_awid);
-        wr_out[m_axi_awid]  <= 1'b1;
-        wr_line[m_axi_awid] <= m_axi_awaddr[39:6];
       end
       if (m_axi_arvalid && m_axi_arready) begin
         a_ar_order :
-        assert (!line_busy(
-            m_axi_araddr[39:6], wr_out, wr_line
-        ) && !(m_axi_awvalid && m_axi_awaddr[39:6] == m_axi_araddr[39:6]))
-        else $error("read of line %h issued over an outstanding write", m_axi_araddr[39:6]);
+        assert (!txn_busy(
+            ar_first, ar_last, 1'b0
+        ) && !(m_axi_awvalid && aw_first <= ar_last && ar_first <= aw_last))
+        else $error("read of lines %h to %h issued over an outstanding write", ar_first, ar_last);
         a_ar_id_free :
-        assert (!rd_out[m_axi_arid])
+        assert (m_axi_arid >= 4'd12 || !id_busy(m_axi_arid, 1'b0))
         else $error("read id %0d reused while outstanding", m_axi_arid);
-        rd_out[m_axi_arid]  <= 1'b1;
-        rd_line[m_axi_arid] <= m_axi_araddr[39:6];
       end
       if (m_axi_bvalid && m_axi_bready) begin
+        index = oldest(m_axi_bid, 1'b1);
         a_b_expected :
-        assert (wr_out[m_axi_bid])
+        assert (index >= 0)
         else $error("write response for idle id %0d", m_axi_bid);
-        wr_out[m_axi_bid] <= 1'b0;
+        if (index >= 0) txn_q.delete(index);
       end
       if (m_axi_rvalid && m_axi_rready) begin
+        index = oldest(m_axi_rid, 1'b0);
         a_r_expected :
-        assert (rd_out[m_axi_rid])
+        assert (index >= 0)
         else $error("read data for idle id %0d", m_axi_rid);
-        if (m_axi_rlast) begin
-          rd_out[m_axi_rid] <= 1'b0;
-        end
+        if (index >= 0 && m_axi_rlast) txn_q.delete(index);
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        txn_q.push_back('{id: m_axi_awid, write: 1'b1, first: aw_first, last: aw_last});
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        txn_q.push_back('{id: m_axi_arid, write: 1'b0, first: ar_first, last: ar_last});
       end
       if (m_axi_wvalid && m_axi_wready) begin
         if (m_axi_wlast) begin
@@ -377,6 +421,12 @@ module jv_sys_port_chk (
   a_dma_no_held_start :
   assert property (dma_step_take |-> !dma_hold[dma_step_chan]);
 
+  // Every R beat and B response of a DMA ID finds exactly one waiting slot
+  a_dma_r_slot :
+  assert property (dma_r_beat |-> $onehot(dma_r_slot));
+  a_dma_b_slot :
+  assert property (dma_b_resp |-> $onehot(dma_b_slot));
+
   // ==========================================================================
   // AXI4-Lite
   // ==========================================================================
@@ -496,5 +546,9 @@ bind jv_sys_port jv_sys_port_chk u_sys_port_chk (
     .dma_rsp_payload(rsp_in.payload),
     .dma_step_take  (u_dma_regs.step_take),
     .dma_step_chan  (u_dma_regs.pick),
-    .dma_hold       (ctrl.dma_hold)
+    .dma_hold       (ctrl.dma_hold),
+    .dma_r_beat     (u_dma_move.r_dma),
+    .dma_r_slot     (u_dma_move.r_hit),
+    .dma_b_resp     (u_dma_move.b_dma),
+    .dma_b_slot     (u_dma_move.b_hit)
 );

@@ -71,119 +71,138 @@ module jv_sys_dma_axi (
   // ==========================================================================
   // Read address
   // ==========================================================================
-  // A presented AR keeps its source until it is taken, because AXI does not
-  // allow the payload of a valid transfer to change.
-  logic ar_lock_q;
-  logic ar_src_q;
-  logic ar_last_q;
-  logic ar_src;
+  // Both sources take turns when both are valid. The chosen request is
+  // copied into the output register whenever it is empty or being taken.
+  logic                ar_valid_q;
+  logic [AXI_ID_W-1:0] ar_id_q;
+  logic [  AXI_AW-1:0] ar_addr_q;
+  logic [         7:0] ar_len_q;
+  logic                ar_turn_q;
+  logic                ar_load;
+  logic                ar_dma;
 
-  always_comb begin
-    if (ar_lock_q) begin
-      ar_src = ar_src_q;
-    end else if (t_arvalid && d_arvalid) begin
-      ar_src = !ar_last_q;
-    end else begin
-      ar_src = d_arvalid;
-    end
-  end
-
-  assign m_arvalid = rst_ni && (ar_src ? d_arvalid : t_arvalid);
-  assign m_arid    = ar_src ? d_arid : t_arid;
-  assign m_araddr  = ar_src ? d_araddr : t_araddr;
-  assign m_arlen   = ar_src ? d_arlen : t_arlen;
-  assign t_arready = rst_ni && !ar_src && m_arready;
-  assign d_arready = rst_ni && ar_src && m_arready;
+  assign ar_load   = rst_ni && (!ar_valid_q || m_arready);
+  assign ar_dma    = d_arvalid && (!t_arvalid || ar_turn_q);
+  assign t_arready = ar_load && !ar_dma;
+  assign d_arready = ar_load && ar_dma;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ar_lock_q <= 1'b0;
-      ar_src_q  <= 1'b0;
-      ar_last_q <= 1'b0;
-    end else begin
-      ar_lock_q <= m_arvalid && !m_arready;
-      ar_src_q  <= ar_src;
-      if (m_arvalid && m_arready) begin
-        ar_last_q <= ar_src;
+      ar_valid_q <= 1'b0;
+      ar_turn_q  <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= t_arvalid || d_arvalid;
+      if (t_arvalid && d_arvalid) begin
+        ar_turn_q <= !ar_dma;
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_id_q   <= ar_dma ? d_arid : t_arid;
+      ar_addr_q <= ar_dma ? d_araddr : t_araddr;
+      ar_len_q  <= ar_dma ? d_arlen : t_arlen;
+    end
+  end
+
+  assign m_arvalid = rst_ni && ar_valid_q;
+  assign m_arid    = ar_id_q;
+  assign m_araddr  = ar_addr_q;
+  assign m_arlen   = ar_len_q;
 
   // ==========================================================================
   // Write address and data
   // ==========================================================================
-  // A write burst owns both channels from its AW until its last W beat, so W
-  // beats always follow AW order and bursts never interleave.
-  logic wr_lock_q;
-  logic wr_src_q;
-  logic wr_last_q;
-  logic aw_sent_q;
-  logic w_sent_q;
-  logic wr_src;
-  logic aw_open;
-  logic w_open;
-  logic aw_take;
-  logic w_end;
+  // An AW is taken only while no burst holds the W channel, and its source
+  // then holds W until its last beat. The first beat can be taken together
+  // with its AW. W beats therefore follow AW order and never reach the port
+  // ahead of their own AW.
+  logic                wr_lock_q;
+  logic                wr_src_q;
+  logic                aw_turn_q;
+  logic                aw_valid_q;
+  logic [AXI_ID_W-1:0] aw_id_q;
+  logic [  AXI_AW-1:0] aw_addr_q;
+  logic [         7:0] aw_len_q;
+  logic                aw_load;
+  logic                aw_dma;
+  logic                w_valid_q;
+  logic [  AXI_DW-1:0] w_data_q;
+  logic [AXI_DW/8-1:0] w_strb_q;
+  logic                w_last_q;
+  logic                w_load;
+  logic                w_src;
+  logic                w_in;
+  logic                w_in_last;
+  logic                aw_new;
 
-  always_comb begin
-    if (wr_lock_q) begin
-      wr_src = wr_src_q;
-    end else if (t_awvalid && d_awvalid) begin
-      wr_src = !wr_last_q;
-    end else begin
-      wr_src = d_awvalid;
-    end
-  end
+  assign aw_load   = rst_ni && !wr_lock_q && (!aw_valid_q || m_awready);
+  assign aw_dma    = d_awvalid && (!t_awvalid || aw_turn_q);
+  assign t_awready = aw_load && !aw_dma;
+  assign d_awready = aw_load && aw_dma;
 
-  assign aw_open   = !wr_lock_q || !aw_sent_q;
-  assign w_open    = !wr_lock_q || !w_sent_q;
-
-  assign m_awvalid = rst_ni && aw_open && (wr_src ? d_awvalid : t_awvalid);
-  assign m_awid    = wr_src ? d_awid : t_awid;
-  assign m_awaddr  = wr_src ? d_awaddr : t_awaddr;
-  assign m_awlen   = wr_src ? d_awlen : t_awlen;
-  assign t_awready = rst_ni && aw_open && !wr_src && m_awready;
-  assign d_awready = rst_ni && aw_open && wr_src && m_awready;
-
-  assign m_wvalid  = rst_ni && w_open && (wr_src ? d_wvalid : t_wvalid);
-  assign m_wdata   = wr_src ? d_wdata : t_wdata;
-  assign m_wstrb   = wr_src ? '1 : t_wstrb;
-  assign m_wlast   = wr_src ? d_wlast : t_wlast;
-  assign t_wready  = rst_ni && w_open && !wr_src && m_wready;
-  assign d_wready  = rst_ni && w_open && wr_src && m_wready;
-
-  assign aw_take   = m_awvalid && m_awready;
-  assign w_end     = m_wvalid && m_wready && m_wlast;
+  assign aw_new    = aw_load && (t_awvalid || d_awvalid);
+  assign w_src     = wr_lock_q ? wr_src_q : aw_dma;
+  assign w_load    = rst_ni && (wr_lock_q || aw_new) && (!w_valid_q || m_wready);
+  assign t_wready  = w_load && !w_src;
+  assign d_wready  = w_load && w_src;
+  assign w_in      = w_src ? d_wvalid : t_wvalid;
+  assign w_in_last = w_src ? d_wlast : t_wlast;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      wr_lock_q <= 1'b0;
-      wr_src_q  <= 1'b0;
-      wr_last_q <= 1'b0;
-      aw_sent_q <= 1'b0;
-      w_sent_q  <= 1'b0;
+      aw_valid_q <= 1'b0;
+      aw_turn_q  <= 1'b0;
+      wr_lock_q  <= 1'b0;
+      wr_src_q   <= 1'b0;
+      w_valid_q  <= 1'b0;
     end else begin
-      if (!wr_lock_q) begin
-        if (m_awvalid || m_wvalid) begin
-          wr_src_q  <= wr_src;
-          wr_last_q <= wr_src;
-          aw_sent_q <= aw_take;
-          w_sent_q  <= w_end;
-          wr_lock_q <= !(aw_take && w_end);
+      if (aw_load) begin
+        aw_valid_q <= t_awvalid || d_awvalid;
+        if (t_awvalid && d_awvalid) begin
+          aw_turn_q <= !aw_dma;
         end
-      end else begin
-        if (aw_take) begin
-          aw_sent_q <= 1'b1;
+        if (aw_new) begin
+          wr_lock_q <= 1'b1;
+          wr_src_q  <= aw_dma;
         end
-        if (w_end) begin
-          w_sent_q <= 1'b1;
-        end
-        if ((aw_sent_q || aw_take) && (w_sent_q || w_end)) begin
+      end else if (m_awready) begin
+        aw_valid_q <= 1'b0;
+      end
+
+      if (w_load) begin
+        w_valid_q <= w_in;
+        if (w_in && w_in_last) begin
           wr_lock_q <= 1'b0;
         end
+      end else if (m_wready) begin
+        w_valid_q <= 1'b0;
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_id_q   <= aw_dma ? d_awid : t_awid;
+      aw_addr_q <= aw_dma ? d_awaddr : t_awaddr;
+      aw_len_q  <= aw_dma ? d_awlen : t_awlen;
+    end
+    if (w_load) begin
+      w_data_q <= w_src ? d_wdata : t_wdata;
+      w_strb_q <= w_src ? '1 : t_wstrb;
+      w_last_q <= w_in_last;
+    end
+  end
+
+  assign m_awvalid = rst_ni && aw_valid_q;
+  assign m_awid    = aw_id_q;
+  assign m_awaddr  = aw_addr_q;
+  assign m_awlen   = aw_len_q;
+  assign m_wvalid  = rst_ni && w_valid_q;
+  assign m_wdata   = w_data_q;
+  assign m_wstrb   = w_strb_q;
+  assign m_wlast   = w_last_q;
 
   // ==========================================================================
   // Responses

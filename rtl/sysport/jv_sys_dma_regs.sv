@@ -21,10 +21,11 @@ module jv_sys_dma_regs (
     output jv_sys_pkg::dma_step_t step_o,
 
     // Step results from the mover
-    input logic                                                 mover_busy_i,
-    input logic                    [jv_sys_pkg::DMA_CHAN_W-1:0] mover_chan_i,
-    input logic                                                 result_valid_i,
-    input jv_sys_pkg::dma_result_t                              result_i,
+    input  logic                    [jv_sys_pkg::N_DMA-1:0] chan_busy_i,
+    input  logic                    [jv_sys_pkg::N_DMA-1:0] halt_i,
+    output logic                    [jv_sys_pkg::N_DMA-1:0] run_o,
+    input  logic                                            result_valid_i,
+    input  jv_sys_pkg::dma_result_t                         result_i,
 
     output logic irq_o
 );
@@ -71,6 +72,9 @@ module jv_sys_dma_regs (
   logic        [ N_DMA-1:0][            2:0] cause_q;
   logic        [ N_DMA-1:0][     REG_DW-1:0] err_addr_q;
   logic        [ N_DMA-1:0]                  pending_q;
+  logic        [ N_DMA-1:0]                  fail_q;
+  logic        [ N_DMA-1:0][            2:0] fail_cause_q;
+  logic        [ N_DMA-1:0][     REG_DW-1:0] fail_addr_q;
 
   // ==========================================================================
   // Host access decode
@@ -219,7 +223,6 @@ module jv_sys_dma_regs (
   // ==========================================================================
   // Step selection
   // ==========================================================================
-  logic  [N_DMA-1:0] in_flight;
   logic  [N_DMA-1:0] eligible;
   logic              pick_valid;
   chan_t             pick;
@@ -231,8 +234,8 @@ module jv_sys_dma_regs (
 
   always_comb begin
     for (int unsigned c = 0; c < N_DMA; c++) begin
-      in_flight[c] = mover_busy_i && (mover_chan_i == chan_t'(c));
-      eligible[c]  = (state_q[c] == CH_RUN) && !hold_i[c] && !in_flight[c] && (remain_q[c] != '0);
+      eligible[c] = (state_q[c] == CH_RUN) && !hold_i[c] && !halt_i[c] && !fail_q[c]
+                    && (remain_q[c] != '0);
     end
   end
 
@@ -309,6 +312,9 @@ module jv_sys_dma_regs (
       cause_q       <= '0;
       err_addr_q    <= '0;
       pending_q     <= '0;
+      fail_q        <= '0;
+      fail_cause_q  <= '0;
+      fail_addr_q   <= '0;
     end else begin
       // Host writes. Only the field bits of each merged word are stored.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -375,16 +381,19 @@ module jv_sys_dma_regs (
               cur_shared_q[c] <= cur_shared_q[c] + SMEM_WORD_W'(step_words);
               remain_q[c]     <= remain_q[c] - step_words;
             end
-            if (result_valid_i && result_i.chan == chan_t'(c)) begin
-              if (result_i.cause != DMA_CAUSE_NONE) begin
-                state_q[c]    <= CH_IDLE;
-                err_q[c]      <= 1'b1;
-                cause_q[c]    <= result_i.cause;
-                err_addr_q[c] <= result_i.err_addr;
-              end else if (remain_q[c] == '0) begin
-                state_q[c] <= CH_IDLE;
-                done_q[c]  <= 1'b1;
-              end
+            if (result_valid_i && result_i.chan == chan_t'(c)
+                && result_i.cause != DMA_CAUSE_NONE && !fail_q[c]) begin
+              fail_q[c]       <= 1'b1;
+              fail_cause_q[c] <= result_i.cause;
+              fail_addr_q[c]  <= result_i.err_addr;
+            end
+            if (finish[c]) begin
+              state_q[c]    <= CH_IDLE;
+              fail_q[c]     <= 1'b0;
+              done_q[c]     <= !fail_q[c];
+              err_q[c]      <= fail_q[c];
+              cause_q[c]    <= fail_q[c] ? fail_cause_q[c] : DMA_CAUSE_NONE;
+              err_addr_q[c] <= fail_q[c] ? fail_addr_q[c] : '0;
             end
           end
           default: state_q[c] <= CH_IDLE;
@@ -402,15 +411,23 @@ module jv_sys_dma_regs (
       if (state_q[c] == CH_WAIT && !hold_i[c] && (!bounds_ok[c] || words_q[c] == '0)) begin
         finish[c] = 1'b1;
       end
-      if (state_q[c] == CH_RUN && result_valid_i && result_i.chan == chan_t'(c)
-          && (result_i.cause != DMA_CAUSE_NONE || remain_q[c] == '0)) begin
+      // Every slot of the channel has reported, so a result cannot be
+      // pending in this cycle
+      if (state_q[c] == CH_RUN && !chan_busy_i[c] && !(step_take && pick == chan_t'(c))
+          && (remain_q[c] == '0 || fail_q[c])) begin
         finish[c] = 1'b1;
       end
     end
   end
 
-  assign irq_o  = |finish;
-  assign idle_o = ~in_flight;
+  assign irq_o = |finish;
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      run_o[c] = (state_q[c] == CH_RUN);
+    end
+  end
+  assign idle_o = ~chan_busy_i;
   assign part_o = cfg_part_q;
 
 endmodule

@@ -25,6 +25,17 @@ module jv_sys_dram (
     output jv_sys_pkg::rsp_info_t ex_info_o,
     input logic ex_release_i,
 
+    // Order table shared with the DMA slots
+    output logic [jv_sys_pkg::N_RD_SLOTS-1:0] tbl_rd_out_o,
+    output logic [jv_sys_pkg::N_RD_SLOTS-1:0][jv_sys_pkg::LINE_W-1:0] tbl_rd_line_o,
+    output logic [jv_sys_pkg::N_WR_SLOTS-1:0] tbl_wr_out_o,
+    output logic [jv_sys_pkg::N_WR_SLOTS-1:0][jv_sys_pkg::LINE_W-1:0] tbl_wr_line_o,
+    output logic [jv_sys_pkg::OUT_COUNT_W-1:0] tbl_count_o,
+    input logic [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_rd_claim_i,
+    input logic [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_wr_claim_i,
+    input jv_sys_pkg::span_t [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_span_i,
+    input logic issue_ok_i,
+
     // AXI4 manager
     output logic                        m_axi_awvalid,
     input  logic                        m_axi_awready,
@@ -180,6 +191,21 @@ module jv_sys_dram (
   assign rd_any_free = !(&rd_busy_q);
   assign wr_any_free = !(&wr_busy_q);
 
+  // DMA bursts claimed before this request keep it waiting
+  logic dma_rd_hit;
+  logic dma_wr_hit;
+
+  always_comb begin
+    dma_rd_hit = 1'b0;
+    dma_wr_hit = 1'b0;
+    for (int unsigned s = 0; s < N_DMA_SLOTS; s++) begin
+      if (span_overlap(dma_span_i[s], line_span(line))) begin
+        dma_rd_hit |= dma_rd_claim_i[s];
+        dma_wr_hit |= dma_wr_claim_i[s];
+      end
+    end
+  end
+
   // ==========================================================================
   // Issue
   // ==========================================================================
@@ -199,9 +225,10 @@ module jv_sys_dram (
   assign aw_space = !aw_valid_q || m_axi_awready;
   assign w_space = !w_valid_q || (m_axi_wready && (w_idx_q == w_len_q));
 
-  assign issue_rd = pkt_valid_i && is_read && !(|wr_hit) && rd_any_free && ar_space;
-  assign issue_wr = pkt_valid_i && is_write && !(|wr_hit) && !(|rd_hit) && wr_any_free
-                    && aw_space && w_space;
+  assign issue_rd = pkt_valid_i && is_read && !(|wr_hit) && !dma_wr_hit && rd_any_free
+                    && ar_space && issue_ok_i;
+  assign issue_wr = pkt_valid_i && is_write && !(|wr_hit) && !(|rd_hit) && !dma_rd_hit
+                    && !dma_wr_hit && wr_any_free && aw_space && w_space && issue_ok_i;
   assign issue_ex = pkt_valid_i && !is_read && !is_write && !ex_valid_q;
 
   assign pkt_ready_o = rst_ni && (issue_rd || issue_wr || issue_ex);
@@ -424,6 +451,24 @@ module jv_sys_dram (
 
   assign ex_done_o = ex_valid_q;
   assign ex_info_o = ex_info_q;
+
+  // ==========================================================================
+  // Table view
+  // ==========================================================================
+  always_comb begin
+    tbl_count_o = '0;
+    for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
+      tbl_rd_line_o[i] = rd_line_q[i];
+      tbl_count_o      = tbl_count_o + OUT_COUNT_W'(rd_out_q[i]);
+    end
+    for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
+      tbl_wr_line_o[i] = wr_line_q[i];
+      tbl_count_o      = tbl_count_o + OUT_COUNT_W'(wr_out_q[i]);
+    end
+  end
+
+  assign tbl_rd_out_o = rd_out_q;
+  assign tbl_wr_out_o = wr_out_q;
 
   // ==========================================================================
   // Unused fields

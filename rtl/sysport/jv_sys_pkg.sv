@@ -22,9 +22,14 @@ package jv_sys_pkg;
   localparam int unsigned DMA_CHAN_W = 2;
   localparam int unsigned DMA_ID_BASE = 12;
   localparam int unsigned DMA_BURST_WORDS = 8;
+  localparam int unsigned N_DMA_SLOTS = 4;
+  localparam int unsigned DMA_SLOT_W = 2;
   localparam int unsigned DMA_WORDS_W = 16;
   localparam int unsigned DRAM_WORD_W = 32 - WORD_OFS_W;
   localparam int unsigned SMEM_WORD_W = 15;
+  localparam int unsigned PAGE_W = LINE_W - 6;
+  localparam int unsigned MAX_OUTSTANDING = 16;
+  localparam int unsigned OUT_COUNT_W = 5;
   localparam logic [2:0] DMA_CAUSE_NONE = 3'd0;
   localparam logic [2:0] DMA_CAUSE_BOUNDS = 3'd1;
   localparam logic [2:0] DMA_CAUSE_AXI = 3'd2;
@@ -61,10 +66,29 @@ package jv_sys_pkg;
     logic [MAX_NODES-1:0][BANK_W-1:0] bank_list;
   } dma_step_t;
 
+  // Lines of one DMA burst, which never leaves its 4 KiB page
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    logic [5:0]        first;
+    logic [5:0]        last;
+  } span_t;
+
   typedef struct packed {
     logic [DMA_CHAN_W-1:0] chan;
     logic [2:0]            cause;
     logic [31:0]           err_addr;
   } dma_result_t;
+
+  function automatic logic span_overlap(span_t a, span_t b);
+    return (a.page == b.page) && (a.first <= b.last) && (b.first <= a.last);
+  endfunction
+
+  function automatic span_t line_span(logic [LINE_W-1:0] line);
+    span_t span;
+    span.page  = line[LINE_W-1:6];
+    span.first = line[5:0];
+    span.last  = line[5:0];
+    return span;
+  endfunction
 
 endpackage

@@ -86,21 +86,41 @@ module jv_sys_port #(
   // ==========================================================================
   // Tile DRAM path
   // ==========================================================================
-  logic                                     pkt_valid;
-  logic                                     pkt_ready;
-  pkt_t                                     pkt;
-  logic      [N_RD_SLOTS-1:0]               rd_done;
-  logic      [N_RD_SLOTS-1:0]               rd_err;
-  rsp_info_t [N_RD_SLOTS-1:0]               rd_info;
-  logic      [N_RD_SLOTS-1:0][2*BEAT_W-1:0] rd_data;
-  logic      [N_RD_SLOTS-1:0]               rd_release;
-  logic      [N_WR_SLOTS-1:0]               wr_done;
-  logic      [N_WR_SLOTS-1:0]               wr_err;
-  rsp_info_t [N_WR_SLOTS-1:0]               wr_info;
-  logic      [N_WR_SLOTS-1:0]               wr_release;
-  logic                                     ex_done;
-  rsp_info_t                                ex_info;
-  logic                                     ex_release;
+  logic                                      pkt_valid;
+  logic                                      pkt_ready;
+  pkt_t                                      pkt;
+  logic      [ N_RD_SLOTS-1:0]               rd_done;
+  logic      [ N_RD_SLOTS-1:0]               rd_err;
+  rsp_info_t [ N_RD_SLOTS-1:0]               rd_info;
+  logic      [ N_RD_SLOTS-1:0][2*BEAT_W-1:0] rd_data;
+  logic      [ N_RD_SLOTS-1:0]               rd_release;
+  logic      [ N_WR_SLOTS-1:0]               wr_done;
+  logic      [ N_WR_SLOTS-1:0]               wr_err;
+  rsp_info_t [ N_WR_SLOTS-1:0]               wr_info;
+  logic      [ N_WR_SLOTS-1:0]               wr_release;
+  logic                                      ex_done;
+  rsp_info_t                                 ex_info;
+  logic                                      ex_release;
+
+  // Order table shared by tile and DMA traffic
+  logic      [ N_RD_SLOTS-1:0]               tbl_rd_out;
+  logic      [ N_RD_SLOTS-1:0][  LINE_W-1:0] tbl_rd_line;
+  logic      [ N_WR_SLOTS-1:0]               tbl_wr_out;
+  logic      [ N_WR_SLOTS-1:0][  LINE_W-1:0] tbl_wr_line;
+  logic      [OUT_COUNT_W-1:0]               tbl_count;
+  logic      [N_DMA_SLOTS-1:0]               dma_rd_claim;
+  logic      [N_DMA_SLOTS-1:0]               dma_wr_claim;
+  span_t     [N_DMA_SLOTS-1:0]               dma_span;
+  logic      [OUT_COUNT_W-1:0]               dma_count;
+  logic      [OUT_COUNT_W-1:0]               out_count;
+  logic                                      tile_issue_ok;
+  logic                                      dma_issue_ok;
+
+  // At most 16 transactions outstanding. A cycle can issue one tile request
+  // and one DMA read and write, so the DMA keeps three entries spare.
+  assign out_count     = tbl_count + dma_count;
+  assign tile_issue_ok = (out_count < OUT_COUNT_W'(MAX_OUTSTANDING));
+  assign dma_issue_ok  = (out_count <= OUT_COUNT_W'(MAX_OUTSTANDING - 3));
 
   jv_sys_req_rx u_req_rx (
       .clk_i      (clk_i),
@@ -131,56 +151,65 @@ module jv_sys_port #(
   logic                t_bvalid;
 
   jv_sys_dram u_dram (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .pkt_valid_i  (pkt_valid),
-      .pkt_ready_o  (pkt_ready),
-      .pkt_i        (pkt),
-      .rd_done_o    (rd_done),
-      .rd_err_o     (rd_err),
-      .rd_info_o    (rd_info),
-      .rd_data_o    (rd_data),
-      .rd_release_i (rd_release),
-      .wr_done_o    (wr_done),
-      .wr_err_o     (wr_err),
-      .wr_info_o    (wr_info),
-      .wr_release_i (wr_release),
-      .ex_done_o    (ex_done),
-      .ex_info_o    (ex_info),
-      .ex_release_i (ex_release),
-      .m_axi_awvalid(t_awvalid),
-      .m_axi_awready(t_awready),
-      .m_axi_awid   (t_awid),
-      .m_axi_awaddr (t_awaddr),
-      .m_axi_awlen  (t_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_wvalid (t_wvalid),
-      .m_axi_wready (t_wready),
-      .m_axi_wdata  (t_wdata),
-      .m_axi_wstrb  (t_wstrb),
-      .m_axi_wlast  (t_wlast),
-      .m_axi_bvalid (t_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_arvalid(t_arvalid),
-      .m_axi_arready(t_arready),
-      .m_axi_arid   (t_arid),
-      .m_axi_araddr (t_araddr),
-      .m_axi_arlen  (t_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_rvalid (t_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pkt_valid_i   (pkt_valid),
+      .pkt_ready_o   (pkt_ready),
+      .pkt_i         (pkt),
+      .rd_done_o     (rd_done),
+      .rd_err_o      (rd_err),
+      .rd_info_o     (rd_info),
+      .rd_data_o     (rd_data),
+      .rd_release_i  (rd_release),
+      .wr_done_o     (wr_done),
+      .wr_err_o      (wr_err),
+      .wr_info_o     (wr_info),
+      .wr_release_i  (wr_release),
+      .ex_done_o     (ex_done),
+      .ex_info_o     (ex_info),
+      .ex_release_i  (ex_release),
+      .tbl_rd_out_o  (tbl_rd_out),
+      .tbl_rd_line_o (tbl_rd_line),
+      .tbl_wr_out_o  (tbl_wr_out),
+      .tbl_wr_line_o (tbl_wr_line),
+      .tbl_count_o   (tbl_count),
+      .dma_rd_claim_i(dma_rd_claim),
+      .dma_wr_claim_i(dma_wr_claim),
+      .dma_span_i    (dma_span),
+      .issue_ok_i    (tile_issue_ok),
+      .m_axi_awvalid (t_awvalid),
+      .m_axi_awready (t_awready),
+      .m_axi_awid    (t_awid),
+      .m_axi_awaddr  (t_awaddr),
+      .m_axi_awlen   (t_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (t_wvalid),
+      .m_axi_wready  (t_wready),
+      .m_axi_wdata   (t_wdata),
+      .m_axi_wstrb   (t_wstrb),
+      .m_axi_wlast   (t_wlast),
+      .m_axi_bvalid  (t_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (t_arvalid),
+      .m_axi_arready (t_arready),
+      .m_axi_arid    (t_arid),
+      .m_axi_araddr  (t_araddr),
+      .m_axi_arlen   (t_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (t_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast)
   );
 
   jv_sys_rsp_tx u_rsp_tx (
@@ -244,14 +273,15 @@ module jv_sys_port #(
   // ==========================================================================
   // DMA engine
   // ==========================================================================
-  logic                         step_valid;
-  logic                         step_ready;
-  dma_step_t                    step;
-  logic                         mover_busy;
-  logic        [DMA_CHAN_W-1:0] mover_chan;
-  logic                         result_valid;
-  dma_result_t                  result;
-  epoch_t                       ack_epoch_q;
+  logic                    step_valid;
+  logic                    step_ready;
+  dma_step_t               step;
+  logic        [N_DMA-1:0] chan_busy;
+  logic        [N_DMA-1:0] chan_halt;
+  logic        [N_DMA-1:0] chan_run;
+  logic                    result_valid;
+  dma_result_t             result;
+  epoch_t                  ack_epoch_q;
 
   jv_sys_dma_regs u_dma_regs (
       .clk_i         (clk_i),
@@ -264,8 +294,9 @@ module jv_sys_port #(
       .step_valid_o  (step_valid),
       .step_ready_i  (step_ready),
       .step_o        (step),
-      .mover_busy_i  (mover_busy),
-      .mover_chan_i  (mover_chan),
+      .chan_busy_i   (chan_busy),
+      .halt_i        (chan_halt),
+      .run_o         (chan_run),
       .result_valid_i(result_valid),
       .result_i      (result),
       .irq_o         (dma_irq)
@@ -296,10 +327,20 @@ module jv_sys_port #(
       .step_ready_o  (step_ready),
       .step_i        (step),
       .epoch_i       (ctrl.epoch),
-      .busy_o        (mover_busy),
-      .chan_o        (mover_chan),
+      .run_i         (chan_run),
+      .chan_busy_o   (chan_busy),
+      .halt_o        (chan_halt),
       .result_valid_o(result_valid),
       .result_o      (result),
+      .tile_rd_out_i (tbl_rd_out),
+      .tile_rd_line_i(tbl_rd_line),
+      .tile_wr_out_i (tbl_wr_out),
+      .tile_wr_line_i(tbl_wr_line),
+      .issue_ok_i    (dma_issue_ok),
+      .rd_claim_o    (dma_rd_claim),
+      .wr_claim_o    (dma_wr_claim),
+      .span_o        (dma_span),
+      .out_count_o   (dma_count),
       .req_out       (req_out),
       .rsp_in        (rsp_in),
       .axi_arvalid_o (d_arvalid),
@@ -308,6 +349,7 @@ module jv_sys_port #(
       .axi_araddr_o  (d_araddr),
       .axi_arlen_o   (d_arlen),
       .axi_rvalid_i  (d_rvalid),
+      .axi_rid_i     (m_axi_rid),
       .axi_rdata_i   (m_axi_rdata),
       .axi_rresp_i   (m_axi_rresp),
       .axi_rlast_i   (m_axi_rlast),
@@ -321,6 +363,7 @@ module jv_sys_port #(
       .axi_wdata_o   (d_wdata),
       .axi_wlast_o   (d_wlast),
       .axi_bvalid_i  (d_bvalid),
+      .axi_bid_i     (m_axi_bid),
       .axi_bresp_i   (m_axi_bresp)
   );
 
