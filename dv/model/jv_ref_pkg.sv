@@ -325,6 +325,8 @@ package jv_ref_pkg;
     wmask_t      dram_hist_known[longint][$];
     longint      err_lo[$];
     longint      err_hi[$];
+    bit          err_once[$];
+    bit          err_spent[$];
 
     // Outstanding requests per requester and per tile in acceptance order
     jv_ref_txn   port_q[MAX_NODES][N_PORTS][$];
@@ -375,6 +377,7 @@ package jv_ref_pkg;
     bit                   host_busy[$];
     int unsigned          n_commits;
     logic [MAX_NODES-1:0] quiesce_seen;
+    logic [MAX_NODES-1:0] quiesce_level;
     logic [MAX_NODES-1:0] tile_in_reset;
 
     // Synchronization unit state as the unit holds it
@@ -605,15 +608,22 @@ package jv_ref_pkg;
       dram_update(axi_addr, data, strb);
     endfunction
 
-    function void dram_error_range(longint lo, longint hi);
+    function void dram_error_range(longint lo, longint hi, bit once = 1'b0);
       err_lo.push_back(lo);
       err_hi.push_back(hi);
+      err_once.push_back(once);
+      err_spent.push_back(1'b0);
     endfunction
 
-    function bit dram_is_error(longint axi_addr);
+    // A range with once set fails its first read only, as the DRAM model does
+    function bit dram_is_error(longint axi_addr, bit read);
       foreach (err_lo[i]) begin
         if (axi_addr >= err_lo[i] && axi_addr < err_hi[i]) begin
-          return 1;
+          if (!err_once[i]) return 1;
+          if (read && !err_spent[i]) begin
+            err_spent[i] = 1'b1;
+            return 1;
+          end
         end
       end
       return 0;
@@ -713,7 +723,7 @@ package jv_ref_pkg;
         DEST_DRAM: begin
           t.rsp        = new();
           t.rsp.what   = "DRAM";
-          t.rsp.status = dram_is_error(longint'(t.net_addr)) ? ST_ERR : ST_OK;
+          t.rsp.status = dram_is_error(longint'(t.net_addr), op == OP_READ) ? ST_ERR : ST_OK;
           t.rsp.flits  = (t.rsp.status == ST_OK) ? int'(rsp_flits(op, size)) : 1;
           t.rsp.beat   = 2'd0;
           t.rsp.beat_checked = (t.rsp.status == ST_OK && op == OP_READ && size <= SZ_16);
@@ -1210,6 +1220,7 @@ package jv_ref_pkg;
       clear_commit_marks();
       clock_off     = '0;
       quiesce_seen  = '0;
+      quiesce_level = '0;
       tile_in_reset = '0;
       sync_reset();
     endfunction
@@ -1784,6 +1795,7 @@ package jv_ref_pkg;
     // Quiesce, clock, isolation and reset may move only on affected tiles
     function void ctrl_tile_event(int tile, string what, logic value);
       if (what == "quiesce" && value) quiesce_seen[tile] = 1'b1;
+      if (what == "quiesce") quiesce_level[tile] = value;
       if (what == "reset" && !value) tile_in_reset[tile] = 1'b0;
       if (!busy || !affected[tile]) begin
         fail($sformatf("%s of tile %0d goes to %0b outside a commit that affects it", what, tile,

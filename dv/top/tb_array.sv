@@ -370,7 +370,8 @@ module tb_array
     repeat (3) @(posedge clk);
   endtask
 
-  // Address ranges that answer an AXI error, from +axi_err=<lo>:<hi>
+  // Address ranges that answer an AXI error, from +axi_err=<lo>:<hi>, and
+  // ranges whose first read alone fails, from +axi_err_once=<lo>:<hi>
   task automatic error_ranges_from_plusargs();
     string spec;
     logic [39:0] lo, hi;
@@ -378,6 +379,11 @@ module tb_array
       if ($sscanf(spec, "%h:%h", lo, hi) != 2) $fatal(1, "bad +axi_err=%s", spec);
       u_dram.add_error_range(lo, hi, AXI_SLVERR);
       $display("tb: AXI addresses %h to %h answer SLVERR", lo, hi);
+    end
+    if ($value$plusargs("axi_err_once=%s", spec)) begin
+      if ($sscanf(spec, "%h:%h", lo, hi) != 2) $fatal(1, "bad +axi_err_once=%s", spec);
+      u_dram.add_error_range(lo, hi, AXI_SLVERR, 1'b1);
+      $display("tb: AXI addresses %h to %h answer SLVERR to their first read", lo, hi);
     end
   endtask
 
@@ -479,6 +485,9 @@ module tb_array
     error_ranges_from_plusargs();
     start_tiles();
     wait_tohost();
+    if ($test$plusargs("axi_err_once") && u_dram.once_ranges_spent() == 0) begin
+      fail("no read reached the range of +axi_err_once");
+    end
     print_figures();
     request_compare();
   endtask
@@ -820,9 +829,6 @@ module tb_array
     end
   endtask
 
-// The reconfiguration, synchronization and DMA tests are built only into the
-// system bench (JV_TB_SYSTEM), whose C++ model is too large to compile in CI
-`ifdef JV_TB_SYSTEM
   // ==========================================================================
   // Partition registers and roles of the reconfiguration program
   // ==========================================================================
@@ -859,222 +865,25 @@ module tb_array
   logic [N_TILES-1:0]      running;
   epoch_t                  epoch_seen;
 
+  // ==========================================================================
+  // Layout by mesh size
+  // ==========================================================================
+  // P0 and P1 take a quarter of the tiles and banks each and P2 the other
+  // half, so the 2x2 build has one tile in P0 and in P1 and two in P2
+  localparam int unsigned        QUARTER      = N_TILES / 4;
+  localparam int unsigned        QUARTER_LOG2 = $clog2(QUARTER);
+  localparam int unsigned        NODES_LOG2   = $clog2(N_TILES);
+  localparam int unsigned        N_PARTS      = n_partitions(N_TILES);
+  localparam int                 P1_FIRST     = QUARTER;
+  localparam int                 P2_FIRST     = 2 * QUARTER;
+  localparam int                 LAST_TILE    = N_TILES - 1;
+  localparam logic [N_TILES-1:0] P0_TILES     = (N_TILES'(1) << QUARTER) - 1;
+  localparam logic [N_TILES-1:0] P1_TILES     = P0_TILES << QUARTER;
+  localparam logic [N_TILES-1:0] P2_TILES     = ~(P0_TILES | P1_TILES);
+  localparam logic [31:0]        BANK_BYTES   = 32'h0002_0000;
+  localparam logic [31:0]        P0_WINDOW    = 32'(QUARTER) * BANK_BYTES;
+
   initial model_ref = jv_ref_pkg::jv_ref_model::get();
-
-  function automatic logic [39:0] role_addr(int tile, int index);
-    return ROLE_AXI + 40'(64 * tile + 8 * index);
-  endfunction
-
-  function automatic void set_role(int tile, int mode, longint param = 0, longint count = 0,
-                                   longint delay = 0, longint flags = 0);
-    u_dram.poke64(role_addr(tile, R_MODE), 64'(mode));
-    u_dram.poke64(role_addr(tile, R_STOP), 64'd0);
-    u_dram.poke64(role_addr(tile, R_PROGRESS), 64'd0);
-    u_dram.poke64(role_addr(tile, R_PARAM), 64'(param));
-    u_dram.poke64(role_addr(tile, R_RESULT), 64'd0);
-    u_dram.poke64(role_addr(tile, R_COUNT), 64'(count));
-    u_dram.poke64(role_addr(tile, R_DELAY), 64'(delay));
-    u_dram.poke64(role_addr(tile, R_FLAGS), 64'(flags));
-  endfunction
-
-  function automatic logic [63:0] role_word(int tile, int index);
-    return u_dram.peek64(role_addr(tile, index));
-  endfunction
-
-  function automatic logic [63:0] progress(int tile);
-    return role_word(tile, R_PROGRESS);
-  endfunction
-
-  function automatic logic [63:0] bank_run(int first, int count);
-    logic [63:0] list;
-    list = '0;
-    for (int i = 0; i < count; i++) list[4*i+:4] = 4'(first + i);
-    return list;
-  endfunction
-
-  function automatic logic [N_TILES-1:0] tile_run(int first, int count);
-    logic [N_TILES-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < count; i++) mask[first+i] = 1'b1;
-    return mask;
-  endfunction
-
-  function automatic logic [REG_AW-1:0] part_reg(int part, logic [5:0] offset);
-    return REG_PART_BASE + REG_AW'(PART_REG_STRIDE * part) + REG_AW'(offset);
-  endfunction
-
-  // Register write that must answer as stated
-  task automatic reg_write(logic [REG_AW-1:0] addr, logic [31:0] data,
-                           logic [1:0] want = AXI_OKAY);
-    logic [1:0] resp;
-    u_host.write(addr, data, resp);
-    if (resp != want) fail($sformatf("write %h to %h answered %0d, expected %0d", data, addr,
-                                     resp, want));
-  endtask
-
-  task automatic reg_read(logic [REG_AW-1:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    u_host.read(addr, data, resp);
-    if (resp != AXI_OKAY) fail($sformatf("read of %h answered %0d", addr, resp));
-  endtask
-
-  task automatic part_define(int part, bit valid, int bank_log2, logic [63:0] banks,
-                             logic [N_TILES-1:0] members, bit dram_en = 1'b1,
-                             logic [39:0] dram_base = '0, int dram_log2 = 31);
-    reg_write(part_reg(part, PREG_CTRL), {11'd0, 5'(dram_log2), 7'd0, dram_en, 1'b0, 3'(bank_log2),
-                                          3'd0, valid});
-    reg_write(part_reg(part, PREG_MEMBERS), 32'(members));
-    reg_write(part_reg(part, PREG_BANKS0), banks[31:0]);
-    reg_write(part_reg(part, PREG_BANKS1), banks[63:32]);
-    reg_write(part_reg(part, PREG_DRAM_LO), dram_base[31:0]);
-    reg_write(part_reg(part, PREG_DRAM_HI), {24'd0, dram_base[39:32]});
-  endtask
-
-  task automatic part_members(int part, logic [N_TILES-1:0] members);
-    reg_write(part_reg(part, PREG_MEMBERS), 32'(members));
-  endtask
-
-  task automatic tile_config(int tile, int pwr, bit halt = 1'b0, bit reset = 1'b0);
-    reg_write(REG_TILE_CFG + REG_AW'(4 * tile), 32'(pwr) | (32'(halt) << 4) | (32'(reset) << 8));
-  endtask
-
-  task automatic shadow_load();
-    reg_write(REG_SHADOW_LOAD, 32'h1);
-  endtask
-
-  // Every partition and tile register read back, each compared by the model
-  task automatic read_table();
-    logic [31:0] data;
-    for (int p = 0; p < int'(n_partitions(N_TILES)); p++) begin
-      for (int offset = 0; offset <= 'h14; offset += 4) reg_read(part_reg(p, 6'(offset)), data);
-    end
-    for (int t = 0; t < N_TILES; t++) reg_read(REG_TILE_CFG + REG_AW'(4 * t), data);
-    reg_read(REG_DRAIN_TIMEOUT, data);
-    reg_read(REG_PWR_TIMEOUT, data);
-  endtask
-
-  task automatic read_status(output logic [31:0] status);
-    reg_read(REG_PART_STATUS, status);
-  endtask
-
-  // Writes COMMIT and waits for the interrupt. cycles counts from the cycle
-  // the write is presented to the cycle irq_o rises.
-  task automatic commit(part_result_e want, output longint unsigned cycles,
-                        input int unsigned limit = COMMIT_LIMIT);
-    logic [31:0]     status;
-    logic [31:0]     irq_status;
-    longint unsigned start;
-    epoch_t          earlier;
-    reg_write(REG_IRQ_STATUS, 32'h3);
-    read_status(status);
-    earlier = status[15:8];
-    if (want != PRES_OK && want != PRES_INVALID && want != PRES_BUSY) begin
-      model_ref.expect_commit_result(want);
-    end
-    start = cycle;
-    reg_write(REG_COMMIT, 32'h1);
-    while (!irq_o && cycle - start < limit) @(posedge clk);
-    cycles = cycle - start;
-    if (!irq_o) begin
-      fail($sformatf("no interrupt within %0d cycles of COMMIT", limit));
-      return;
-    end
-    repeat (4) @(posedge clk);
-    read_status(status);
-    reg_read(REG_IRQ_STATUS, irq_status);
-    if (status[0]) fail($sformatf("PART_STATUS %h still busy after the interrupt", status));
-    if (status[6:4] != 3'(want)) begin
-      fail($sformatf("commit result %0d, expected %s", status[6:4], want.name()));
-    end
-    if (irq_status[1:0] != ((want == PRES_OK) ? 2'b01 : 2'b10)) begin
-      fail($sformatf("IRQ_STATUS %h after a commit with result %s", irq_status, want.name()));
-    end
-    if (want == PRES_OK && status[15:8] == earlier) fail("epoch unchanged by an accepted commit");
-    if (want != PRES_OK && status[15:8] != earlier) begin
-      fail($sformatf("epoch %0d to %0d by a commit ending %s", earlier, status[15:8], want.name()));
-    end
-    epoch_seen = status[15:8];
-    reg_write(REG_IRQ_STATUS, 32'h3);
-    $display("tb: commit %s in %0d cycles, epoch %0d", want.name(), cycles, epoch_seen);
-  endtask
-
-  // Reset layout for the tests: P0 tiles 0-3 on banks 0-3, P1 tiles 4-7 on
-  // banks 4-7, P2 tiles 8-15 on banks 8-15
-  task automatic layout_three();
-    longint unsigned cycles;
-    part_define(0, 1'b1, 2, bank_run(0, 4), tile_run(0, 4));
-    part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 4));
-    part_define(2, 1'b1, 3, bank_run(8, 8), tile_run(8, 8));
-    for (int t = 0; t < N_TILES; t++) tile_config(t, PWR_ON);
-    commit(PRES_OK, cycles);
-  endtask
-
-  task automatic begin_part_test(string name);
-    load_program(name);
-    running = '0;
-    reg_write(REG_IRQ_ENABLE, 32'h3);
-  endtask
-
-  task automatic start_roles(logic [N_TILES-1:0] mask);
-    for (int t = 0; t < N_TILES; t++) begin
-      if (mask[t]) begin
-        start_tile(t, 64'(TILE_ADDR_DRAM));
-        running[t] = 1'b1;
-      end
-    end
-  endtask
-
-  task automatic wait_progress(logic [N_TILES-1:0] mask, logic [63:0] above, int unsigned limit,
-                               string what);
-    longint unsigned start;
-    bit              done;
-    start = cycle;
-    do begin
-      repeat (32) @(posedge clk);
-      done = 1'b1;
-      for (int t = 0; t < N_TILES; t++) if (mask[t] && progress(t) <= above) done = 1'b0;
-    end while (!done && cycle - start < limit);
-    if (!done) begin
-      for (int t = 0; t < N_TILES; t++) begin
-        if (mask[t] && progress(t) <= above) begin
-          fail($sformatf("%s: tile %0d progress %0d, not above %0d after %0d cycles", what, t,
-                         progress(t), above, limit));
-        end
-      end
-    end
-  endtask
-
-  // Every tile of mask moves on within limit cycles
-  task automatic expect_progress(logic [N_TILES-1:0] mask, int unsigned limit, string what);
-    logic [63:0]     earlier[N_TILES];
-    longint unsigned start;
-    bit              done;
-    for (int t = 0; t < N_TILES; t++) earlier[t] = progress(t);
-    start = cycle;
-    do begin
-      repeat (32) @(posedge clk);
-      done = 1'b1;
-      for (int t = 0; t < N_TILES; t++) if (mask[t] && progress(t) == earlier[t]) done = 1'b0;
-    end while (!done && cycle - start < limit);
-    for (int t = 0; t < N_TILES; t++) begin
-      if (mask[t] && progress(t) == earlier[t]) begin
-        fail($sformatf("%s: tile %0d makes no progress in %0d cycles", what, t, limit));
-      end
-    end
-  endtask
-
-  // Stops the roles of the running tiles and collects their exit codes
-  task automatic stop_roles();
-    for (int t = 0; t < N_TILES; t++) if (running[t]) u_dram.poke64(role_addr(t, R_STOP), 64'd1);
-    tile_mask = 64'(running);
-    wait_tohost();
-  endtask
-
-  task automatic finish_part_test();
-    if (model_ref.n_owner_err != 0) begin
-      fail($sformatf("%0d ownership errors at the banks", model_ref.n_owner_err));
-    end
-  endtask
 
   // ==========================================================================
   // Longest gap between scalar responses, per tile
@@ -1097,961 +906,61 @@ module tb_array
     end
   end
 
-  task automatic gap_begin();
-    for (int t = 0; t < N_TILES; t++) gap_max[t] = 0;
-    gap_watch = 1'b1;
-  endtask
+  // Cycles in which the watched tile has quiesce low
+  int          quiesce_watch = -1;
+  int unsigned quiesce_drops = 0;
 
-  task automatic gap_end(output longint unsigned gaps[N_TILES]);
-    gap_watch = 1'b0;
-    gaps      = gap_max;
-  endtask
-
-  // Commit with the tiles of watch measured against a baseline window
-  task automatic commit_watched(part_result_e want, logic [N_TILES-1:0] watch,
-                                output longint unsigned cycles);
-    longint unsigned base[N_TILES];
-    longint unsigned during[N_TILES];
-    gap_begin();
-    repeat (3000) @(posedge clk);
-    gap_end(base);
-    gap_begin();
-    commit(want, cycles);
-    repeat (200) @(posedge clk);
-    gap_end(during);
-    for (int t = 0; t < N_TILES; t++) begin
-      if (watch[t] && during[t] > base[t] + STALL_MARGIN) begin
-        fail($sformatf("tile %0d stalls %0d cycles during the commit, %0d before it", t,
-                       during[t], base[t]));
-      end
+  always @(posedge clk) begin
+    if (quiesce_watch >= 0 && model_ref != null && !model_ref.quiesce_level[quiesce_watch]) begin
+      quiesce_drops++;
     end
-  endtask
+  end
 
-  // ==========================================================================
-  // Moves, bank changes and gating
-  // ==========================================================================
-  task automatic test_top_move(int first, int count);
-    longint unsigned    cycles;
-    logic [N_TILES-1:0] moved;
-    logic [N_TILES-1:0] others;
-    begin_part_test("top_reconfig");
-    layout_three();
-    moved  = tile_run(first, count);
-    others = ~moved;
-    for (int t = 0; t < N_TILES; t++) set_role(t, moved[t] ? MODE_FREE : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-
-    // Out of P1 into P0 and back, the moved tiles running
-    for (int round = 0; round < 2; round++) begin
-      if (round == 0) begin
-        part_members(0, tile_run(0, 4) | moved);
-        part_members(1, tile_run(4, 4) & ~moved);
-      end else begin
-        part_members(0, tile_run(0, 4));
-        part_members(1, tile_run(4, 4));
-      end
-      commit_watched(PRES_OK, others, cycles);
-      $display("tb: move of %0d tiles took %0d cycles (limit %0d)", count, cycles, MOVE_LIMIT);
-      if (cycles > MOVE_LIMIT) fail($sformatf("move took %0d cycles", cycles));
-      expect_progress('1, 50000, "after the move");
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  task automatic test_top_bank_change();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t < 4 ? MODE_FREE : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-
-    // P0 shrinks to banks 0 and 1, then takes 2 and 3 back in another order
-    part_define(0, 1'b1, 1, bank_run(0, 2), tile_run(0, 4));
-    commit_watched(PRES_OK, ~tile_run(0, 4), cycles);
-    expect_progress(tile_run(0, 4), 50000, "after the first bank change");
-    part_define(0, 1'b1, 2, 64'h1032, tile_run(0, 4));
-    commit_watched(PRES_OK, ~tile_run(0, 4), cycles);
-    expect_progress(tile_run(0, 4), 50000, "after the second bank change");
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // AMOs of P1 meet the reassignment of two of its banks to P3
-  task automatic test_top_amo_bank_reassign();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, (t >= 4 && t < 8) ? MODE_AMO : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-    for (int round = 0; round < 3; round++) begin
-      part_define(1, 1'b1, 1, bank_run(4, 2), tile_run(4, 4));
-      part_define(3, 1'b1, 1, bank_run(6, 2), '0);
-      commit_watched(PRES_OK, ~tile_run(4, 4), cycles);
-      expect_progress(tile_run(4, 4), 50000, "AMOs after the reassignment");
-      part_define(3, 1'b0, 0, '0, '0);
-      part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 4));
-      commit_watched(PRES_OK, ~tile_run(4, 4), cycles);
-      expect_progress(tile_run(4, 4), 50000, "AMOs after the return");
-    end
-    stop_roles();
-    $display("tb: %0d AMOs checked at the banks", model_ref.n_bank_req);
-    finish_part_test();
-  endtask
-
-  task automatic test_top_clock_gate();
-    localparam int VICTIM_TILE = 2;
-    longint unsigned cycles;
-    logic [63:0]     frozen;
-    logic [31:0]     data;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-
-    tile_config(VICTIM_TILE, PWR_CLOCK);
-    commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
-    reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
-    if (data != 32'h13) fail($sformatf("clock-gated tile STATUS %h, expected 13", data));
-    tile_action(VICTIM_TILE, TCTRL_RESUME, AXI_SLVERR, "RESUME of a clock-gated tile");
-    frozen = progress(VICTIM_TILE);
-    repeat (3000) @(posedge clk);
-    if (progress(VICTIM_TILE) != frozen) fail("clock-gated tile makes progress");
-
-    // Wake with action resume: the loop continues where it stopped
-    tile_config(VICTIM_TILE, PWR_ON);
-    commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
-    wait_progress(N_TILES'(1) << VICTIM_TILE, frozen, 50000, "after the wake");
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Power-gated tile loses its TCM, so it is started again after power-up
-  task automatic test_top_power_gate();
-    localparam int VICTIM_TILE = 3;
-    longint unsigned cycles;
-    logic [31:0]     data;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-
-    tile_config(VICTIM_TILE, PWR_POWER);
-    commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
-    running[VICTIM_TILE] = 1'b0;
-    if (!tile_pwr_req_o[VICTIM_TILE] || !tile_pwr_ack_i[VICTIM_TILE]) begin
-      fail("power request or acknowledge low after power gating");
-    end
-    reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
-    if (data != 32'h27) fail($sformatf("power-gated tile STATUS %h, expected 27", data));
-    tile_action(VICTIM_TILE, TCTRL_START, AXI_SLVERR, "START of a power-gated tile");
-
-    tile_config(VICTIM_TILE, PWR_ON);
-    commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
-    if (tile_pwr_req_o[VICTIM_TILE]) fail("power request still high after power-up");
-    reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
-    if (data != 32'h3) fail($sformatf("powered-up tile STATUS %h, expected 3", data));
-    tile_action(VICTIM_TILE, TCTRL_RESUME, AXI_OKAY, "RESUME after power-up");
-    repeat (500) @(posedge clk);
-    reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
-    if (data != 32'h3) fail($sformatf("RESUME woke a powered-up tile (STATUS %h)", data));
-
-    set_role(VICTIM_TILE, MODE_CHECKED);
-    start_roles(N_TILES'(1) << VICTIM_TILE);
-    wait_progress(N_TILES'(1) << VICTIM_TILE, 20, 100000, "restart after power-up");
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Aborted, refused and failed commits
-  // ==========================================================================
-  localparam int SLOW_TILE = 5;
-
-  // The slow tile keeps DRAM writes open through an AXI stall, so it cannot
-  // report quiesced until the stall ends
-  task automatic slow_tile_setup();
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t == SLOW_TILE ? MODE_DRAM : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-  endtask
-
-  task automatic move_slow_tile(bit out);
-    part_members(0, tile_run(0, 4) | (out ? N_TILES'(1) << SLOW_TILE : '0));
-    part_members(1, tile_run(4, 4) & ~(out ? N_TILES'(1) << SLOW_TILE : '0));
-  endtask
-
-  task automatic test_top_drain_timeout(bit host_abort);
-    longint unsigned cycles;
-    logic [31:0]     status;
-    slow_tile_setup();
-    if (!host_abort) reg_write(REG_DRAIN_TIMEOUT, 32'd200);
-    move_slow_tile(1'b1);
-    axi_stall_start(3000);
-    repeat (50) @(posedge clk);
-    if (host_abort) begin
-      fork
-        commit(PRES_ABORTED, cycles);
-        begin
-          repeat (300) @(posedge clk);
-          reg_write(REG_ABORT, 32'h1);
-        end
-      join
-    end else begin
-      commit(PRES_DRAIN_TIMEOUT, cycles);
-    end
-
-    // The old table is in force and reads back through SHADOW_LOAD
-    shadow_load();
-    read_table();
-    wait (!axi_stalled);
-    expect_progress(N_TILES'(1) << SLOW_TILE, 50000, "slow tile after abort");
-
-    // An ABORT with no sequence running changes nothing
-    reg_write(REG_ABORT, 32'h1);
-    repeat (50) @(posedge clk);
-    read_status(status);
-    if (status[6:4] != 3'(host_abort ? PRES_ABORTED : PRES_DRAIN_TIMEOUT) || irq_o) begin
-      fail($sformatf("ABORT while idle: PART_STATUS %h, irq_o %0b", status, irq_o));
-    end
-
-    // The same move with the default timeout goes through
-    reg_write(REG_DRAIN_TIMEOUT, 32'd4096);
-    move_slow_tile(1'b1);
-    commit(PRES_OK, cycles);
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Wake of a power-gated tile with the power acknowledge withheld
-  task automatic test_pwrup_timeout();
-    localparam int SLEEPER = 6;
-    longint unsigned cycles;
-    logic [31:0]     status;
-    logic [31:0]     data;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) begin
-      set_role(t, t == SLEEPER ? MODE_IDLE : (t < 4 ? MODE_FREE : MODE_CHECKED));
-    end
-    start_roles('1 & ~(N_TILES'(1) << SLEEPER));
-    wait_progress('1 & ~(N_TILES'(1) << SLEEPER), 20, 100000, "start");
-    tile_config(SLEEPER, PWR_POWER);
-    commit(PRES_OK, cycles);
-
-    reg_write(REG_PWR_TIMEOUT, 32'd200);
-    u_pwr.set_never_ack(SLEEPER, 1'b1);
-    tile_config(SLEEPER, PWR_ON);
-    part_define(0, 1'b1, 1, bank_run(0, 2), tile_run(0, 4));
-    commit(PRES_PWR_TIMEOUT, cycles);
-    if (model_ref.quiesced_by_commit() != '0) begin
-      fail($sformatf("tiles %h quiesced by a commit that timed out in power-up",
-                     model_ref.quiesced_by_commit()));
-    end
-    if (!tile_pwr_req_o[SLEEPER]) fail("power request not raised again after the timeout");
-    reg_read(tile_reg(SLEEPER, TREG_STATUS), data);
-    if (data[5:4] != 2'd2) fail($sformatf("tile STATUS %h after power-up timeout", data));
-    shadow_load();
-    read_table();
-
-    u_pwr.set_never_ack(SLEEPER, 1'b0);
-    tile_config(SLEEPER, PWR_ON);
-    part_define(0, 1'b1, 1, bank_run(0, 2), tile_run(0, 4));
-    commit(PRES_OK, cycles);
-    read_status(status);
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // One commit per validation rule, each refused with nothing changed
-  task automatic invalid_commit(string rule);
-    longint unsigned cycles;
-    $display("tb: invalid table, %s", rule);
-    commit(PRES_INVALID, cycles);
-    shadow_load();
-  endtask
-
-  task automatic test_top_commit_invalid();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    part_define(2, 1'b1, 2, bank_run(8, 4), tile_run(8, 8));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-    shadow_load();
-
-    part_define(1, 1'b1, 2, 64'h7650, tile_run(4, 4));
-    invalid_commit("bank 0 in two partitions");
-    part_define(1, 1'b1, 2, 64'h7644, tile_run(4, 4));
-    invalid_commit("bank 4 twice in one list");
-    part_define(2, 1'b1, 5, bank_run(8, 8), tile_run(8, 8));
-    invalid_commit("bank_log2 above the node count");
-    part_members(2, tile_run(8, 7));
-    part_define(5, 1'b0, 0, 64'h0, tile_run(15, 1));
-    invalid_commit("member of an invalid partition");
-    part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 4), 1'b1, 40'h1000, 31);
-    invalid_commit("DRAM window not aligned");
-    part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 4), 1'b1, 40'h0, 5);
-    invalid_commit("dram_log2 below 6");
-    tile_config(7, 3);
-    invalid_commit("power state 3");
-    tile_config(7, PWR_CLOCK, 1'b0, 1'b1);
-    invalid_commit("reset of a tile gated in the shadow table");
-    part_members(0, tile_run(0, 5));
-    invalid_commit("tile 4 in two partitions");
-
-    // Reset of a tile gated in the active table
-    tile_config(7, PWR_CLOCK);
-    set_role(7, MODE_CHECKED);
-    commit(PRES_OK, cycles);
-    shadow_load();
-    tile_config(7, PWR_ON, 1'b0, 1'b1);
-    invalid_commit("reset of a tile gated in the active table");
-
-    // The DRAM rule does not apply with dram_en clear
-    tile_config(7, PWR_ON);
-    part_define(3, 1'b1, 0, 64'd12, '0, 1'b0, 40'h1000, 3);
-    commit(PRES_OK, cycles);
-    part_define(3, 1'b0, 0, 64'd0, '0);
-    commit(PRES_OK, cycles);
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // COMMIT and shadow writes while a sequence runs
-  task automatic test_top_commit_busy();
-    longint unsigned cycles;
-    logic [31:0]     status;
-    logic [31:0]     irq_status;
-    epoch_t          earlier;
-    longint unsigned start;
-    slow_tile_setup();
-    read_status(status);
-    earlier = status[15:8];
-    move_slow_tile(1'b1);
-    axi_stall_start(1500);
-    repeat (50) @(posedge clk);
-    reg_write(REG_IRQ_STATUS, 32'h3);
-    reg_write(REG_COMMIT, 32'h1);
-    repeat (200) @(posedge clk);
-    read_status(status);
-    if (!status[0]) fail($sformatf("PART_STATUS %h not busy during the drain", status));
-    reg_write(part_reg(3, PREG_CTRL), 32'h1, AXI_SLVERR);
-    reg_write(REG_TILE_CFG, 32'h1, AXI_SLVERR);
-    reg_write(REG_DRAIN_TIMEOUT, 32'd10, AXI_SLVERR);
-    reg_write(REG_COMMIT, 32'h1);
-    reg_write(REG_COMMIT, 32'h1);
-    start = cycle;
-    do begin
-      @(posedge clk);
-      read_status(status);
-    end while (status[0] && cycle - start < COMMIT_LIMIT);
-    reg_read(REG_IRQ_STATUS, irq_status);
-    if (status[6:4] != 3'(PRES_BUSY)) fail($sformatf("final result %0d, expected BUSY",
-                                                    status[6:4]));
-    if (status[15:8] == earlier) fail("running commit did not take effect");
-    if (irq_status[1:0] != 2'b11) fail($sformatf("IRQ_STATUS %h, expected done and error",
-                                                 irq_status));
-    reg_write(REG_IRQ_STATUS, 32'h3);
-    shadow_load();
-    read_table();
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Resets
-  // ==========================================================================
-  // Tile reset in mid-traffic, and a host access in the first cycle after
-  // the reset ends
-  task automatic test_top_tile_reset_traffic();
-    localparam int VICTIM_TILE = 9;
-    longint unsigned cycles;
-    logic [31:0]     data;
-    logic [1:0]      resp;
-    bit              seen;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t == VICTIM_TILE ? MODE_FREE : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-    tile_config(VICTIM_TILE, PWR_ON, 1'b0, 1'b1);
-    seen = 1'b0;
-    fork
-      commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
-      begin
-        // Polled on the clock, because the simulator evaluates a wait on a
-        // class member before the model exists
-        while (!model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
-        while (model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
-        u_host.read(tile_reg(VICTIM_TILE, TREG_STATUS), data, resp);
-        seen = 1'b1;
-        if (resp != AXI_OKAY || !data[0]) begin
-          fail($sformatf("STATUS read as the tile reset ends: resp %0d data %h", resp, data));
-        end
-      end
-    join
-    if (!seen) fail("tile reset never seen");
-    running[VICTIM_TILE] = 1'b0;
-    reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
-    if (data != 32'h3) fail($sformatf("tile STATUS %h after its reset, expected 3", data));
-    set_role(VICTIM_TILE, MODE_CHECKED);
-    start_roles(N_TILES'(1) << VICTIM_TILE);
-    wait_progress(N_TILES'(1) << VICTIM_TILE, 20, 100000, "restart after the tile reset");
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Array reset while a commit waits in its drain
-  task automatic test_top_reset_mid_commit();
-    logic [31:0]     data;
-    logic [1:0]      resp;
-    longint unsigned cycles;
-    slow_tile_setup();
-    move_slow_tile(1'b1);
-    axi_stall_start(5000);
-    repeat (50) @(posedge clk);
-    reg_write(REG_COMMIT, 32'h1);
-    repeat (300) @(posedge clk);
-    reg_read(REG_PART_STATUS, data);
-    if (!data[0]) fail("commit not waiting in its drain when the reset lands");
-
-    rst_ni <= 1'b0;
-    repeat (6) @(posedge clk);
-    axi_stall_stop();
-    @(negedge clk);
-    rst_ni <= 1'b1;
-    @(posedge clk);
-    @(posedge clk);
-
-    // First cycle after the reset ends
-    u_host.read(REG_PART_STATUS, data, resp);
-    if (resp != AXI_OKAY || data != 32'h0) begin
-      fail($sformatf("PART_STATUS after array reset: resp %0d data %h", resp, data));
-    end
-    reg_read(part_reg(0, PREG_CTRL), data);
-    if (data != 32'h001F_0141) fail($sformatf("PART_CTRL 0 after reset %h", data));
-    reg_read(REG_IRQ_STATUS, data);
-    if (data != 0) fail($sformatf("IRQ_STATUS after reset %h", data));
-    read_table();
-
-    // The array runs again and commits
-    running = '0;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t == SLOW_TILE ? MODE_FREE : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start after reset");
-    move_slow_tile(1'b1);
-    commit(PRES_OK, cycles);
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Gate handshake against a late response
-  // ==========================================================================
-  // The tile's DRAM accesses wait in an AXI stall, so the clock gate must
-  // wait for their responses
-  task automatic test_top_rsp_during_gate();
-    longint unsigned cycles;
-    longint unsigned stall_left;
-    slow_tile_setup();
-    tile_config(SLOW_TILE, PWR_CLOCK);
-    axi_stall_start(1200);
-    repeat (100) @(posedge clk);
-    if (model_ref.outstanding(SLOW_TILE, jv_ref_pkg::PORT_LSU) == 0) begin
-      fail("slow tile has no access outstanding when the gate is requested");
-    end
-    stall_left = 1100;
-    commit(PRES_OK, cycles);
-    if (cycles < stall_left - 100) begin
-      fail($sformatf("gate finished in %0d cycles while a response was held for %0d", cycles,
-                     stall_left));
-    end
-    if (model_ref.outstanding(SLOW_TILE, jv_ref_pkg::PORT_LSU) != 0) begin
-      fail("slow tile gated with an access outstanding");
-    end
-    running[SLOW_TILE] = 1'b1;
-    tile_config(SLOW_TILE, PWR_ON);
-    commit(PRES_OK, cycles);
-    expect_progress(N_TILES'(1) << SLOW_TILE, 50000, "after the wake");
-    stop_roles();
-    finish_part_test();
-  endtask
+  // Tile of the drain tests that holds DRAM writes open
+  localparam int SLOW_TILE = QUARTER > 1 ? P1_FIRST + 1 : P1_FIRST;
 
   // ==========================================================================
   // AXI stall window opened by a test
   // ==========================================================================
   // The DRAM model's READY variables are forced at the falling edge, as the
   // stall module does, so the model and the array see the same handshakes
-  bit axi_stalled = 1'b0;
+  // The window runs in a module process of its own, because Verilator
+  // refuses a force that is reached from a class method.
+  bit          axi_stalled       = 1'b0;
+  bit          axi_stall_request = 1'b0;
+  int unsigned axi_stall_cycles  = 0;
 
-  task automatic axi_stall_start(int unsigned cycles);
-    fork
-      begin
-        @(negedge clk);
-        force u_dram.awready = 1'b0;
-        force u_dram.wready = 1'b0;
-        force u_dram.arready = 1'b0;
-        axi_stalled = 1'b1;
-        for (int i = 0; i < int'(cycles) && axi_stalled; i++) @(negedge clk);
-        release u_dram.awready;
-        release u_dram.wready;
-        release u_dram.arready;
-        axi_stalled = 1'b0;
-      end
-    join_none
-  endtask
+  initial begin
+    forever begin
+      wait (axi_stall_request);
+      axi_stall_request = 1'b0;
+      @(negedge clk);
+      force u_dram.awready = 1'b0;
+      force u_dram.wready = 1'b0;
+      force u_dram.arready = 1'b0;
+      axi_stalled = 1'b1;
+      for (int i = 0; i < int'(axi_stall_cycles) && axi_stalled; i++) @(negedge clk);
+      release u_dram.awready;
+      release u_dram.wready;
+      release u_dram.arready;
+      axi_stalled = 1'b0;
+    end
+  end
+
+  function automatic void axi_stall_start(int unsigned cycles);
+    axi_stall_cycles  = cycles;
+    axi_stall_request = 1'b1;
+  endfunction
 
   function automatic void axi_stall_stop();
     axi_stalled = 1'b0;
   endfunction
 
-  // ==========================================================================
-  // Synchronization unit
-  // ==========================================================================
+  // Synchronization tests
   localparam int BARRIER_ROUNDS = 16;
   localparam int MBOX_WORDS     = 8;
 
-  task automatic host_send(int mbox, logic [31:0] high, logic [31:0] low,
-                           logic [1:0] want = AXI_OKAY);
-    reg_write(MBOX_TX_HI, high);
-    reg_write(MBOX_DATA + REG_AW'(8 * mbox), low, want);
-  endtask
-
-  // Receives one word, retrying while the mailbox is empty
-  task automatic host_receive(int mbox, output logic [63:0] word, input int unsigned limit);
-    logic [31:0]     low;
-    logic [31:0]     high;
-    logic [1:0]      resp;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      u_host.read(MBOX_DATA + REG_AW'(8 * mbox), low, resp);
-    end while (resp != AXI_OKAY && cycle - start < limit);
-    if (resp != AXI_OKAY) begin
-      fail($sformatf("host receive from mailbox %0d: nothing in %0d cycles", mbox, limit));
-      word = '0;
-      return;
-    end
-    reg_read(MBOX_RX_HI, high);
-    word = {high, low};
-  endtask
-
-  function automatic logic [63:0] host_word(int mbox, int number);
-    return {8'(HOST_SENDER), 8'(mbox % 4), 48'(number)};
-  endfunction
-
-  // Barriers at every partition size from one to eight tiles
-  task automatic test_sync_barrier_sizes();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    part_define(0, 1'b1, 0, 64'h0, tile_run(0, 1));
-    part_define(1, 1'b1, 1, 64'h21, tile_run(1, 2));
-    part_define(2, 1'b1, 2, bank_run(3, 4), tile_run(3, 4));
-    part_define(3, 1'b1, 3, bank_run(7, 8), tile_run(7, 8));
-    part_define(4, 1'b1, 0, 64'hF, tile_run(15, 1));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) begin
-      int part;
-      part = (t == 0) ? 0 : (t < 3) ? 1 : (t < 7) ? 2 : (t < 15) ? 3 : 4;
-      set_role(t, MODE_BARRIER, part % 4, BARRIER_ROUNDS, $urandom_range(40), 1);
-    end
-    start_roles('1);
-    wait_progress('1, BARRIER_ROUNDS - 1, 200000, "barrier rounds");
-    for (int t = 0; t < N_TILES; t++) begin
-      if (role_word(t, R_RESULT) != BARRIER_ROUNDS) begin
-        fail($sformatf("tile %0d last generation %0d, expected %0d", t, role_word(t, R_RESULT),
-                       BARRIER_ROUNDS));
-      end
-    end
-    tile_mask = '1;
-    wait_tohost();
-    finish_part_test();
-  endtask
-
-  // Mailboxes between tiles and with the host
-  task automatic test_sync_mbox();
-    localparam int WORDS = 24;
-    longint unsigned cycles;
-    logic [63:0]     word;
-    begin_part_test("top_reconfig");
-    part_define(0, 1'b1, 3, bank_run(0, 8), tile_run(0, 8));
-    part_define(1, 1'b1, 3, bank_run(8, 8), tile_run(8, 8));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
-    set_role(0, MODE_SEND, 0, WORDS, 3);
-    set_role(1, MODE_RECEIVE, 0, WORDS, 17);
-    set_role(2, MODE_SEND, 1, WORDS);
-    set_role(3, MODE_SEND, 1, WORDS, 9);
-    set_role(4, MODE_RECEIVE, 1, 2 * WORDS);
-    set_role(5, MODE_RECEIVE, 2, WORDS);
-    set_role(6, MODE_SEND, 3, WORDS);
-    set_role(8, MODE_SEND, 0, WORDS);
-    set_role(9, MODE_RECEIVE, 0, WORDS);
-    start_roles('1);
-
-    // Host to tile 5 on mailbox 2, tile 6 to the host on mailbox 3
-    for (int i = 0; i < WORDS; i++) begin
-      logic [1:0] resp;
-      logic [63:0] want;
-      want = host_word(2, i);
-      do begin
-        reg_write(MBOX_TX_HI, want[63:32]);
-        u_host.write(MBOX_DATA + REG_AW'(8 * 2), want[31:0], resp);
-      end while (resp != AXI_OKAY);
-      host_receive(3, word, 20000);
-      if (word != {8'd6, 8'd3, 48'(i)}) fail($sformatf("host receives %h, expected word %0d of tile 6", word, i));
-    end
-    tile_mask = '1;
-    wait_tohost();
-    model_ref.mbox_expect_empty();
-    finish_part_test();
-  endtask
-
-  // A nearly full mailbox, back-to-back sends and a slow receiver, while
-  // another partition runs barriers
-  task automatic test_sync_mbox_backpressure();
-    localparam int WORDS = 48;
-    longint unsigned cycles;
-    longint unsigned base[N_TILES];
-    longint unsigned during[N_TILES];
-    begin_part_test("top_reconfig");
-    part_define(0, 1'b1, 3, bank_run(0, 8), tile_run(0, 8));
-    part_define(1, 1'b1, 3, bank_run(8, 8), tile_run(8, 8));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) begin
-      set_role(t, t < 8 ? MODE_IDLE : MODE_BARRIER, 2, 0, 0, 1);
-    end
-    for (int i = 0; i < 6; i++) host_send(0, host_word(0, i) >> 32, 32'(i));
-    set_role(0, MODE_SEND, 0, WORDS);
-    set_role(1, MODE_RECEIVE, 0, WORDS + 6, 300);
-    start_roles(tile_run(8, 8));
-    wait_progress(tile_run(8, 8), 10, 100000, "barriers before the mailbox traffic");
-    gap_begin();
-    repeat (3000) @(posedge clk);
-    gap_end(base);
-    gap_begin();
-    start_roles(tile_run(0, 2));
-    wait_progress(N_TILES'(2), WORDS + 5, 400000, "slow receiver");
-    gap_end(during);
-    for (int t = 8; t < N_TILES; t++) begin
-      if (during[t] > base[t] + STALL_MARGIN) begin
-        fail($sformatf("barrier tile %0d stalls %0d cycles, %0d before", t, during[t], base[t]));
-      end
-    end
-    stop_barrier_loop(tile_run(8, 8));
-    stop_roles();
-    model_ref.mbox_expect_empty();
-    finish_part_test();
-  endtask
-
-  // Partitions use barrier 0 and mailbox 0 side by side, with the error cases
-  task automatic test_sync_cross_partition();
-    localparam int WORDS = 16;
-    longint unsigned cycles;
-    logic [63:0]     word;
-    begin_part_test("top_reconfig");
-    part_define(0, 1'b1, 2, bank_run(0, 4), tile_run(0, 4));
-    part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 3));
-    part_define(2, 1'b1, 3, bank_run(8, 8), tile_run(8, 8));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
-    for (int t = 0; t < 4; t++) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
-    for (int t = 8; t < 12; t++) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 25, 1);
-    set_role(4, MODE_SEND, 0, WORDS);
-    set_role(12, MODE_RECEIVE, 0, WORDS);
-    set_role(5, MODE_FAULTS);
-    start_roles(tile_run(0, 6) | tile_run(8, 5));
-
-    // Tiles 12 to 15 of P2 never arrive at barrier 0, yet P0 completes
-    // without them, and host words for P2 mailbox 0 never reach P1
-    for (int i = 0; i < WORDS; i++) host_send(8, host_word(0, i) >> 32, 32'(i));
-    wait_progress(tile_run(0, 4), BARRIER_ROUNDS - 1, 200000, "P0 barriers");
-    repeat (2000) @(posedge clk);
-    for (int t = 8; t < 12; t++) begin
-      if (progress(t) != 0) fail($sformatf("P2 tile %0d passes a barrier without tiles 12-15", t));
-    end
-    for (int i = 0; i < WORDS; i++) begin
-      host_receive(4, word, 20000);
-      if (word != {8'd4, 8'd0, 48'(i)}) fail($sformatf("P1 mailbox 0 gives %h", word));
-    end
-    if (role_word(5, R_RESULT) != 5) fail($sformatf("tile 5 saw %0d faults", role_word(5, R_RESULT)));
-
-    // Tiles 12 to 15 arrive at last and P2 completes its rounds
-    wait (u_dram.tohost_seen[12]);
-    for (int t = 12; t < N_TILES; t++) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
-    restart_role(12);
-    start_roles(tile_run(13, 3));
-    tile_mask = 64'(tile_run(0, 6) | tile_run(8, 8));
-    wait_tohost();
-    model_ref.mbox_expect_empty();
-    finish_part_test();
-  endtask
-
-  // A tile that ended its program loops at its exit, so it is halted first
-  task automatic restart_role(int tile);
-    u_dram.tohost_seen[tile] = 1'b0;
-    tile_action(tile, TCTRL_HALT, AXI_OKAY, "HALT before a restart");
-    wait_status(tile, 32'h3, 4000, "halted before a restart");
-    start_tile(tile, 64'(TILE_ADDR_DRAM));
-    running[tile] = 1'b1;
-  endtask
-
-  // Random layout: each partition runs barriers on all members, or
-  // mailbox pairs, and the host sends and takes back words of mailbox 3
-  task automatic test_sync_random();
-    longint unsigned    cycles;
-    logic [N_TILES-1:0] part_tiles[4];
-    int                 parts;
-    int                 next_tile;
-    int                 host_words[4];
-    logic [63:0]        word;
-    begin_part_test("top_reconfig");
-    parts     = 2 + $urandom_range(2);
-    next_tile = 0;
-    for (int p = 0; p < parts; p++) begin
-      int tiles;
-      tiles = (p == parts - 1) ? N_TILES - next_tile : 2 + $urandom_range(N_TILES / parts - 2);
-      part_tiles[p] = tile_run(next_tile, tiles);
-      part_define(p, 1'b1, 0, 64'(p), part_tiles[p]);
-      next_tile += tiles;
-    end
-    for (int p = parts; p < 4; p++) part_tiles[p] = '0;
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
-    for (int p = 0; p < parts; p++) begin
-      int members[$];
-      for (int t = 0; t < N_TILES; t++) if (part_tiles[p][t]) members.push_back(t);
-      if ($urandom_range(1)) begin
-        int barrier;
-        int rounds;
-        barrier = $urandom_range(3);
-        rounds  = 4 + $urandom_range(12);
-        foreach (members[i]) set_role(members[i], MODE_BARRIER, barrier, rounds,
-                                      $urandom_range(60), 1);
-      end else begin
-        for (int i = 0; i + 1 < members.size(); i += 2) begin
-          int words;
-          int mbox;
-          words = 4 + $urandom_range(28);
-          mbox  = (i / 2) % 3;
-          set_role(members[i], MODE_SEND, mbox, words, $urandom_range(40));
-          set_role(members[i+1], MODE_RECEIVE, mbox, words, $urandom_range(80));
-          if (mbox != (i / 2)) break;
-        end
-      end
-      host_words[p] = 1 + $urandom_range(MBOX_WORDS - 1);
-    end
-    start_roles('1);
-    for (int p = 0; p < parts; p++) begin
-      for (int i = 0; i < host_words[p]; i++) host_send(4 * p + 3, 32'hC0DE_0000 | 32'(p),
-                                                        32'(i));
-    end
-    for (int p = 0; p < parts; p++) begin
-      for (int i = 0; i < host_words[p]; i++) begin
-        host_receive(4 * p + 3, word, 20000);
-        if (word != {32'hC0DE_0000 | 32'(p), 32'(i)}) begin
-          fail($sformatf("host receives %h from partition %0d mailbox 3", word, p));
-        end
-      end
-    end
-    tile_mask = '1;
-    wait_tohost();
-    model_ref.mbox_expect_empty();
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Barriers across commits
-  // ==========================================================================
-  // Tiles 0 to 2 park at barrier 0 of P0 while tile 3 runs traffic. The
-  // commit moves tile 3 to P1, so the barrier completes at the switch and
-  // not before.
-  task automatic test_sync_barrier_leave();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t < 3 ? MODE_BARRIER : MODE_CHECKED, 0, 1);
-    set_role(3, MODE_FREE);
-    start_roles('1);
-    repeat (4000) @(posedge clk);
-    for (int t = 0; t < 3; t++) begin
-      if (progress(t) != 0) fail($sformatf("tile %0d passes barrier 0 without tile 3", t));
-    end
-    part_members(0, tile_run(0, 3));
-    part_members(1, tile_run(3, 5));
-    commit_watched(PRES_OK, tile_run(4, 12), cycles);
-    wait_progress(tile_run(0, 3), 0, 20000, "barrier after the leave");
-    for (int t = 0; t < 3; t++) begin
-      if (role_word(t, R_RESULT) != 1) fail($sformatf("tile %0d barrier returns %0d", t,
-                                                    role_word(t, R_RESULT)));
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Tile 4 joins P0 while barrier 0 has no arrivals, and tile 5 joins while
-  // arrivals wait at barrier 1. Neither barrier completes without the new
-  // member.
-  task automatic test_join_barrier();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
-    part_members(0, tile_run(0, 5));
-    part_members(1, tile_run(5, 3));
-    commit(PRES_OK, cycles);
-    for (int t = 0; t < 4; t++) set_role(t, MODE_BARRIER, 0, 1);
-    start_roles(tile_run(0, 4));
-    repeat (4000) @(posedge clk);
-    for (int t = 0; t < 4; t++) if (progress(t) != 0) fail("barrier 0 completes without tile 4");
-    set_role(4, MODE_BARRIER, 0, 1);
-    start_roles(N_TILES'(1) << 4);
-    wait_progress(tile_run(0, 5), 0, 20000, "barrier 0 with tile 4");
-
-    for (int t = 0; t < 5; t++) begin
-      set_role(t, MODE_BARRIER, 1, 1);
-      restart_role(t);
-    end
-    repeat (2000) @(posedge clk);
-    part_members(0, tile_run(0, 6));
-    part_members(1, tile_run(6, 2));
-    commit(PRES_OK, cycles);
-    repeat (3000) @(posedge clk);
-    for (int t = 0; t < 5; t++) if (progress(t) != 0) fail("barrier 1 completes at the join");
-    set_role(5, MODE_BARRIER, 1, 1);
-    start_roles(N_TILES'(1) << 5);
-    wait_progress(tile_run(0, 6), 0, 20000, "barrier 1 with tile 5");
-    tile_mask = 64'(tile_run(0, 6));
-    wait_tohost();
-    finish_part_test();
-  endtask
-
-  // Three members park at barrier 0 and the fourth has not started. A bank
-  // change of P0 drains them by retry within a short drain timeout, or a
-  // reset of a parked tile does.
-  task automatic test_drain_barrier(bit reset_parked);
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t < 4 ? MODE_BARRIER : MODE_CHECKED, 0, 1);
-    start_roles('1 & ~N_TILES'(8));
-    repeat (3000) @(posedge clk);
-    reg_write(REG_DRAIN_TIMEOUT, 32'd1000);
-    if (reset_parked) begin
-      tile_config(2, PWR_ON, 1'b0, 1'b1);
-    end else begin
-      part_define(0, 1'b1, 1, bank_run(0, 2), tile_run(0, 4));
-    end
-    commit_watched(PRES_OK, tile_run(4, 12), cycles);
-    if (model_ref.n_sync_retry == 0) fail("no parked arrival was answered with retry");
-    if (reset_parked) begin
-      running[2] = 1'b0;
-      start_roles(N_TILES'(4));
-    end
-    repeat (2000) @(posedge clk);
-    for (int t = 0; t < 3; t++) if (progress(t) != 0) fail("barrier completes without tile 3");
-    start_roles(N_TILES'(8));
-    wait_progress(tile_run(0, 4), 0, 20000, "barrier after the drain");
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // A leave races a late arrival: tile 3 moves out of P0 and back while all
-  // four loop on barrier 0
-  task automatic test_leave_race();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t < 4 ? MODE_BARRIER : MODE_CHECKED, 0, 0);
-    start_roles('1);
-    wait_progress(tile_run(0, 4), 10, 50000, "barrier loop");
-    for (int round = 0; round < 8; round++) begin
-      repeat ($urandom_range(200)) @(posedge clk);
-      part_members(0, tile_run(0, 3));
-      part_members(1, tile_run(3, 5));
-      commit(PRES_OK, cycles);
-      repeat ($urandom_range(200)) @(posedge clk);
-      part_members(0, tile_run(0, 4));
-      part_members(1, tile_run(4, 4));
-      commit(PRES_OK, cycles);
-    end
-    expect_progress(tile_run(0, 4), 20000, "barrier loop after the moves");
-    $display("tb: %0d sync retries, %0d generations", model_ref.n_sync_retry,
-             model_ref.n_generations);
-    stop_barrier_loop(tile_run(0, 4));
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // A drain timeout while three members are parked at barrier 0: the abort
-  // returns them to the barrier and it completes once tile 3 arrives
-  task automatic test_drain_timeout_barrier();
-    longint unsigned cycles;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) set_role(t, t < 3 ? MODE_BARRIER : MODE_CHECKED, 0, 1);
-    set_role(3, MODE_DRAM);
-    start_roles('1);
-    repeat (3000) @(posedge clk);
-    reg_write(REG_DRAIN_TIMEOUT, 32'd300);
-    part_define(0, 1'b1, 1, bank_run(0, 2), tile_run(0, 4));
-    axi_stall_start(2000);
-    repeat (50) @(posedge clk);
-    commit(PRES_DRAIN_TIMEOUT, cycles);
-    wait (!axi_stalled);
-    repeat (2000) @(posedge clk);
-    for (int t = 0; t < 3; t++) if (progress(t) != 0) fail("barrier completes without tile 3");
-    set_role(3, MODE_BARRIER, 0, 1);
-    u_dram.poke64(role_addr(3, R_STOP), 64'd1);
-    wait (u_dram.tohost_seen[3]);
-    restart_role(3);
-    wait_progress(tile_run(0, 4), 0, 20000, "barrier after the abort");
-    for (int t = 0; t < 4; t++) begin
-      if (role_word(t, R_RESULT) != 1) fail($sformatf("tile %0d barrier returns %0d", t,
-                                                    role_word(t, R_RESULT)));
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Ends an open barrier loop of the tiles of mask at one common generation.
-  // Result minus progress is fixed while a tile stays in its partition.
-  task automatic stop_barrier_loop(logic [N_TILES-1:0] mask);
-    longint offset[N_TILES];
-    longint target;
-    target = 0;
-    for (int t = 0; t < N_TILES; t++) begin
-      if (!mask[t]) continue;
-      forever begin
-        longint first;
-        first = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
-        repeat (40) @(posedge clk);
-        offset[t] = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
-        if (offset[t] == first) break;
-      end
-      if (longint'(role_word(t, R_RESULT)) > target) target = longint'(role_word(t, R_RESULT));
-    end
-    target += 4;
-    for (int t = 0; t < N_TILES; t++) begin
-      if (mask[t]) u_dram.poke64(role_addr(t, R_COUNT), 64'(target - offset[t]));
-    end
-  endtask
-
-  // ==========================================================================
-  // Random tables under traffic
-  // ==========================================================================
+  // Random partition table
   typedef struct {
     int                 parts;
     logic [N_TILES-1:0] members  [8];
@@ -2061,201 +970,1656 @@ module tb_array
     bit                 reset    [N_TILES];
   } table_t;
 
-  function automatic table_t random_table(int active_pwr[N_TILES]);
-    table_t tbl;
-    int     order[N_TILES];
-    int     next_bank;
-    tbl.parts = 2 + $urandom_range(2);
-    foreach (order[i]) order[i] = i;
-    order.shuffle();
-    next_bank = 0;
-    for (int p = 0; p < 8; p++) begin
-      tbl.members[p]   = '0;
-      tbl.bank_log2[p] = 0;
-      tbl.banks[p]     = '0;
+  // FIR throughput with a move
+  localparam int          PERF_WINDOW   = 30000;
+  localparam int          PERF_LOSS_PCT = 2;
+  localparam logic [63:0] PERF_FIR      = 1;
+  localparam logic [63:0] PERF_FREE     = 2;
+
+  import jv_ref_dma_pkg::*;
+
+  localparam int unsigned DMA_LIMIT     = 200000;
+  localparam int unsigned DMA_GAP_SLACK = 64;
+
+  // ==========================================================================
+  // DMA channels
+  // ==========================================================================
+  // Partition layout seen by the channels, every DRAM window at AXI address 0
+  logic [63:0] dma_part_banks[3];
+  int          dma_part_log2 [3];
+
+  // ==========================================================================
+  // AXI monitor of the DMA IDs
+  // ==========================================================================
+  bit              dma_dir       [DMA_CHANNELS];
+  logic [39:0]     dma_window_lo [DMA_CHANNELS];
+  logic [39:0]     dma_window_hi [DMA_CHANNELS];
+  int unsigned     dma_bursts_seen[DMA_CHANNELS];
+  longint unsigned dma_last_burst[DMA_CHANNELS];
+  longint unsigned dma_gap_max   [DMA_CHANNELS];
+  bit              dma_gap_watch;
+
+  initial begin
+    dma_gap_watch = 1'b0;
+    for (int c = 0; c < DMA_CHANNELS; c++) begin
+      dma_dir[c]         = 1'b0;
+      dma_window_lo[c]   = '0;
+      dma_window_hi[c]   = '0;
+      dma_bursts_seen[c] = 0;
+      dma_last_burst[c]  = 0;
+      dma_gap_max[c]     = 0;
     end
-    for (int p = 0; p < tbl.parts; p++) begin
-      int log2;
-      log2 = $urandom_range(2);
-      if (next_bank + (1 << log2) > N_TILES) log2 = 0;
-      tbl.bank_log2[p] = log2;
-      for (int i = 0; i < (1 << log2); i++) tbl.banks[p][4*i+:4] = 4'(order[next_bank+i]);
-      next_bank += 1 << log2;
+  end
+
+  function automatic void dma_axi_check(string channel_name, bit write, logic [3:0] id,
+                                        logic [39:0] addr, logic [7:0] len);
+    int          c;
+    longint      bytes;
+    c     = int'(id) - 12;
+    bytes = (longint'(len) + 1) * 32;
+    dma_bursts_seen[c]++;
+    if (dma_gap_watch && cycle - dma_last_burst[c] > dma_gap_max[c]) begin
+      dma_gap_max[c] = cycle - dma_last_burst[c];
     end
-    for (int t = 0; t < N_TILES; t++) begin
-      int choice;
-      tbl.members[$urandom_range(tbl.parts - 1)][t] = 1'b1;
-      choice     = $urandom_range(19);
-      tbl.pwr[t] = choice < 16 ? PWR_ON : (choice < 18 ? PWR_CLOCK : PWR_POWER);
-      tbl.reset[t] = tbl.pwr[t] == PWR_ON && active_pwr[t] == PWR_ON && $urandom_range(19) == 0;
+    dma_last_burst[c] = cycle;
+    if (write != dma_dir[c]) begin
+      fail($sformatf("DMA %0d: %s burst at %h against DIR %0d", c, channel_name, addr, dma_dir[c]));
     end
-    return tbl;
+    if (len > 8'd15 || len[0] != 1'b1 || addr[5:0] != '0) begin
+      fail($sformatf("DMA %0d: %s burst at %h with len %0d is not whole words", c, channel_name,
+                     addr, len));
+    end
+    if ((longint'(addr) % DMA_PAGE_BYTES) + bytes > DMA_PAGE_BYTES) begin
+      fail($sformatf("DMA %0d: %s burst at %h len %0d crosses 4 KiB", c, channel_name, addr, len));
+    end
+    if (addr < dma_window_lo[c] || longint'(addr) + bytes > longint'(dma_window_hi[c])) begin
+      fail($sformatf("DMA %0d: %s burst at %h outside the block %h to %h", c, channel_name, addr,
+                     dma_window_lo[c], dma_window_hi[c]));
+    end
   endfunction
 
-  task automatic write_table(table_t tbl);
-    for (int p = 0; p < int'(n_partitions(N_TILES)); p++) begin
-      part_define(p, p < tbl.parts, tbl.bank_log2[p], tbl.banks[p], tbl.members[p]);
-    end
-    for (int t = 0; t < N_TILES; t++) tile_config(t, tbl.pwr[t], 1'b0, tbl.reset[t]);
-  endtask
-
-  // One rule broken on top of a valid table
-  task automatic break_table(table_t tbl);
-    case ($urandom_range(5))
-      0: part_define(1, 1'b1, tbl.bank_log2[1], {tbl.banks[1][63:4], tbl.banks[0][3:0]},
-                     tbl.members[1]);
-      1: part_define(0, 1'b1, 5, tbl.banks[0], tbl.members[0]);
-      2: part_define(7, 1'b0, 0, '0, N_TILES'(1) << $urandom_range(N_TILES - 1));
-      3: part_define(0, 1'b1, tbl.bank_log2[0], tbl.banks[0], tbl.members[0], 1'b1, 40'h40, 31);
-      4: tile_config($urandom_range(N_TILES - 1), 3);
-      default: begin
-        int outside;
-        outside = 0;
-        while (tbl.members[1][outside] && outside < N_TILES - 1) outside++;
-        part_define(1, 1'b1, tbl.bank_log2[1], tbl.banks[1],
-                    tbl.members[1] | (N_TILES'(1) << outside));
+  always @(posedge clk) begin
+    if (rst_eff) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid >= 4'd12) begin
+        dma_axi_check("AR", 1'b0, m_axi_arid, m_axi_araddr, m_axi_arlen);
       end
-    endcase
-  endtask
-
-  task automatic test_top_reconfig_random();
-    localparam int COMMITS = 12;
-    longint unsigned cycles;
-    int              active_pwr[N_TILES];
-    table_t          tbl;
-    begin_part_test("top_reconfig");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) begin
-      active_pwr[t] = PWR_ON;
-      set_role(t, MODE_FREE);
-    end
-    start_roles('1);
-    wait_progress('1, 10, 100000, "start");
-    for (int i = 0; i < COMMITS; i++) begin
-      bit broken;
-      repeat (500 + $urandom_range(1500)) @(posedge clk);
-      tbl = random_table(active_pwr);
-      write_table(tbl);
-      broken = $urandom_range(9) < 3;
-      if (broken) begin
-        break_table(tbl);
-        commit(PRES_INVALID, cycles);
-        continue;
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid >= 4'd12) begin
+        dma_axi_check("AW", 1'b1, m_axi_awid, m_axi_awaddr, m_axi_awlen);
       end
+    end
+  end
+
+  // ==========================================================================
+  // System tests
+  // ==========================================================================
+  // The helpers and tests are static methods of a class, because Verilator
+  // compiles a class method once, where it inlines a module task at every
+  // call site. Module state stays outside the class.
+  class sys_tests;
+
+    static function automatic logic [N_TILES-1:0] tile_bit(int tile);
+      return N_TILES'(1) << tile;
+    endfunction
+
+    static function automatic logic [39:0] role_addr(int tile, int index);
+      return ROLE_AXI + 40'(64 * tile + 8 * index);
+    endfunction
+
+    static function automatic void set_role(int tile, int mode, longint param = 0, longint count = 0,
+                                            longint delay = 0, longint flags = 0);
+      u_dram.poke64(role_addr(tile, R_MODE), 64'(mode));
+      u_dram.poke64(role_addr(tile, R_STOP), 64'd0);
+      u_dram.poke64(role_addr(tile, R_PROGRESS), 64'd0);
+      u_dram.poke64(role_addr(tile, R_PARAM), 64'(param));
+      u_dram.poke64(role_addr(tile, R_RESULT), 64'd0);
+      u_dram.poke64(role_addr(tile, R_COUNT), 64'(count));
+      u_dram.poke64(role_addr(tile, R_DELAY), 64'(delay));
+      u_dram.poke64(role_addr(tile, R_FLAGS), 64'(flags));
+    endfunction
+
+    static function automatic logic [63:0] role_word(int tile, int index);
+      return u_dram.peek64(role_addr(tile, index));
+    endfunction
+
+    static function automatic logic [63:0] progress(int tile);
+      return role_word(tile, R_PROGRESS);
+    endfunction
+
+    static function automatic logic [63:0] bank_run(int first, int count);
+      logic [63:0] list;
+      list = '0;
+      for (int i = 0; i < count; i++) list[4*i+:4] = 4'(first + i);
+      return list;
+    endfunction
+
+    static function automatic logic [N_TILES-1:0] tile_run(int first, int count);
+      logic [N_TILES-1:0] mask;
+      mask = '0;
+      for (int i = 0; i < count; i++) mask[first+i] = 1'b1;
+      return mask;
+    endfunction
+
+    static function automatic logic [REG_AW-1:0] part_reg(int part, logic [5:0] offset);
+      return REG_PART_BASE + REG_AW'(PART_REG_STRIDE * part) + REG_AW'(offset);
+    endfunction
+
+    // Register write that must answer as stated
+    static task automatic reg_write(logic [REG_AW-1:0] addr, logic [31:0] data,
+                                    logic [1:0] want = AXI_OKAY);
+      logic [1:0] resp;
+      u_host.write(addr, data, resp);
+      if (resp != want) fail($sformatf("write %h to %h answered %0d, expected %0d", data, addr,
+                                       resp, want));
+    endtask
+
+    static task automatic reg_read(logic [REG_AW-1:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      u_host.read(addr, data, resp);
+      if (resp != AXI_OKAY) fail($sformatf("read of %h answered %0d", addr, resp));
+    endtask
+
+    static task automatic part_define(int part, bit valid, int bank_log2, logic [63:0] banks,
+                                      logic [N_TILES-1:0] members, bit dram_en = 1'b1,
+                                      logic [39:0] dram_base = '0, int dram_log2 = 31);
+      reg_write(part_reg(part, PREG_CTRL), {11'd0, 5'(dram_log2), 7'd0, dram_en, 1'b0, 3'(bank_log2),
+                                            3'd0, valid});
+      reg_write(part_reg(part, PREG_MEMBERS), 32'(members));
+      reg_write(part_reg(part, PREG_BANKS0), banks[31:0]);
+      reg_write(part_reg(part, PREG_BANKS1), banks[63:32]);
+      reg_write(part_reg(part, PREG_DRAM_LO), dram_base[31:0]);
+      reg_write(part_reg(part, PREG_DRAM_HI), {24'd0, dram_base[39:32]});
+    endtask
+
+    static task automatic part_members(int part, logic [N_TILES-1:0] members);
+      reg_write(part_reg(part, PREG_MEMBERS), 32'(members));
+    endtask
+
+    static task automatic tile_config(int tile, int pwr, bit halt = 1'b0, bit reset = 1'b0);
+      reg_write(REG_TILE_CFG + REG_AW'(4 * tile), 32'(pwr) | (32'(halt) << 4) | (32'(reset) << 8));
+    endtask
+
+    static task automatic shadow_load();
+      reg_write(REG_SHADOW_LOAD, 32'h1);
+    endtask
+
+    // Every partition and tile register read back, each compared by the model
+    static task automatic read_table();
+      logic [31:0] data;
+      for (int p = 0; p < int'(n_partitions(N_TILES)); p++) begin
+        for (int offset = 0; offset <= 'h14; offset += 4) reg_read(part_reg(p, 6'(offset)), data);
+      end
+      for (int t = 0; t < N_TILES; t++) reg_read(REG_TILE_CFG + REG_AW'(4 * t), data);
+      reg_read(REG_DRAIN_TIMEOUT, data);
+      reg_read(REG_PWR_TIMEOUT, data);
+    endtask
+
+    static task automatic read_status(output logic [31:0] status);
+      reg_read(REG_PART_STATUS, status);
+    endtask
+
+    // Writes COMMIT and waits for the interrupt. cycles counts from the cycle
+    // the write is presented to the cycle irq_o rises.
+    static task automatic commit(part_result_e want, output longint unsigned cycles,
+                                 input int unsigned limit = COMMIT_LIMIT);
+      logic [31:0]     status;
+      logic [31:0]     irq_status;
+      longint unsigned start;
+      epoch_t          earlier;
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      read_status(status);
+      earlier = status[15:8];
+      if (want != PRES_OK && want != PRES_INVALID && want != PRES_BUSY) begin
+        model_ref.expect_commit_result(want);
+      end
+      start = cycle;
+      reg_write(REG_COMMIT, 32'h1);
+      while (!irq_o && cycle - start < limit) @(posedge clk);
+      cycles = cycle - start;
+      if (!irq_o) begin
+        fail($sformatf("no interrupt within %0d cycles of COMMIT", limit));
+        return;
+      end
+      repeat (4) @(posedge clk);
+      read_status(status);
+      reg_read(REG_IRQ_STATUS, irq_status);
+      if (status[0]) fail($sformatf("PART_STATUS %h still busy after the interrupt", status));
+      if (status[6:4] != 3'(want)) begin
+        fail($sformatf("commit result %0d, expected %s", status[6:4], want.name()));
+      end
+      if (irq_status[1:0] != ((want == PRES_OK) ? 2'b01 : 2'b10)) begin
+        fail($sformatf("IRQ_STATUS %h after a commit with result %s", irq_status, want.name()));
+      end
+      if (want == PRES_OK && status[15:8] == earlier) fail("epoch unchanged by an accepted commit");
+      if (want != PRES_OK && status[15:8] != earlier) begin
+        fail($sformatf("epoch %0d to %0d by a commit ending %s", earlier, status[15:8], want.name()));
+      end
+      epoch_seen = status[15:8];
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      $display("tb: commit %s in %0d cycles, epoch %0d", want.name(), cycles, epoch_seen);
+    endtask
+
+    // Layout of most tests, at 4x4 P0 tiles 0-3 on banks 0-3, P1 tiles 4-7 on
+    // banks 4-7, P2 tiles 8-15 on banks 8-15
+    static task automatic layout_three();
+      longint unsigned cycles;
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P0_TILES);
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P1_TILES);
+      part_define(2, 1'b1, QUARTER_LOG2 + 1, bank_run(P2_FIRST, 2 * QUARTER), P2_TILES);
+      for (int t = 0; t < N_TILES; t++) tile_config(t, PWR_ON);
+      commit(PRES_OK, cycles);
+    endtask
+
+    // P2 on the lower half of its banks, a bank change of P2 alone
+    static task automatic p2_shrink();
+      part_define(2, 1'b1, QUARTER_LOG2, bank_run(P2_FIRST, QUARTER), P2_TILES);
+    endtask
+
+    static task automatic begin_part_test(string name);
+      load_program(name);
+      running = '0;
+      reg_write(REG_IRQ_ENABLE, 32'h3);
+    endtask
+
+    static task automatic start_roles(logic [N_TILES-1:0] mask);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t]) begin
+          start_tile(t, 64'(TILE_ADDR_DRAM));
+          running[t] = 1'b1;
+        end
+      end
+    endtask
+
+    static task automatic wait_progress(logic [N_TILES-1:0] mask, logic [63:0] above, int unsigned limit,
+                                        string what);
+      longint unsigned start;
+      bit              done;
+      start = cycle;
+      do begin
+        repeat (32) @(posedge clk);
+        done = 1'b1;
+        for (int t = 0; t < N_TILES; t++) if (mask[t] && progress(t) <= above) done = 1'b0;
+      end while (!done && cycle - start < limit);
+      if (!done) begin
+        for (int t = 0; t < N_TILES; t++) begin
+          if (mask[t] && progress(t) <= above) begin
+            fail($sformatf("%s: tile %0d progress %0d, not above %0d after %0d cycles", what, t,
+                           progress(t), above, limit));
+          end
+        end
+      end
+    endtask
+
+    // Every tile of mask moves on within limit cycles
+    static task automatic expect_progress(logic [N_TILES-1:0] mask, int unsigned limit, string what);
+      logic [63:0]     earlier[N_TILES];
+      longint unsigned start;
+      bit              done;
+      for (int t = 0; t < N_TILES; t++) earlier[t] = progress(t);
+      start = cycle;
+      do begin
+        repeat (32) @(posedge clk);
+        done = 1'b1;
+        for (int t = 0; t < N_TILES; t++) if (mask[t] && progress(t) == earlier[t]) done = 1'b0;
+      end while (!done && cycle - start < limit);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t] && progress(t) == earlier[t]) begin
+          fail($sformatf("%s: tile %0d makes no progress in %0d cycles", what, t, limit));
+        end
+      end
+    endtask
+
+    // Stops the roles of the running tiles and collects their exit codes
+    static task automatic stop_roles();
+      for (int t = 0; t < N_TILES; t++) if (running[t]) u_dram.poke64(role_addr(t, R_STOP), 64'd1);
+      tile_mask = 64'(running);
+      wait_tohost();
+    endtask
+
+    static task automatic finish_part_test();
+      if (model_ref.n_owner_err != 0) begin
+        fail($sformatf("%0d ownership errors at the banks", model_ref.n_owner_err));
+      end
+    endtask
+
+
+    // Longest gap between scalar responses, per tile
+    static task automatic gap_begin();
+      for (int t = 0; t < N_TILES; t++) gap_max[t] = 0;
+      gap_watch = 1'b1;
+    endtask
+
+    static task automatic gap_end(output longint unsigned gaps[N_TILES]);
+      gap_watch = 1'b0;
+      gaps      = gap_max;
+    endtask
+
+    // Commit with the tiles of watch measured against a baseline window
+    static task automatic commit_watched(part_result_e want, logic [N_TILES-1:0] watch,
+                                         output longint unsigned cycles);
+      longint unsigned base[N_TILES];
+      longint unsigned during[N_TILES];
+      gap_begin();
+      repeat (3000) @(posedge clk);
+      gap_end(base);
+      gap_begin();
+      commit(want, cycles);
+      repeat (200) @(posedge clk);
+      gap_end(during);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (watch[t] && during[t] > base[t] + STALL_MARGIN) begin
+          fail($sformatf("tile %0d stalls %0d cycles during the commit, %0d before it", t,
+                         during[t], base[t]));
+        end
+      end
+    endtask
+
+    // =========================================================================
+    // Moves, bank changes and gating
+    // =========================================================================
+    static task automatic test_top_move(int first, int count);
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] moved;
+      logic [N_TILES-1:0] others;
+      begin_part_test("top_reconfig");
+      layout_three();
+      moved  = tile_run(first, count);
+      others = ~moved;
+      for (int t = 0; t < N_TILES; t++) set_role(t, moved[t] ? MODE_FREE : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      // Out of P1 into P0 and back, the moved tiles running
+      for (int round = 0; round < 2; round++) begin
+        if (round == 0) begin
+          part_members(0, P0_TILES | moved);
+          part_members(1, P1_TILES & ~moved);
+        end else begin
+          part_members(0, P0_TILES);
+          part_members(1, P1_TILES);
+        end
+        commit_watched(PRES_OK, others, cycles);
+        $display("tb: move of %0d tiles took %0d cycles (limit %0d)", count, cycles, MOVE_LIMIT);
+        if (cycles > MOVE_LIMIT) fail($sformatf("move took %0d cycles", cycles));
+        expect_progress('1, 50000, "after the move");
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    static task automatic test_top_bank_change();
+      longint unsigned cycles;
+      logic [63:0]     banks;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, P2_TILES[t] ? MODE_FREE : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      // P2 shrinks to the lower half of its banks, then takes the upper half
+      // back in front of them
+      p2_shrink();
+      commit_watched(PRES_OK, ~P2_TILES, cycles);
+      expect_progress(P2_TILES, 50000, "after the first bank change");
+      banks = bank_run(P2_FIRST + QUARTER, QUARTER);
+      banks |= bank_run(P2_FIRST, QUARTER) << (4 * QUARTER);
+      part_define(2, 1'b1, QUARTER_LOG2 + 1, banks, P2_TILES);
+      commit_watched(PRES_OK, ~P2_TILES, cycles);
+      expect_progress(P2_TILES, 50000, "after the second bank change");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // AMOs of P2 meet the reassignment of half of its banks to P3
+    static task automatic test_top_amo_bank_reassign();
+      longint unsigned cycles;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, P2_TILES[t] ? MODE_AMO : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+      for (int round = 0; round < 3; round++) begin
+        p2_shrink();
+        part_define(3, 1'b1, QUARTER_LOG2, bank_run(P2_FIRST + QUARTER, QUARTER), '0);
+        commit_watched(PRES_OK, ~P2_TILES, cycles);
+        expect_progress(P2_TILES, 50000, "AMOs after the reassignment");
+        part_define(3, 1'b0, 0, '0, '0);
+        part_define(2, 1'b1, QUARTER_LOG2 + 1, bank_run(P2_FIRST, 2 * QUARTER), P2_TILES);
+        commit_watched(PRES_OK, ~P2_TILES, cycles);
+        expect_progress(P2_TILES, 50000, "AMOs after the return");
+      end
+      stop_roles();
+      $display("tb: %0d AMOs checked at the banks", model_ref.n_bank_req);
+      finish_part_test();
+    endtask
+
+    static task automatic test_top_clock_gate();
+      localparam int VICTIM_TILE = N_TILES - 2;
+      longint unsigned cycles;
+      logic [63:0]     frozen;
+      logic [31:0]     data;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      tile_config(VICTIM_TILE, PWR_CLOCK);
+      commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
+      reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
+      if (data != 32'h13) fail($sformatf("clock-gated tile STATUS %h, expected 13", data));
+      tile_action(VICTIM_TILE, TCTRL_RESUME, AXI_SLVERR, "RESUME of a clock-gated tile");
+      frozen = progress(VICTIM_TILE);
+      repeat (3000) @(posedge clk);
+      if (progress(VICTIM_TILE) != frozen) fail("clock-gated tile makes progress");
+
+      // Wake with action resume: the loop continues where it stopped
+      tile_config(VICTIM_TILE, PWR_ON);
+      commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
+      wait_progress(N_TILES'(1) << VICTIM_TILE, frozen, 50000, "after the wake");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Power-gated tile loses its TCM, so it is started again after power-up
+    static task automatic test_top_power_gate();
+      localparam int VICTIM_TILE = LAST_TILE;
+      longint unsigned cycles;
+      logic [31:0]     data;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      tile_config(VICTIM_TILE, PWR_POWER);
+      commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
+      running[VICTIM_TILE] = 1'b0;
+      if (!tile_pwr_req_o[VICTIM_TILE] || !tile_pwr_ack_i[VICTIM_TILE]) begin
+        fail("power request or acknowledge low after power gating");
+      end
+      reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
+      if (data != 32'h27) fail($sformatf("power-gated tile STATUS %h, expected 27", data));
+      tile_action(VICTIM_TILE, TCTRL_START, AXI_SLVERR, "START of a power-gated tile");
+
+      tile_config(VICTIM_TILE, PWR_ON);
+      commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
+      if (tile_pwr_req_o[VICTIM_TILE]) fail("power request still high after power-up");
+      reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
+      if (data != 32'h3) fail($sformatf("powered-up tile STATUS %h, expected 3", data));
+      tile_action(VICTIM_TILE, TCTRL_RESUME, AXI_OKAY, "RESUME after power-up");
+      repeat (500) @(posedge clk);
+      reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
+      if (data != 32'h3) fail($sformatf("RESUME woke a powered-up tile (STATUS %h)", data));
+
+      set_role(VICTIM_TILE, MODE_CHECKED);
+      start_roles(N_TILES'(1) << VICTIM_TILE);
+      wait_progress(N_TILES'(1) << VICTIM_TILE, 20, 100000, "restart after power-up");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Aborted, refused and failed commits
+    // =========================================================================
+
+    // The slow tile keeps DRAM writes open through an AXI stall, so it cannot
+    // report quiesced until the stall ends
+    static task automatic slow_tile_setup();
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == SLOW_TILE ? MODE_DRAM : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+    endtask
+
+    static task automatic move_slow_tile(bit out);
+      part_members(0, P0_TILES | (out ? tile_bit(SLOW_TILE) : '0));
+      part_members(1, P1_TILES & ~(out ? tile_bit(SLOW_TILE) : '0));
+    endtask
+
+    static task automatic test_top_drain_timeout(bit host_abort);
+      longint unsigned cycles;
+      logic [31:0]     status;
+      slow_tile_setup();
+      if (!host_abort) reg_write(REG_DRAIN_TIMEOUT, 32'd200);
+      move_slow_tile(1'b1);
+      axi_stall_start(3000);
+      repeat (50) @(posedge clk);
+      if (host_abort) begin
+        fork
+          commit(PRES_ABORTED, cycles);
+          begin
+            repeat (300) @(posedge clk);
+            reg_write(REG_ABORT, 32'h1);
+          end
+        join
+      end else begin
+        commit(PRES_DRAIN_TIMEOUT, cycles);
+      end
+
+      // The old table is in force and reads back through SHADOW_LOAD
+      shadow_load();
+      read_table();
+      wait (!axi_stalled);
+      expect_progress(N_TILES'(1) << SLOW_TILE, 50000, "slow tile after abort");
+
+      // An ABORT with no sequence running changes nothing
+      reg_write(REG_ABORT, 32'h1);
+      repeat (50) @(posedge clk);
+      read_status(status);
+      if (status[6:4] != 3'(host_abort ? PRES_ABORTED : PRES_DRAIN_TIMEOUT) || irq_o) begin
+        fail($sformatf("ABORT while idle: PART_STATUS %h, irq_o %0b", status, irq_o));
+      end
+
+      // The same move with the default timeout goes through
+      reg_write(REG_DRAIN_TIMEOUT, 32'd4096);
+      move_slow_tile(1'b1);
+      commit(PRES_OK, cycles);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Wake of a power-gated tile with the power acknowledge withheld
+    static task automatic test_pwrup_timeout();
+      localparam int SLEEPER = P2_FIRST - 1;
+      longint unsigned cycles;
+      logic [31:0]     status;
+      logic [31:0]     data;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, t == SLEEPER ? MODE_IDLE : (P2_TILES[t] ? MODE_FREE : MODE_CHECKED));
+      end
+      start_roles('1 & ~(N_TILES'(1) << SLEEPER));
+      wait_progress('1 & ~(N_TILES'(1) << SLEEPER), 20, 100000, "start");
+      tile_config(SLEEPER, PWR_POWER);
       commit(PRES_OK, cycles);
 
-      // Reset and powered-up tiles come back halted and are started again
+      reg_write(REG_PWR_TIMEOUT, 32'd200);
+      u_pwr.set_never_ack(SLEEPER, 1'b1);
+      tile_config(SLEEPER, PWR_ON);
+      p2_shrink();
+      commit(PRES_PWR_TIMEOUT, cycles);
+      if (model_ref.quiesced_by_commit() != '0) begin
+        fail($sformatf("tiles %h quiesced by a commit that timed out in power-up",
+                       model_ref.quiesced_by_commit()));
+      end
+      if (!tile_pwr_req_o[SLEEPER]) fail("power request not raised again after the timeout");
+      reg_read(tile_reg(SLEEPER, TREG_STATUS), data);
+      if (data[5:4] != 2'd2) fail($sformatf("tile STATUS %h after power-up timeout", data));
+      shadow_load();
+      read_table();
+
+      u_pwr.set_never_ack(SLEEPER, 1'b0);
+      tile_config(SLEEPER, PWR_ON);
+      p2_shrink();
+      commit(PRES_OK, cycles);
+      read_status(status);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // One commit per validation rule, each refused with nothing changed
+    static task automatic invalid_commit(string rule);
+      longint unsigned cycles;
+      $display("tb: invalid table, %s", rule);
+      commit(PRES_INVALID, cycles);
+      shadow_load();
+    endtask
+
+    static task automatic test_top_commit_invalid();
+      longint unsigned cycles;
+      localparam int GATED_TILE = P2_FIRST - 1;
+      begin_part_test("top_reconfig");
+      layout_three();
+      p2_shrink();
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+      shadow_load();
+
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER) & ~64'hF, P1_TILES);
+      invalid_commit("bank 0 in two partitions");
+      part_define(1, 1'b1, 1, {56'd0, 4'(P1_FIRST), 4'(P1_FIRST)}, P1_TILES);
+      invalid_commit("first bank of P1 twice in one list");
+      part_define(2, 1'b1, NODES_LOG2 + 1, bank_run(P2_FIRST, 2 * QUARTER), P2_TILES);
+      invalid_commit("bank_log2 above the node count");
+      part_members(2, P2_TILES & ~tile_bit(LAST_TILE));
+      part_define(N_PARTS - 1, 1'b0, 0, 64'h0, tile_bit(LAST_TILE));
+      invalid_commit("member of an invalid partition");
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P1_TILES, 1'b1, 40'h1000, 31);
+      invalid_commit("DRAM window not aligned");
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P1_TILES, 1'b1, 40'h0, 5);
+      invalid_commit("dram_log2 below 6");
+      tile_config(GATED_TILE, 3);
+      invalid_commit("power state 3");
+      tile_config(GATED_TILE, PWR_CLOCK, 1'b0, 1'b1);
+      invalid_commit("reset of a tile gated in the shadow table");
+      part_members(0, P0_TILES | tile_bit(P1_FIRST));
+      invalid_commit("first tile of P1 in two partitions");
+
+      // Reset of a tile gated in the active table
+      tile_config(GATED_TILE, PWR_CLOCK);
+      set_role(GATED_TILE, MODE_CHECKED);
+      commit(PRES_OK, cycles);
+      shadow_load();
+      tile_config(GATED_TILE, PWR_ON, 1'b0, 1'b1);
+      invalid_commit("reset of a tile gated in the active table");
+
+      // The DRAM rule does not apply with dram_en clear
+      tile_config(GATED_TILE, PWR_ON);
+      part_define(3, 1'b1, 0, 64'(P2_FIRST + QUARTER), '0, 1'b0, 40'h1000, 3);
+      commit(PRES_OK, cycles);
+      part_define(3, 1'b0, 0, 64'd0, '0);
+      commit(PRES_OK, cycles);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // COMMIT and shadow writes while a sequence runs
+    static task automatic test_top_commit_busy();
+      longint unsigned cycles;
+      logic [31:0]     status;
+      logic [31:0]     irq_status;
+      epoch_t          earlier;
+      longint unsigned start;
+      slow_tile_setup();
+      read_status(status);
+      earlier = status[15:8];
+      move_slow_tile(1'b1);
+      axi_stall_start(1500);
+      repeat (50) @(posedge clk);
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      reg_write(REG_COMMIT, 32'h1);
+      repeat (200) @(posedge clk);
+      read_status(status);
+      if (!status[0]) fail($sformatf("PART_STATUS %h not busy during the drain", status));
+      reg_write(part_reg(3, PREG_CTRL), 32'h1, AXI_SLVERR);
+      reg_write(REG_TILE_CFG, 32'h1, AXI_SLVERR);
+      reg_write(REG_DRAIN_TIMEOUT, 32'd10, AXI_SLVERR);
+      reg_write(REG_COMMIT, 32'h1);
+      reg_write(REG_COMMIT, 32'h1);
+      start = cycle;
+      do begin
+        @(posedge clk);
+        read_status(status);
+      end while (status[0] && cycle - start < COMMIT_LIMIT);
+      reg_read(REG_IRQ_STATUS, irq_status);
+      if (status[6:4] != 3'(PRES_BUSY)) fail($sformatf("final result %0d, expected BUSY",
+                                                      status[6:4]));
+      if (status[15:8] == earlier) fail("running commit did not take effect");
+      if (irq_status[1:0] != 2'b11) fail($sformatf("IRQ_STATUS %h, expected done and error",
+                                                   irq_status));
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      shadow_load();
+      read_table();
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Resets
+    // =========================================================================
+    // Tile reset in mid-traffic, and a host access in the first cycle after
+    // the reset ends
+    static task automatic test_top_tile_reset_traffic();
+      localparam int VICTIM_TILE = P2_FIRST + 1;
+      longint unsigned cycles;
+      logic [31:0]     data;
+      logic [1:0]      resp;
+      bit              seen;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == VICTIM_TILE ? MODE_FREE : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+      tile_config(VICTIM_TILE, PWR_ON, 1'b0, 1'b1);
+      seen = 1'b0;
+      fork
+        commit_watched(PRES_OK, ~(N_TILES'(1) << VICTIM_TILE), cycles);
+        begin
+          // Polled on the clock, because the simulator evaluates a wait on a
+          // class member before the model exists
+          while (!model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
+          while (model_ref.tile_in_reset[VICTIM_TILE]) @(posedge clk);
+          u_host.read(tile_reg(VICTIM_TILE, TREG_STATUS), data, resp);
+          seen = 1'b1;
+          if (resp != AXI_OKAY || !data[0]) begin
+            fail($sformatf("STATUS read as the tile reset ends: resp %0d data %h", resp, data));
+          end
+        end
+      join
+      if (!seen) fail("tile reset never seen");
+      running[VICTIM_TILE] = 1'b0;
+      reg_read(tile_reg(VICTIM_TILE, TREG_STATUS), data);
+      if (data != 32'h3) fail($sformatf("tile STATUS %h after its reset, expected 3", data));
+      set_role(VICTIM_TILE, MODE_CHECKED);
+      start_roles(N_TILES'(1) << VICTIM_TILE);
+      wait_progress(N_TILES'(1) << VICTIM_TILE, 20, 100000, "restart after the tile reset");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Array reset while a commit waits in its drain
+    static task automatic test_top_reset_mid_commit();
+      logic [31:0]     data;
+      logic [1:0]      resp;
+      longint unsigned cycles;
+      slow_tile_setup();
+      move_slow_tile(1'b1);
+      axi_stall_start(5000);
+      repeat (50) @(posedge clk);
+      reg_write(REG_COMMIT, 32'h1);
+      repeat (300) @(posedge clk);
+      reg_read(REG_PART_STATUS, data);
+      if (!data[0]) fail("commit not waiting in its drain when the reset lands");
+
+      rst_ni <= 1'b0;
+      repeat (6) @(posedge clk);
+      axi_stall_stop();
+      @(negedge clk);
+      rst_ni <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+
+      // First cycle after the reset ends. ACK_WAIT may be set until the
+      // reset acknowledges have settled.
+      u_host.read(REG_PART_STATUS, data, resp);
+      if (resp != AXI_OKAY || (data & ~32'h2) != 32'h0) begin
+        fail($sformatf("PART_STATUS after array reset: resp %0d data %h", resp, data));
+      end
+      repeat (8) @(posedge clk);
+      reg_read(REG_PART_STATUS, data);
+      if (data != 32'h0) fail($sformatf("PART_STATUS %h 8 cycles after array reset", data));
+      reg_read(part_reg(0, PREG_CTRL), data);
+      if (data != {11'd0, 5'd31, 7'd0, 1'b1, 1'b0, 3'(NODES_LOG2), 3'd0, 1'b1}) begin
+        fail($sformatf("PART_CTRL 0 after reset %h", data));
+      end
+      reg_read(REG_IRQ_STATUS, data);
+      if (data != 0) fail($sformatf("IRQ_STATUS after reset %h", data));
+      read_table();
+
+      // The array runs again and commits
+      running = '0;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == SLOW_TILE ? MODE_FREE : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start after reset");
+      move_slow_tile(1'b1);
+      commit(PRES_OK, cycles);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Gate handshake against a late response
+    // =========================================================================
+    // The tile's DRAM accesses wait in an AXI stall, so the clock gate must
+    // wait for their responses
+    static task automatic test_top_rsp_during_gate();
+      longint unsigned cycles;
+      longint unsigned stall_left;
+      slow_tile_setup();
+      tile_config(SLOW_TILE, PWR_CLOCK);
+      axi_stall_start(1200);
+      repeat (100) @(posedge clk);
+      if (model_ref.outstanding(SLOW_TILE, jv_ref_pkg::PORT_LSU) == 0) begin
+        fail("slow tile has no access outstanding when the gate is requested");
+      end
+      stall_left = 1100;
+      commit(PRES_OK, cycles);
+      if (cycles < stall_left - 100) begin
+        fail($sformatf("gate finished in %0d cycles while a response was held for %0d", cycles,
+                       stall_left));
+      end
+      if (model_ref.outstanding(SLOW_TILE, jv_ref_pkg::PORT_LSU) != 0) begin
+        fail("slow tile gated with an access outstanding");
+      end
+      running[SLOW_TILE] = 1'b1;
+      tile_config(SLOW_TILE, PWR_ON);
+      commit(PRES_OK, cycles);
+      expect_progress(N_TILES'(1) << SLOW_TILE, 50000, "after the wake");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Counterexamples of the protocol model
+    // =========================================================================
+    // A clock-gated tile keeps quiesce through an aborted bank change of its
+    // partition and leaves it only in the commit that wakes it
+    static task automatic test_abort_gated();
+      localparam int GATED  = P2_FIRST;
+      localparam int HOLDER = LAST_TILE;
+      longint unsigned cycles;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == HOLDER ? MODE_DRAM : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      tile_config(GATED, PWR_CLOCK);
+      commit(PRES_OK, cycles);
+      if (!model_ref.quiesce_level[GATED]) fail("clock-gated tile without quiesce");
+      quiesce_watch = GATED;
+
+      // Bank change of P2 against a held DRAM access, ended by the drain timeout
+      reg_write(REG_DRAIN_TIMEOUT, 32'd300);
+      p2_shrink();
+      axi_stall_start(2000);
+      repeat (50) @(posedge clk);
+      commit(PRES_DRAIN_TIMEOUT, cycles);
+      wait (!axi_stalled);
+      repeat (200) @(posedge clk);
+      quiesce_watch = -1;
+      if (quiesce_drops != 0) begin
+        fail($sformatf("quiesce of gated tile %0d low for %0d cycles after the abort", GATED,
+                       quiesce_drops));
+      end
+
+      // Wake with the old bank set
+      reg_write(REG_DRAIN_TIMEOUT, 32'd4096);
+      shadow_load();
+      tile_config(GATED, PWR_ON);
+      commit(PRES_OK, cycles);
+      if (model_ref.quiesce_level[GATED]) fail("woken tile still quiesced");
+      expect_progress(tile_bit(GATED), 50000, "after the wake");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Resets of the last tile wrap the epoch from 255 to 1 while tile 0 is
+    // left out. The move of tile 0 at the wrap must skip the epoch that tile
+    // 0 still reports from its last configuration.
+    static task automatic test_epoch_wrap();
+      localparam int RESET_TILE = LAST_TILE;
+      longint unsigned cycles;
+      epoch_t          tile0_epoch;
+      epoch_t          earlier;
+      int              resets;
+      begin_part_test("top_reconfig");
+      layout_three();
+      tile0_epoch = epoch_seen;
+      resets      = 0;
+      while (next_epoch(epoch_seen) != tile0_epoch && resets < 300) begin
+        earlier = epoch_seen;
+        tile_config(RESET_TILE, PWR_ON, 1'b0, 1'b1);
+        commit(PRES_OK, cycles);
+        resets++;
+        if (epoch_seen != next_epoch(earlier)) begin
+          fail($sformatf("reset commit %0d moves the epoch from %0d to %0d", resets, earlier,
+                         epoch_seen));
+        end
+      end
+      $display("tb: %0d tile resets, epoch %0d, tile 0 last configured at epoch %0d", resets,
+               epoch_seen, tile0_epoch);
+      if (next_epoch(epoch_seen) != tile0_epoch) fail("epoch never came round to tile 0");
+
+      // Move of tile 0 out of P0, with tile 0 awaited
+      earlier = epoch_seen;
+      part_members(0, P0_TILES & ~tile_bit(0));
+      part_members(1, P1_TILES | tile_bit(0));
+      commit(PRES_OK, cycles);
+      if (epoch_seen != next_epoch(next_epoch(earlier))) begin
+        fail($sformatf("move of tile 0 at the wrap gives epoch %0d after %0d, expected %0d",
+                       epoch_seen, earlier, next_epoch(next_epoch(earlier))));
+      end
+      set_role(0, MODE_CHECKED);
+      start_roles(tile_bit(0));
+      wait_progress(tile_bit(0), 20, 100000, "tile 0 after the move");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    static function automatic epoch_t next_epoch(epoch_t epoch);
+      return (epoch == 8'd255) ? 8'd1 : epoch + 8'd1;
+    endfunction
+
+    // =========================================================================
+    // Synchronization unit
+    // =========================================================================
+
+    static task automatic host_send(int mbox, logic [31:0] high, logic [31:0] low,
+                                    logic [1:0] want = AXI_OKAY);
+      reg_write(MBOX_TX_HI, high);
+      reg_write(MBOX_DATA + REG_AW'(8 * mbox), low, want);
+    endtask
+
+    // Sends one word, retrying while the mailbox holds eight
+    static task automatic host_send_wait(int mbox, logic [31:0] high, logic [31:0] low);
+      logic [1:0]      resp;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        reg_write(MBOX_TX_HI, high);
+        u_host.write(MBOX_DATA + REG_AW'(8 * mbox), low, resp);
+      end while (resp != AXI_OKAY && cycle - start < 20000);
+      if (resp != AXI_OKAY) fail($sformatf("mailbox %0d stays full for 20000 cycles", mbox));
+    endtask
+
+    // Receives one word, retrying while the mailbox is empty
+    static task automatic host_receive(int mbox, output logic [63:0] word, input int unsigned limit);
+      logic [31:0]     low;
+      logic [31:0]     high;
+      logic [1:0]      resp;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        u_host.read(MBOX_DATA + REG_AW'(8 * mbox), low, resp);
+      end while (resp != AXI_OKAY && cycle - start < limit);
+      if (resp != AXI_OKAY) begin
+        fail($sformatf("host receive from mailbox %0d: nothing in %0d cycles", mbox, limit));
+        word = '0;
+        return;
+      end
+      reg_read(MBOX_RX_HI, high);
+      word = {high, low};
+    endtask
+
+    static function automatic logic [63:0] host_word(int mbox, int number);
+      return {8'(HOST_SENDER), 8'(mbox % 4), 48'(number)};
+    endfunction
+
+    // Barriers at every partition size of one tile, two, four and up to half
+    // the array, and a last partition of one tile. Partition p holds the banks
+    // of its own tiles.
+    static task automatic test_sync_barrier_sizes();
+      longint unsigned cycles;
+      int              part_of[N_TILES];
+      int              first;
+      int              size;
+      int              part;
+      begin_part_test("top_reconfig");
+      first = 0;
+      size  = 1;
+      part  = 0;
+      while (first < N_TILES) begin
+        if (first + size >= N_TILES) size = N_TILES - first;
+        part_define(part, 1'b1, $clog2(size), bank_run(first, size), tile_run(first, size));
+        for (int t = first; t < first + size; t++) part_of[t] = part;
+        first += size;
+        size = (first + 2 * size < N_TILES) ? 2 * size : 1;
+        part++;
+      end
+      commit(PRES_OK, cycles);
       for (int t = 0; t < N_TILES; t++) begin
-        if (tbl.reset[t] || (active_pwr[t] == PWR_POWER && tbl.pwr[t] == PWR_ON)) begin
+        set_role(t, MODE_BARRIER, part_of[t] % 4, BARRIER_ROUNDS, $urandom_range(40), 1);
+      end
+      start_roles('1);
+      wait_progress('1, BARRIER_ROUNDS - 1, 200000, "barrier rounds");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (role_word(t, R_RESULT) != BARRIER_ROUNDS) begin
+          fail($sformatf("tile %0d last generation %0d, expected %0d", t, role_word(t, R_RESULT),
+                         BARRIER_ROUNDS));
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      finish_part_test();
+    endtask
+
+    // Mailboxes between tiles and with the host. The 2x2 build has room for
+    // one pair per half and no two-sender case.
+    static task automatic test_sync_mbox();
+      localparam int WORDS     = 24;
+      localparam int HALF      = N_TILES / 2;
+      localparam int HOST_PART = N_TILES >= 16 ? 0 : 1;
+      localparam int FROM_HOST = N_TILES >= 16 ? 5 : HALF + 1;
+      localparam int TO_HOST   = N_TILES >= 16 ? 6 : HALF;
+      longint unsigned cycles;
+      logic [63:0]     word;
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, NODES_LOG2 - 1, bank_run(0, HALF), tile_run(0, HALF));
+      part_define(1, 1'b1, NODES_LOG2 - 1, bank_run(HALF, HALF), tile_run(HALF, HALF));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      set_role(0, MODE_SEND, 0, WORDS, 3);
+      set_role(1, MODE_RECEIVE, 0, WORDS, 17);
+      set_role(FROM_HOST, MODE_RECEIVE, 2, WORDS);
+      set_role(TO_HOST, MODE_SEND, 3, WORDS);
+      if (N_TILES >= 16) begin
+        set_role(2, MODE_SEND, 1, WORDS);
+        set_role(3, MODE_SEND, 1, WORDS, 9);
+        set_role(4, MODE_RECEIVE, 1, 2 * WORDS);
+        set_role(HALF, MODE_SEND, 0, WORDS);
+        set_role(HALF + 1, MODE_RECEIVE, 0, WORDS);
+      end
+      start_roles('1);
+
+      // Host to one tile on mailbox 2, another tile to the host on mailbox 3
+      for (int i = 0; i < WORDS; i++) begin
+        logic [1:0] resp;
+        logic [63:0] want;
+        want = host_word(2, i);
+        do begin
+          reg_write(MBOX_TX_HI, want[63:32]);
+          u_host.write(MBOX_DATA + REG_AW'(8 * (4 * HOST_PART + 2)), want[31:0], resp);
+        end while (resp != AXI_OKAY);
+        host_receive(4 * HOST_PART + 3, word, 20000);
+        if (word != {8'(TO_HOST), 8'd3, 48'(i)}) begin
+          fail($sformatf("host receives %h, expected word %0d of tile %0d", word, i, TO_HOST));
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // A nearly full mailbox, back-to-back sends and a slow receiver, while
+    // another partition runs barriers
+    static task automatic test_sync_mbox_backpressure();
+      localparam int WORDS = 48;
+      localparam int HALF  = N_TILES / 2;
+      longint unsigned cycles;
+      longint unsigned base[N_TILES];
+      longint unsigned during[N_TILES];
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, NODES_LOG2 - 1, bank_run(0, HALF), tile_run(0, HALF));
+      part_define(1, 1'b1, NODES_LOG2 - 1, bank_run(HALF, HALF), tile_run(HALF, HALF));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, t < HALF ? MODE_IDLE : MODE_BARRIER, 2, 0, 0, 1);
+      end
+      for (int i = 0; i < 6; i++) host_send(0, host_word(0, i) >> 32, 32'(i));
+      set_role(0, MODE_SEND, 0, WORDS);
+      set_role(1, MODE_RECEIVE, 0, WORDS + 6, 300);
+      start_roles(tile_run(HALF, HALF));
+      wait_progress(tile_run(HALF, HALF), 10, 100000, "barriers before the mailbox traffic");
+      gap_begin();
+      repeat (3000) @(posedge clk);
+      gap_end(base);
+      gap_begin();
+      start_roles(tile_run(0, 2));
+      wait_progress(N_TILES'(2), WORDS + 5, 400000, "slow receiver");
+      gap_end(during);
+      for (int t = HALF; t < N_TILES; t++) begin
+        if (during[t] > base[t] + STALL_MARGIN) begin
+          fail($sformatf("barrier tile %0d stalls %0d cycles, %0d before", t, during[t], base[t]));
+        end
+      end
+      stop_barrier_loop(tile_run(HALF, HALF));
+      stop_roles();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // Partitions use barrier 0 and mailbox 0 side by side, with the error
+    // cases. At 4x4 the last tile of P1 belongs to no partition. At 2x2 the
+    // one tile of P0 takes the error cases in place of its barriers.
+    static task automatic test_sync_cross_partition();
+      localparam int WORDS     = 16;
+      localparam int SENDER    = P1_FIRST;
+      localparam int FAULTER   = QUARTER > 1 ? P1_FIRST + 1 : 0;
+      localparam int LATE      = P2_FIRST + QUARTER;
+      longint unsigned    cycles;
+      logic [63:0]        word;
+      logic [N_TILES-1:0] p0_barrier;
+      logic [N_TILES-1:0] p1_members;
+      logic [N_TILES-1:0] early;
+      logic [N_TILES-1:0] late;
+      p0_barrier = P0_TILES & ~tile_bit(FAULTER);
+      p1_members = QUARTER > 1 ? P1_TILES & ~tile_bit(P2_FIRST - 1) : P1_TILES;
+      early      = tile_run(P2_FIRST, QUARTER);
+      late       = tile_run(LATE, QUARTER);
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P0_TILES);
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), p1_members);
+      part_define(2, 1'b1, QUARTER_LOG2 + 1, bank_run(P2_FIRST, 2 * QUARTER), P2_TILES);
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (p0_barrier[t]) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
+        if (early[t]) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 25, 1);
+      end
+      set_role(SENDER, MODE_SEND, 0, WORDS);
+      set_role(LATE, MODE_RECEIVE, 0, WORDS);
+      set_role(FAULTER, MODE_FAULTS);
+      start_roles(P0_TILES | tile_bit(SENDER) | tile_bit(FAULTER) | early | tile_bit(LATE));
+
+      // The late half of P2 never arrives at barrier 0, yet P0 completes
+      // without it, and host words for P2 mailbox 0 never reach P1
+      for (int i = 0; i < WORDS; i++) host_send_wait(8, host_word(0, i) >> 32, 32'(i));
+      if (p0_barrier != '0) begin
+        wait_progress(p0_barrier, BARRIER_ROUNDS - 1, 200000, "P0 barriers");
+      end
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (early[t] && progress(t) != 0) begin
+          fail($sformatf("P2 tile %0d passes a barrier without its late half", t));
+        end
+      end
+      for (int i = 0; i < WORDS; i++) begin
+        host_receive(4, word, 20000);
+        if (word != {8'(SENDER), 8'd0, 48'(i)}) fail($sformatf("P1 mailbox 0 gives %h", word));
+      end
+      wait (u_dram.tohost_seen[FAULTER]);
+      if (role_word(FAULTER, R_RESULT) != 5) begin
+        fail($sformatf("tile %0d saw %0d faults", FAULTER, role_word(FAULTER, R_RESULT)));
+      end
+
+      // The late half arrives at last and P2 completes its rounds
+      wait (u_dram.tohost_seen[LATE]);
+      for (int t = LATE; t < N_TILES; t++) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
+      restart_role(LATE);
+      start_roles(late & ~tile_bit(LATE));
+      tile_mask = 64'(P0_TILES | tile_bit(SENDER) | tile_bit(FAULTER) | P2_TILES);
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // A tile that ended its program loops at its exit, so it is halted first
+    static task automatic restart_role(int tile);
+      u_dram.tohost_seen[tile] = 1'b0;
+      tile_action(tile, TCTRL_HALT, AXI_OKAY, "HALT before a restart");
+      wait_status(tile, 32'h3, 4000, "halted before a restart");
+      start_tile(tile, 64'(TILE_ADDR_DRAM));
+      running[tile] = 1'b1;
+    endtask
+
+    // Random layout: each partition runs barriers on all members, or
+    // mailbox pairs, and the host sends and takes back words of mailbox 3
+    static task automatic test_sync_random();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] part_tiles[4];
+      int                 parts;
+      int                 next_tile;
+      int                 host_words[4];
+      logic [63:0]        word;
+      begin_part_test("top_reconfig");
+      parts     = 2 + $urandom_range((N_TILES >= 8 ? 4 : N_TILES / 2) - 2);
+      next_tile = 0;
+      for (int p = 0; p < parts; p++) begin
+        int tiles;
+        tiles = (p == parts - 1) ? N_TILES - next_tile : 2 + $urandom_range(N_TILES / parts - 2);
+        part_tiles[p] = tile_run(next_tile, tiles);
+        part_define(p, 1'b1, 0, 64'(p), part_tiles[p]);
+        next_tile += tiles;
+      end
+      for (int p = parts; p < 4; p++) part_tiles[p] = '0;
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      for (int p = 0; p < parts; p++) begin
+        int members[$];
+        for (int t = 0; t < N_TILES; t++) if (part_tiles[p][t]) members.push_back(t);
+        if ($urandom_range(1)) begin
+          int barrier;
+          int rounds;
+          barrier = $urandom_range(3);
+          rounds  = 4 + $urandom_range(12);
+          foreach (members[i]) set_role(members[i], MODE_BARRIER, barrier, rounds,
+                                        $urandom_range(60), 1);
+        end else begin
+          for (int i = 0; i + 1 < members.size(); i += 2) begin
+            int words;
+            int mbox;
+            words = 4 + $urandom_range(28);
+            mbox  = (i / 2) % 3;
+            set_role(members[i], MODE_SEND, mbox, words, $urandom_range(40));
+            set_role(members[i+1], MODE_RECEIVE, mbox, words, $urandom_range(80));
+            if (mbox != (i / 2)) break;
+          end
+        end
+        host_words[p] = 1 + $urandom_range(MBOX_WORDS - 1);
+      end
+      start_roles('1);
+      for (int p = 0; p < parts; p++) begin
+        for (int i = 0; i < host_words[p]; i++) host_send(4 * p + 3, 32'hC0DE_0000 | 32'(p),
+                                                          32'(i));
+      end
+      for (int p = 0; p < parts; p++) begin
+        for (int i = 0; i < host_words[p]; i++) begin
+          host_receive(4 * p + 3, word, 20000);
+          if (word != {32'hC0DE_0000 | 32'(p), 32'(i)}) begin
+            fail($sformatf("host receives %h from partition %0d mailbox 3", word, p));
+          end
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Barriers across commits
+    // =========================================================================
+    // The members of P2 but its last park at barrier 0 while the last tile
+    // runs traffic. The commit moves the last tile to P1, so the barrier
+    // completes at the switch and not before.
+    static task automatic test_sync_barrier_leave();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, parked[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      set_role(LAST_TILE, MODE_FREE);
+      start_roles('1);
+      repeat (4000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) begin
+          fail($sformatf("tile %0d passes barrier 0 without tile %0d", t, LAST_TILE));
+        end
+      end
+      part_members(2, parked);
+      part_members(1, P1_TILES | tile_bit(LAST_TILE));
+      commit_watched(PRES_OK, P0_TILES | P1_TILES, cycles);
+      wait_progress(parked, 0, 20000, "barrier after the leave");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && role_word(t, R_RESULT) != 1) begin
+          fail($sformatf("tile %0d barrier returns %0d", t, role_word(t, R_RESULT)));
+        end
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // The last tile of P1 joins P2 while barrier 0 has no arrivals, and the
+    // tile below it joins while the other members but the first joiner wait
+    // at barrier 1. Neither barrier completes without the new member.
+    static task automatic test_join_barrier();
+      localparam int FIRST_JOINER  = P2_FIRST - 1;
+      localparam int SECOND_JOINER = P2_FIRST - 2;
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] members;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      members = P2_TILES | tile_bit(FIRST_JOINER);
+      part_members(2, members);
+      part_members(1, P1_TILES & ~tile_bit(FIRST_JOINER));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) if (P2_TILES[t]) set_role(t, MODE_BARRIER, 0, 1);
+      start_roles(P2_TILES);
+      repeat (4000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (P2_TILES[t] && progress(t) != 0) fail("barrier 0 completes without the first joiner");
+      end
+      set_role(FIRST_JOINER, MODE_BARRIER, 0, 1);
+      start_roles(tile_bit(FIRST_JOINER));
+      wait_progress(members, 0, 20000, "barrier 0 with the first joiner");
+
+      // Every member but the first joiner waits at barrier 1 when the second
+      // joiner comes in, so the first joiner's arrival must not complete it
+      for (int t = 0; t < N_TILES; t++) begin
+        if (members[t] && t != FIRST_JOINER) begin
+          set_role(t, MODE_BARRIER, 1, 1);
+          restart_role(t);
+        end
+      end
+      repeat (2000) @(posedge clk);
+      part_members(2, members | tile_bit(SECOND_JOINER));
+      part_members(0, P0_TILES & ~tile_bit(SECOND_JOINER));
+      part_members(1, P1_TILES & ~tile_bit(FIRST_JOINER) & ~tile_bit(SECOND_JOINER));
+      commit(PRES_OK, cycles);
+      set_role(FIRST_JOINER, MODE_BARRIER, 1, 1);
+      restart_role(FIRST_JOINER);
+      repeat (3000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (members[t] && progress(t) != 0) fail("barrier 1 completes without the second joiner");
+      end
+      set_role(SECOND_JOINER, MODE_BARRIER, 1, 1);
+      start_roles(tile_bit(SECOND_JOINER));
+      members |= tile_bit(SECOND_JOINER);
+      wait_progress(members, 0, 20000, "barrier 1 with the second joiner");
+      tile_mask = 64'(members);
+      wait_tohost();
+      finish_part_test();
+    endtask
+
+    // The members of P2 but its last park at barrier 0 and the last has not
+    // started. A bank change of P2 drains them by retry within a short drain
+    // timeout, or a reset of a parked tile does.
+    static task automatic test_drain_barrier(bit reset_parked);
+      localparam int RESET_TILE = LAST_TILE - 1;
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, P2_TILES[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      end
+      start_roles(~tile_bit(LAST_TILE));
+      repeat (3000) @(posedge clk);
+      reg_write(REG_DRAIN_TIMEOUT, 32'd1000);
+      if (reset_parked) begin
+        tile_config(RESET_TILE, PWR_ON, 1'b0, 1'b1);
+      end else begin
+        p2_shrink();
+      end
+      commit_watched(PRES_OK, P0_TILES | P1_TILES, cycles);
+      if (model_ref.n_sync_retry == 0) fail("no parked arrival was answered with retry");
+      if (reset_parked) begin
+        running[RESET_TILE] = 1'b0;
+        start_roles(tile_bit(RESET_TILE));
+      end
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) fail($sformatf("barrier completes without tile %0d",
+                                                        LAST_TILE));
+      end
+      start_roles(tile_bit(LAST_TILE));
+      wait_progress(P2_TILES, 0, 20000, "barrier after the drain");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // A leave races a late arrival: the last tile moves out of P2 and back
+    // while every member of P2 loops on barrier 0
+    static task automatic test_leave_race();
+      longint unsigned cycles;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, P2_TILES[t] ? MODE_BARRIER : MODE_CHECKED, 0, 0);
+      end
+      start_roles('1);
+      wait_progress(P2_TILES, 10, 50000, "barrier loop");
+      for (int round = 0; round < 8; round++) begin
+        repeat ($urandom_range(200)) @(posedge clk);
+        part_members(2, P2_TILES & ~tile_bit(LAST_TILE));
+        part_members(1, P1_TILES | tile_bit(LAST_TILE));
+        commit(PRES_OK, cycles);
+        repeat ($urandom_range(200)) @(posedge clk);
+        part_members(2, P2_TILES);
+        part_members(1, P1_TILES);
+        commit(PRES_OK, cycles);
+      end
+      expect_progress(P2_TILES, 20000, "barrier loop after the moves");
+      $display("tb: %0d sync retries, %0d generations", model_ref.n_sync_retry,
+               model_ref.n_generations);
+      stop_barrier_loop(P2_TILES);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // A drain timeout while the members of P2 but its last are parked at
+    // barrier 0: the abort returns them to the barrier and it completes once
+    // the last tile arrives
+    static task automatic test_drain_timeout_barrier();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, parked[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      set_role(LAST_TILE, MODE_DRAM);
+      start_roles('1);
+      repeat (3000) @(posedge clk);
+      reg_write(REG_DRAIN_TIMEOUT, 32'd300);
+      p2_shrink();
+      axi_stall_start(2000);
+      repeat (50) @(posedge clk);
+      commit(PRES_DRAIN_TIMEOUT, cycles);
+      wait (!axi_stalled);
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) fail($sformatf("barrier completes without tile %0d",
+                                                        LAST_TILE));
+      end
+      // The role changes once the DRAM loop has ended, because the loop
+      // still writes its progress word until it sees the stop
+      u_dram.poke64(role_addr(LAST_TILE, R_STOP), 64'd1);
+      wait (u_dram.tohost_seen[LAST_TILE]);
+      set_role(LAST_TILE, MODE_BARRIER, 0, 1);
+      restart_role(LAST_TILE);
+      wait_progress(P2_TILES, 0, 20000, "barrier after the abort");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (P2_TILES[t] && role_word(t, R_RESULT) != 1) begin
+          fail($sformatf("tile %0d barrier returns %0d", t, role_word(t, R_RESULT)));
+        end
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Ends an open barrier loop of the tiles of mask at one common generation.
+    // Result minus progress is fixed while a tile stays in its partition.
+    static task automatic stop_barrier_loop(logic [N_TILES-1:0] mask);
+      longint offset[N_TILES];
+      longint target;
+      target = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (!mask[t]) continue;
+        forever begin
+          longint first;
+          first = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
+          repeat (40) @(posedge clk);
+          offset[t] = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
+          if (offset[t] == first) break;
+        end
+        if (longint'(role_word(t, R_RESULT)) > target) target = longint'(role_word(t, R_RESULT));
+      end
+      target += 4;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t]) u_dram.poke64(role_addr(t, R_COUNT), 64'(target - offset[t]));
+      end
+    endtask
+
+    // =========================================================================
+    // Random tables under traffic
+    // =========================================================================
+
+    static function automatic table_t random_table(int active_pwr[N_TILES]);
+      table_t tbl;
+      int     order[N_TILES];
+      int     next_bank;
+      tbl.parts = 2 + $urandom_range(N_PARTS > 4 ? 2 : N_PARTS - 2);
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      next_bank = 0;
+      for (int p = 0; p < 8; p++) begin
+        tbl.members[p]   = '0;
+        tbl.bank_log2[p] = 0;
+        tbl.banks[p]     = '0;
+      end
+      for (int p = 0; p < tbl.parts; p++) begin
+        int log2;
+        log2 = $urandom_range(2);
+
+        // Leave at least one bank for every later partition
+        while (log2 > 0 && next_bank + (1 << log2) + (tbl.parts - 1 - p) > N_TILES) log2--;
+        tbl.bank_log2[p] = log2;
+        for (int i = 0; i < (1 << log2); i++) tbl.banks[p][4*i+:4] = 4'(order[next_bank+i]);
+        next_bank += 1 << log2;
+      end
+      for (int t = 0; t < N_TILES; t++) begin
+        int choice;
+        int part;
+
+        // The index is drawn apart, because Verilator evaluates a random
+        // index of a bit-select target twice and moves bits between entries
+        part = $urandom_range(tbl.parts - 1);
+        tbl.members[part][t] = 1'b1;
+        choice     = $urandom_range(19);
+        tbl.pwr[t] = choice < 16 ? PWR_ON : (choice < 18 ? PWR_CLOCK : PWR_POWER);
+        tbl.reset[t] = tbl.pwr[t] == PWR_ON && active_pwr[t] == PWR_ON && $urandom_range(19) == 0;
+      end
+      return tbl;
+    endfunction
+
+    static task automatic write_table(table_t tbl);
+      for (int p = 0; p < int'(n_partitions(N_TILES)); p++) begin
+        part_define(p, p < tbl.parts, tbl.bank_log2[p], tbl.banks[p], tbl.members[p]);
+      end
+      for (int t = 0; t < N_TILES; t++) tile_config(t, tbl.pwr[t], 1'b0, tbl.reset[t]);
+    endtask
+
+    // One rule broken on top of a valid table
+    static task automatic break_table(table_t tbl);
+      int rule;
+      rule = $urandom_range(5);
+
+      // A P1 holding every tile leaves no tile to add twice
+      if (rule == 5 && tbl.members[1] == '1) rule = 4;
+      case (rule)
+        0: part_define(1, 1'b1, tbl.bank_log2[1], {tbl.banks[1][63:4], tbl.banks[0][3:0]},
+                       tbl.members[1]);
+        1: part_define(0, 1'b1, NODES_LOG2 + 1, tbl.banks[0], tbl.members[0]);
+        2: part_define(N_PARTS - 1, 1'b0, 0, '0, N_TILES'(1) << $urandom_range(N_TILES - 1));
+        3: part_define(0, 1'b1, tbl.bank_log2[0], tbl.banks[0], tbl.members[0], 1'b1, 40'h40, 31);
+        4: tile_config($urandom_range(N_TILES - 1), 3);
+        default: begin
+          int outside;
+          outside = 0;
+          while (tbl.members[1][outside] && outside < N_TILES - 1) outside++;
+          part_define(1, 1'b1, tbl.bank_log2[1], tbl.banks[1],
+                      tbl.members[1] | (N_TILES'(1) << outside));
+        end
+      endcase
+    endtask
+
+    static task automatic test_top_reconfig_random();
+      localparam int COMMITS = 12;
+      longint unsigned cycles;
+      int              active_pwr[N_TILES];
+      table_t          tbl;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        active_pwr[t] = PWR_ON;
+        set_role(t, MODE_FREE);
+      end
+      start_roles('1);
+      wait_progress('1, 10, 100000, "start");
+      for (int i = 0; i < COMMITS; i++) begin
+        bit broken;
+        repeat (500 + $urandom_range(1500)) @(posedge clk);
+        tbl = random_table(active_pwr);
+        write_table(tbl);
+        broken = $urandom_range(9) < 3;
+        if (broken) begin
+          break_table(tbl);
+          commit(PRES_INVALID, cycles);
+          continue;
+        end
+        commit(PRES_OK, cycles);
+
+        // Reset and powered-up tiles come back halted and are started again
+        for (int t = 0; t < N_TILES; t++) begin
+          if (tbl.reset[t] || (active_pwr[t] == PWR_POWER && tbl.pwr[t] == PWR_ON)) begin
+            set_role(t, MODE_FREE);
+            start_roles(N_TILES'(1) << t);
+          end else if (tbl.pwr[t] == PWR_POWER) begin
+            running[t] = 1'b0;
+          end
+          active_pwr[t] = tbl.pwr[t];
+        end
+      end
+
+      // Back to the layout with every tile on, then every tile stops
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        if (active_pwr[t] == PWR_POWER) begin
           set_role(t, MODE_FREE);
           start_roles(N_TILES'(1) << t);
-        end else if (tbl.pwr[t] == PWR_POWER) begin
-          running[t] = 1'b0;
         end
-        active_pwr[t] = tbl.pwr[t];
       end
-    end
+      stop_roles();
+      finish_part_test();
+    endtask
 
-    // Back to the layout with every tile on, then every tile stops
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) begin
-      if (active_pwr[t] == PWR_POWER) begin
-        set_role(t, MODE_FREE);
-        start_roles(N_TILES'(1) << t);
+    // =========================================================================
+    // Vector corner case and the move target
+    // =========================================================================
+    // A move lands while the first tile of P1 has at least 16 indexed-store
+    // writes in flight
+    static task automatic test_top_move_vec_store();
+      localparam int VECTOR_TILE = P1_FIRST;
+      longint unsigned cycles;
+      longint unsigned start;
+      begin_part_test("top_move_vec_store");
+      layout_three();
+      start_roles(tile_bit(VECTOR_TILE));
+      part_members(0, P0_TILES | tile_bit(VECTOR_TILE));
+      part_members(1, P1_TILES & ~tile_bit(VECTOR_TILE));
+      start = cycle;
+      while (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16
+             && cycle - start < 100000) begin
+        @(posedge clk);
       end
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Vector corner case and the move target
-  // ==========================================================================
-  // A move lands while tile 4 has at least 16 indexed-store writes in flight
-  task automatic test_top_move_vec_store();
-    localparam int VECTOR_TILE = 4;
-    longint unsigned cycles;
-    longint unsigned start;
-    begin_part_test("top_move_vec_store");
-    layout_three();
-    start_roles(N_TILES'(1) << VECTOR_TILE);
-    part_members(0, tile_run(0, 5));
-    part_members(1, tile_run(5, 3));
-    start = cycle;
-    while (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16
-           && cycle - start < 100000) begin
-      @(posedge clk);
-    end
-    if (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16) begin
-      fail("never 16 vector writes in flight");
-    end else begin
-      $display("tb: move with %0d vector writes in flight",
-               model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU));
-      commit(PRES_OK, cycles);
-      expect_progress(N_TILES'(1) << VECTOR_TILE, 50000, "vector stores after the move");
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
-
-  // Throughput of P2's FIR stream over one window, with and without a move
-  // of four tiles from P1 to P0 inside it
-  localparam int          PERF_WINDOW = 30000;
-  localparam int          PERF_LOSS_PCT = 2;
-  localparam logic [63:0] PERF_FIR = 1;
-  localparam logic [63:0] PERF_FREE = 2;
-
-  task automatic perf_run(bit with_move, output longint unsigned blocks,
-                          output longint unsigned move_cycles);
-    logic [63:0] earlier[N_TILES];
-    begin_part_test("top_perf_move");
-    layout_three();
-    for (int t = 0; t < N_TILES; t++) begin
-      u_dram.poke64(role_addr(t, R_MODE), t >= 8 ? PERF_FIR : (t >= 4 ? PERF_FREE : 64'd0));
-      u_dram.poke64(role_addr(t, R_STOP), 64'd0);
-      u_dram.poke64(role_addr(t, R_PROGRESS), 64'd0);
-    end
-    start_roles(tile_run(4, 12));
-    wait_progress(tile_run(8, 8), 2, 200000, "FIR start");
-    for (int t = 0; t < N_TILES; t++) earlier[t] = progress(t);
-    move_cycles = 0;
-    fork
-      repeat (PERF_WINDOW) @(posedge clk);
-      if (with_move) begin
-        repeat (PERF_WINDOW / 4) @(posedge clk);
-        part_members(0, tile_run(0, 8));
-        part_members(1, '0);
-        commit(PRES_OK, move_cycles);
+      if (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16) begin
+        fail("never 16 vector writes in flight");
+      end else begin
+        $display("tb: move with %0d vector writes in flight",
+                 model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU));
+        commit(PRES_OK, cycles);
+        expect_progress(N_TILES'(1) << VECTOR_TILE, 50000, "vector stores after the move");
       end
-    join
-    blocks = 0;
-    for (int t = 8; t < N_TILES; t++) blocks += progress(t) - earlier[t];
-    stop_roles();
-  endtask
+      stop_roles();
+      finish_part_test();
+    endtask
 
-  task automatic test_top_perf_move();
-    longint unsigned base_blocks;
-    longint unsigned move_blocks;
-    longint unsigned move_cycles;
-    longint unsigned unused;
-    perf_run(1'b0, base_blocks, unused);
-    apply_reset(8);
-    perf_run(1'b1, move_blocks, move_cycles);
-    $display("tb: FIGURE move_cycles %0d limit %0d", move_cycles, MOVE_LIMIT);
-    $display("tb: FIGURE fir_blocks %0d without the move, %0d with it, loss limit %0d%%",
-             base_blocks, move_blocks, PERF_LOSS_PCT);
-    if (move_cycles == 0 || move_cycles > MOVE_LIMIT) begin
-      fail($sformatf("move of four tiles took %0d cycles", move_cycles));
-    end
-    if (base_blocks == 0 || move_blocks * 100 < base_blocks * (100 - PERF_LOSS_PCT)) begin
-      fail($sformatf("FIR throughput %0d blocks with the move against %0d without", move_blocks,
-                     base_blocks));
-    end
-    finish_part_test();
-  endtask
+    // Throughput of P2's FIR stream over one window, with and without a move
+    // of four tiles from P1 to P0 inside it
 
-  `include "dv/top/tb_dma_tasks.svh"
-`endif
+    static task automatic perf_run(bit with_move, output longint unsigned blocks,
+                                   output longint unsigned move_cycles);
+      logic [63:0] earlier[N_TILES];
+      begin_part_test("top_perf_move");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        u_dram.poke64(role_addr(t, R_MODE), t >= 8 ? PERF_FIR : (t >= 4 ? PERF_FREE : 64'd0));
+        u_dram.poke64(role_addr(t, R_STOP), 64'd0);
+        u_dram.poke64(role_addr(t, R_PROGRESS), 64'd0);
+      end
+      start_roles(tile_run(4, 12));
+      wait_progress(tile_run(8, 8), 2, 200000, "FIR start");
+      for (int t = 0; t < N_TILES; t++) earlier[t] = progress(t);
+      move_cycles = 0;
+      fork
+        repeat (PERF_WINDOW) @(posedge clk);
+        if (with_move) begin
+          repeat (PERF_WINDOW / 4) @(posedge clk);
+          part_members(0, tile_run(0, 8));
+          part_members(1, '0);
+          commit(PRES_OK, move_cycles);
+        end
+      join
+      blocks = 0;
+      for (int t = 8; t < N_TILES; t++) blocks += progress(t) - earlier[t];
+      stop_roles();
+    endtask
+
+    static task automatic test_top_perf_move();
+      longint unsigned base_blocks;
+      longint unsigned move_blocks;
+      longint unsigned move_cycles;
+      longint unsigned unused;
+      perf_run(1'b0, base_blocks, unused);
+      apply_reset(8);
+      perf_run(1'b1, move_blocks, move_cycles);
+      $display("tb: FIGURE move_cycles %0d limit %0d", move_cycles, MOVE_LIMIT);
+      $display("tb: FIGURE fir_blocks %0d without the move, %0d with it, loss limit %0d%%",
+               base_blocks, move_blocks, PERF_LOSS_PCT);
+      if (move_cycles == 0 || move_cycles > MOVE_LIMIT) begin
+        fail($sformatf("move of four tiles took %0d cycles", move_cycles));
+      end
+      if (base_blocks == 0 || move_blocks * 100 < base_blocks * (100 - PERF_LOSS_PCT)) begin
+        fail($sformatf("FIR throughput %0d blocks with the move against %0d without", move_blocks,
+                       base_blocks));
+      end
+      finish_part_test();
+    endtask
+
+    // DMA partition layout, as layout_three writes it
+    static task automatic dma_layout();
+      layout_three();
+      dma_part_banks[0] = bank_run(0, QUARTER);
+      dma_part_log2[0]  = QUARTER_LOG2;
+      dma_part_banks[1] = bank_run(P1_FIRST, QUARTER);
+      dma_part_log2[1]  = QUARTER_LOG2;
+      dma_part_banks[2] = bank_run(P2_FIRST, 2 * QUARTER);
+      dma_part_log2[2]  = QUARTER_LOG2 + 1;
+    endtask
+
+    `include "dv/top/tb_dma_tasks.svh"
+  endclass
 
   // ==========================================================================
   // Test processes
@@ -2315,11 +2679,10 @@ module tb_array
     end
   end
 
-`ifdef JV_TB_SYSTEM
   initial begin
     wait (dispatched);
     if (test_name == "top_move_one") begin
-      test_top_move(4, 1);
+      sys_tests::test_top_move(P1_FIRST, 1);
       test_done = 1'b1;
     end
   end
@@ -2327,7 +2690,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_move_four") begin
-      test_top_move(4, 4);
+      sys_tests::test_top_move(P1_FIRST, QUARTER);
       test_done = 1'b1;
     end
   end
@@ -2335,7 +2698,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_bank_change") begin
-      test_top_bank_change();
+      sys_tests::test_top_bank_change();
       test_done = 1'b1;
     end
   end
@@ -2343,7 +2706,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_amo_bank_reassign") begin
-      test_top_amo_bank_reassign();
+      sys_tests::test_top_amo_bank_reassign();
       test_done = 1'b1;
     end
   end
@@ -2351,7 +2714,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_clock_gate") begin
-      test_top_clock_gate();
+      sys_tests::test_top_clock_gate();
       test_done = 1'b1;
     end
   end
@@ -2359,7 +2722,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_power_gate") begin
-      test_top_power_gate();
+      sys_tests::test_top_power_gate();
       test_done = 1'b1;
     end
   end
@@ -2367,7 +2730,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_drain_timeout") begin
-      test_top_drain_timeout(1'b0);
+      sys_tests::test_top_drain_timeout(1'b0);
       test_done = 1'b1;
     end
   end
@@ -2375,7 +2738,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_host_abort") begin
-      test_top_drain_timeout(1'b1);
+      sys_tests::test_top_drain_timeout(1'b1);
       test_done = 1'b1;
     end
   end
@@ -2383,7 +2746,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "partctrl_pwrup_timeout") begin
-      test_pwrup_timeout();
+      sys_tests::test_pwrup_timeout();
       test_done = 1'b1;
     end
   end
@@ -2391,7 +2754,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_commit_invalid") begin
-      test_top_commit_invalid();
+      sys_tests::test_top_commit_invalid();
       test_done = 1'b1;
     end
   end
@@ -2399,7 +2762,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_commit_busy") begin
-      test_top_commit_busy();
+      sys_tests::test_top_commit_busy();
       test_done = 1'b1;
     end
   end
@@ -2407,7 +2770,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_tile_reset_traffic") begin
-      test_top_tile_reset_traffic();
+      sys_tests::test_top_tile_reset_traffic();
       test_done = 1'b1;
     end
   end
@@ -2415,7 +2778,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_reset_mid_commit") begin
-      test_top_reset_mid_commit();
+      sys_tests::test_top_reset_mid_commit();
       test_done = 1'b1;
     end
   end
@@ -2423,7 +2786,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_rsp_during_gate") begin
-      test_top_rsp_during_gate();
+      sys_tests::test_top_rsp_during_gate();
       test_done = 1'b1;
     end
   end
@@ -2431,7 +2794,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_reconfig_random") begin
-      test_top_reconfig_random();
+      sys_tests::test_top_reconfig_random();
       test_done = 1'b1;
     end
   end
@@ -2439,7 +2802,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_move_vec_store") begin
-      test_top_move_vec_store();
+      sys_tests::test_top_move_vec_store();
       test_done = 1'b1;
     end
   end
@@ -2447,7 +2810,23 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_perf_move") begin
-      test_top_perf_move();
+      sys_tests::test_top_perf_move();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_abort_gated") begin
+      sys_tests::test_abort_gated();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_epoch_wrap") begin
+      sys_tests::test_epoch_wrap();
       test_done = 1'b1;
     end
   end
@@ -2455,7 +2834,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_barrier_sizes") begin
-      test_sync_barrier_sizes();
+      sys_tests::test_sync_barrier_sizes();
       test_done = 1'b1;
     end
   end
@@ -2463,7 +2842,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_mbox") begin
-      test_sync_mbox();
+      sys_tests::test_sync_mbox();
       test_done = 1'b1;
     end
   end
@@ -2471,7 +2850,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_mbox_backpressure") begin
-      test_sync_mbox_backpressure();
+      sys_tests::test_sync_mbox_backpressure();
       test_done = 1'b1;
     end
   end
@@ -2479,7 +2858,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_cross_partition") begin
-      test_sync_cross_partition();
+      sys_tests::test_sync_cross_partition();
       test_done = 1'b1;
     end
   end
@@ -2487,7 +2866,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_random") begin
-      test_sync_random();
+      sys_tests::test_sync_random();
       test_done = 1'b1;
     end
   end
@@ -2495,7 +2874,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "sync_barrier_leave") begin
-      test_sync_barrier_leave();
+      sys_tests::test_sync_barrier_leave();
       test_done = 1'b1;
     end
   end
@@ -2503,7 +2882,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "partctrl_join_barrier") begin
-      test_join_barrier();
+      sys_tests::test_join_barrier();
       test_done = 1'b1;
     end
   end
@@ -2511,7 +2890,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "partctrl_drain_barrier") begin
-      test_drain_barrier(1'b0);
+      sys_tests::test_drain_barrier(1'b0);
       test_done = 1'b1;
     end
   end
@@ -2519,7 +2898,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_reset_parked") begin
-      test_drain_barrier(1'b1);
+      sys_tests::test_drain_barrier(1'b1);
       test_done = 1'b1;
     end
   end
@@ -2527,7 +2906,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "partctrl_leave_race") begin
-      test_leave_race();
+      sys_tests::test_leave_race();
       test_done = 1'b1;
     end
   end
@@ -2535,7 +2914,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "top_drain_timeout_barrier") begin
-      test_drain_timeout_barrier();
+      sys_tests::test_drain_timeout_barrier();
       test_done = 1'b1;
     end
   end
@@ -2543,7 +2922,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_basic") begin
-      test_dma_basic();
+      sys_tests::test_dma_basic();
       test_done = 1'b1;
     end
   end
@@ -2551,7 +2930,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_concurrent") begin
-      test_dma_concurrent();
+      sys_tests::test_dma_concurrent();
       test_done = 1'b1;
     end
   end
@@ -2559,7 +2938,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_bounds") begin
-      test_dma_bounds();
+      sys_tests::test_dma_bounds();
       test_done = 1'b1;
     end
   end
@@ -2567,7 +2946,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_axi_error") begin
-      test_dma_axi_error();
+      sys_tests::test_dma_axi_error();
       test_done = 1'b1;
     end
   end
@@ -2575,7 +2954,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_backpressure") begin
-      test_dma_backpressure();
+      sys_tests::test_dma_backpressure();
       test_done = 1'b1;
     end
   end
@@ -2583,7 +2962,7 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "dma_commit_other") begin
-      test_dma_commit_other();
+      sys_tests::test_dma_commit_other();
       test_done = 1'b1;
     end
   end
@@ -2591,11 +2970,10 @@ module tb_array
   initial begin
     wait (dispatched);
     if (test_name == "axil_map_random") begin
-      test_axil_map_random();
+      sys_tests::test_axil_map_random();
       test_done = 1'b1;
     end
   end
-`endif
 
   // ==========================================================================
   // Sequence
@@ -2614,7 +2992,6 @@ module tb_array
     dispatched = 1'b1;
     named = test_name inside {"axil_regs", "reset_array", "latency_far_bank", "isa_icache",
                              "tile_ctrl", "tile_reset"};
-`ifdef JV_TB_SYSTEM
     named = named || (test_name inside {"top_move_one", "top_move_four", "top_bank_change",
                                         "top_amo_bank_reassign", "top_clock_gate",
                                         "top_power_gate", "top_drain_timeout", "top_host_abort",
@@ -2622,7 +2999,8 @@ module tb_array
                                         "top_commit_busy", "top_tile_reset_traffic",
                                         "top_reset_mid_commit", "top_rsp_during_gate",
                                         "top_reconfig_random", "top_move_vec_store",
-                                        "top_perf_move", "sync_barrier_sizes", "sync_mbox",
+                                        "top_perf_move", "partctrl_abort_gated",
+                                        "partctrl_epoch_wrap", "sync_barrier_sizes", "sync_mbox",
                                         "sync_mbox_backpressure", "sync_cross_partition",
                                         "sync_random", "sync_barrier_leave",
                                         "partctrl_join_barrier", "partctrl_drain_barrier",
@@ -2630,7 +3008,6 @@ module tb_array
                                         "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
                                         "dma_bounds", "dma_axi_error", "dma_backpressure",
                                         "dma_commit_other", "axil_map_random"});
-`endif
     if (!named) begin
       test_program();
       test_done = 1'b1;

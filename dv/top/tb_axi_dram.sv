@@ -67,6 +67,8 @@ module tb_axi_dram
   logic [AXI_AW-1:0] err_lo      [$];
   logic [AXI_AW-1:0] err_hi      [$];
   logic [1:0]      err_resp      [$];
+  bit              err_once      [$];
+  bit              err_spent     [$];
 
   int unsigned     ready_pct;
   int unsigned     rvalid_pct;
@@ -125,22 +127,37 @@ module tb_axi_dram
   endfunction
 
   function automatic void add_error_range(logic [AXI_AW-1:0] lo, logic [AXI_AW-1:0] hi,
-                                          logic [1:0] resp);
+                                          logic [1:0] resp, bit once = 1'b0);
     err_lo.push_back(lo);
     err_hi.push_back(hi);
     err_resp.push_back(resp);
-    jv_ref_pkg::jv_ref_model::get().dram_error_range(longint'(lo), longint'(hi));
+    err_once.push_back(once);
+    err_spent.push_back(1'b0);
+    jv_ref_pkg::jv_ref_model::get().dram_error_range(longint'(lo), longint'(hi), once);
   endfunction
 
-  function automatic logic [1:0] resp_of(logic [AXI_AW-1:0] addr, int unsigned len);
+  // A range added with once set fails the first read burst that touches it
+  // and nothing after, and writes to it always succeed
+  function automatic logic [1:0] resp_of(logic [AXI_AW-1:0] addr, int unsigned len, bit read);
     logic [AXI_AW-1:0] last;
     last = addr + AXI_AW'((len + 1) * BEAT_BYTES);
     foreach (err_lo[i]) begin
       if (addr < err_hi[i] && last > err_lo[i]) begin
-        return err_resp[i];
+        if (!err_once[i]) return err_resp[i];
+        if (read && !err_spent[i]) begin
+          err_spent[i] = 1'b1;
+          return err_resp[i];
+        end
       end
     end
     return AXI_OKAY;
+  endfunction
+
+  function automatic int unsigned once_ranges_spent();
+    int unsigned count;
+    count = 0;
+    foreach (err_lo[i]) if (err_once[i] && err_spent[i]) count++;
+    return count;
   endfunction
 
   function automatic beat_t read_beat(logic [AXI_AW-1:0] addr);
@@ -340,7 +357,7 @@ module tb_axi_dram
         t.addr = awaddr;
         t.len  = awlen;
         t.due  = 0;
-        t.resp = resp_of(awaddr, awlen);
+        t.resp = resp_of(awaddr, awlen, 1'b0);
         aw_q.push_back(t);
         wr_out.push_back(t);
       end
@@ -409,7 +426,7 @@ module tb_axi_dram
         t.addr = araddr;
         t.len  = arlen;
         t.due  = cycle + latency();
-        t.resp = resp_of(araddr, arlen);
+        t.resp = resp_of(araddr, arlen, 1'b1);
         ar_q.push_back(t);
         n_reads++;
       end

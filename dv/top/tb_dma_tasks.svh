@@ -2,546 +2,468 @@
 // tb_dma_tasks.svh : DMA channel and register map tests
 // ============================================================================
 
-  import jv_ref_dma_pkg::*;
+    // =========================================================================
+    // Channel register access
+    // =========================================================================
+    static task automatic dma_setup(int channel, int part, bit dir, logic [31:0] dram_ofs,
+                                    logic [31:0] shared_ofs, int unsigned words);
+      reg_write(dma_reg(channel, DREG_CONFIG), 32'(part) | (32'(dir) << 8));
+      reg_write(dma_reg(channel, DREG_DRAM_OFS), dram_ofs);
+      reg_write(dma_reg(channel, DREG_SHARED_OFS), shared_ofs);
+      reg_write(dma_reg(channel, DREG_WORDS), 32'(words));
+      dma_dir[channel]       = dir;
+      dma_window_lo[channel] = 40'(dram_ofs);
+      dma_window_hi[channel] = 40'(dram_ofs) + 40'(64 * words);
+    endtask
 
-  localparam int unsigned DMA_LIMIT     = 200000;
-  localparam int unsigned DMA_GAP_SLACK = 64;
+    static task automatic dma_start(int channel, logic [1:0] want = AXI_OKAY);
+      reg_write(dma_reg(channel, DREG_CTRL), 32'h1, want);
+    endtask
 
-  // ==========================================================================
-  // Partition layout seen by the channels
-  // ==========================================================================
-  // The values written by layout_three, every DRAM window at AXI address 0
-  logic [63:0] dma_part_banks[3];
-  int          dma_part_log2 [3];
+    static task automatic dma_wait(int channel, output logic [31:0] status,
+                                   input int unsigned limit = DMA_LIMIT);
+      longint unsigned start;
+      start = cycle;
+      do begin
+        repeat (16) @(posedge clk);
+        reg_read(dma_reg(channel, DREG_STATUS), status);
+      end while (status[DSTAT_BUSY] && cycle - start < limit);
+      if (status[DSTAT_BUSY]) fail($sformatf("DMA %0d still busy after %0d cycles", channel, limit));
+      else $display("tb: DMA %0d ended in about %0d cycles, STATUS %h", channel, cycle - start, status);
+    endtask
 
-  task automatic dma_layout();
-    layout_three();
-    dma_part_banks[0] = bank_run(0, 4);
-    dma_part_log2[0]  = 2;
-    dma_part_banks[1] = bank_run(4, 4);
-    dma_part_log2[1]  = 2;
-    dma_part_banks[2] = bank_run(8, 8);
-    dma_part_log2[2]  = 3;
-  endtask
-
-  // ==========================================================================
-  // AXI monitor of the DMA IDs
-  // ==========================================================================
-  bit              dma_dir       [DMA_CHANNELS];
-  logic [39:0]     dma_window_lo [DMA_CHANNELS];
-  logic [39:0]     dma_window_hi [DMA_CHANNELS];
-  int unsigned     dma_bursts_seen[DMA_CHANNELS];
-  longint unsigned dma_last_burst[DMA_CHANNELS];
-  longint unsigned dma_gap_max   [DMA_CHANNELS];
-  bit              dma_gap_watch;
-
-  initial begin
-    dma_gap_watch = 1'b0;
-    for (int c = 0; c < DMA_CHANNELS; c++) begin
-      dma_dir[c]         = 1'b0;
-      dma_window_lo[c]   = '0;
-      dma_window_hi[c]   = '0;
-      dma_bursts_seen[c] = 0;
-      dma_last_burst[c]  = 0;
-      dma_gap_max[c]     = 0;
-    end
-  end
-
-  function automatic void dma_axi_check(string channel_name, bit write, logic [3:0] id,
-                                        logic [39:0] addr, logic [7:0] len);
-    int          c;
-    longint      bytes;
-    c     = int'(id) - 12;
-    bytes = (longint'(len) + 1) * 32;
-    dma_bursts_seen[c]++;
-    if (dma_gap_watch && cycle - dma_last_burst[c] > dma_gap_max[c]) begin
-      dma_gap_max[c] = cycle - dma_last_burst[c];
-    end
-    dma_last_burst[c] = cycle;
-    if (write != dma_dir[c]) begin
-      fail($sformatf("DMA %0d: %s burst at %h against DIR %0d", c, channel_name, addr, dma_dir[c]));
-    end
-    if (len > 8'd15 || len[0] != 1'b1 || addr[5:0] != '0) begin
-      fail($sformatf("DMA %0d: %s burst at %h with len %0d is not whole words", c, channel_name,
-                     addr, len));
-    end
-    if ((longint'(addr) % DMA_PAGE_BYTES) + bytes > DMA_PAGE_BYTES) begin
-      fail($sformatf("DMA %0d: %s burst at %h len %0d crosses 4 KiB", c, channel_name, addr, len));
-    end
-    if (addr < dma_window_lo[c] || longint'(addr) + bytes > longint'(dma_window_hi[c])) begin
-      fail($sformatf("DMA %0d: %s burst at %h outside the block %h to %h", c, channel_name, addr,
-                     dma_window_lo[c], dma_window_hi[c]));
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_eff) begin
-      if (m_axi_arvalid && m_axi_arready && m_axi_arid >= 4'd12) begin
-        dma_axi_check("AR", 1'b0, m_axi_arid, m_axi_araddr, m_axi_arlen);
+    // End state of one transfer, DMA_IRQ and IRQ_STATUS.DMA included
+    static task automatic dma_expect_end(int channel, logic [31:0] status, dma_cause_e cause,
+                                         logic [31:0] err_addr);
+      logic [31:0] data;
+      if (cause == CAUSE_NONE) begin
+        if (status[2:0] != 3'b010) fail($sformatf("DMA %0d STATUS %h, expected DONE", channel, status));
+      end else if (status[2:0] != 3'b100) begin
+        fail($sformatf("DMA %0d STATUS %h, expected ERR", channel, status));
       end
-      if (m_axi_awvalid && m_axi_awready && m_axi_awid >= 4'd12) begin
-        dma_axi_check("AW", 1'b1, m_axi_awid, m_axi_awaddr, m_axi_awlen);
+      if (status[6:4] != 3'(cause)) begin
+        fail($sformatf("DMA %0d CAUSE %0d, expected %s", channel, status[6:4], cause.name()));
       end
-    end
-  end
+      reg_read(dma_reg(channel, DREG_ERR_ADDR), data);
+      if (data != err_addr) fail($sformatf("DMA %0d ERR_ADDR %h, expected %h", channel, data, err_addr));
+      reg_read(DMA_IRQ_REG, data);
+      if (!data[channel]) fail($sformatf("DMA_IRQ %h without bit %0d", data, channel));
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[IRQ_DMA]) fail($sformatf("IRQ_STATUS %h without DMA", data));
+    endtask
 
-  // ==========================================================================
-  // Channel register access
-  // ==========================================================================
-  task automatic dma_setup(int channel, int part, bit dir, logic [31:0] dram_ofs,
-                           logic [31:0] shared_ofs, int unsigned words);
-    reg_write(dma_reg(channel, DREG_CONFIG), 32'(part) | (32'(dir) << 8));
-    reg_write(dma_reg(channel, DREG_DRAM_OFS), dram_ofs);
-    reg_write(dma_reg(channel, DREG_SHARED_OFS), shared_ofs);
-    reg_write(dma_reg(channel, DREG_WORDS), 32'(words));
-    dma_dir[channel]       = dir;
-    dma_window_lo[channel] = 40'(dram_ofs);
-    dma_window_hi[channel] = 40'(dram_ofs) + 40'(64 * words);
-  endtask
+    // Clearing DMA_IRQ must leave IRQ_STATUS.DMA set, which is cleared apart
+    static task automatic dma_clear_irq(logic [3:0] channels, bit check_irq_o = 1'b0);
+      logic [31:0] data;
+      if (check_irq_o) begin
+        reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_DMA);
+        repeat (2) @(posedge clk);
+        if (!irq_o) fail("irq_o low with IRQ_STATUS.DMA and its enable set");
+      end
+      reg_write(DMA_IRQ_REG, 32'(channels));
+      reg_read(DMA_IRQ_REG, data);
+      if ((data[3:0] & channels) != 0) fail($sformatf("DMA_IRQ %h after clearing %h", data, channels));
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[IRQ_DMA]) fail("IRQ_STATUS.DMA cleared by a DMA_IRQ write");
+      reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_DMA);
+      reg_read(REG_IRQ_STATUS, data);
+      if (data[IRQ_DMA]) fail("IRQ_STATUS.DMA stays set after its clear");
+      if (check_irq_o) begin
+        repeat (2) @(posedge clk);
+        if (irq_o) fail("irq_o high after IRQ_STATUS.DMA was cleared");
+        reg_write(REG_IRQ_ENABLE, 32'h3);
+      end
+    endtask
 
-  task automatic dma_start(int channel, logic [1:0] want = AXI_OKAY);
-    reg_write(dma_reg(channel, DREG_CTRL), 32'h1, want);
-  endtask
+    static task automatic dma_run(int channel, int part, bit dir, logic [31:0] dram_ofs,
+                                  logic [31:0] shared_ofs, int unsigned words, dma_cause_e cause,
+                                  logic [31:0] err_addr = '0);
+      logic [31:0] status;
+      dma_setup(channel, part, dir, dram_ofs, shared_ofs, words);
+      dma_start(channel);
+      dma_wait(channel, status);
+      dma_expect_end(channel, status, cause, err_addr);
+      dma_clear_irq(4'(1 << channel));
+    endtask
 
-  task automatic dma_wait(int channel, output logic [31:0] status,
-                          input int unsigned limit = DMA_LIMIT);
-    longint unsigned start;
-    start = cycle;
-    do begin
-      repeat (16) @(posedge clk);
-      reg_read(dma_reg(channel, DREG_STATUS), status);
-    end while (status[DSTAT_BUSY] && cycle - start < limit);
-    if (status[DSTAT_BUSY]) fail($sformatf("DMA %0d still busy after %0d cycles", channel, limit));
-    else $display("tb: DMA %0d ended in about %0d cycles, STATUS %h", channel, cycle - start, status);
-  endtask
+    // =========================================================================
+    // Data
+    // =========================================================================
+    static function automatic void dma_fill(logic [31:0] dram_ofs, int unsigned words, int tag);
+      for (int i = 0; i < int'(words) * 8; i++) begin
+        u_dram.poke64(40'(dram_ofs) + 40'(8 * i), {8'(tag), 24'(i), $urandom()});
+      end
+    endfunction
 
-  // End state of one transfer, DMA_IRQ and IRQ_STATUS.DMA included
-  task automatic dma_expect_end(int channel, logic [31:0] status, dma_cause_e cause,
-                                logic [31:0] err_addr);
-    logic [31:0] data;
-    if (cause == CAUSE_NONE) begin
-      if (status[2:0] != 3'b010) fail($sformatf("DMA %0d STATUS %h, expected DONE", channel, status));
-    end else if (status[2:0] != 3'b100) begin
-      fail($sformatf("DMA %0d STATUS %h, expected ERR", channel, status));
-    end
-    if (status[6:4] != 3'(cause)) begin
-      fail($sformatf("DMA %0d CAUSE %0d, expected %s", channel, status[6:4], cause.name()));
-    end
-    reg_read(dma_reg(channel, DREG_ERR_ADDR), data);
-    if (data != err_addr) fail($sformatf("DMA %0d ERR_ADDR %h, expected %h", channel, data, err_addr));
-    reg_read(DMA_IRQ_REG, data);
-    if (!data[channel]) fail($sformatf("DMA_IRQ %h without bit %0d", data, channel));
-    reg_read(REG_IRQ_STATUS, data);
-    if (!data[IRQ_DMA]) fail($sformatf("IRQ_STATUS %h without DMA", data));
-  endtask
+    static function automatic void dma_compare_dram(logic [31:0] expect_ofs, logic [31:0] actual_ofs,
+                                                    int unsigned words, string what);
+      logic [63:0] want;
+      logic [63:0] got;
+      int          bad;
+      bad = 0;
+      for (int i = 0; i < int'(words) * 8; i++) begin
+        want = u_dram.peek64(40'(expect_ofs) + 40'(8 * i));
+        got  = u_dram.peek64(40'(actual_ofs) + 40'(8 * i));
+        if (want != got) begin
+          bad++;
+          if (bad <= 4) begin
+            fail($sformatf("%s: DRAM %h holds %h, expected %h", what, actual_ofs + 32'(8 * i), got,
+                           want));
+          end
+        end
+      end
+      if (bad > 4) fail($sformatf("%s: %0d doublewords differ", what, bad));
+    endfunction
 
-  // Clearing DMA_IRQ must leave IRQ_STATUS.DMA set, which is cleared apart
-  task automatic dma_clear_irq(logic [3:0] channels, bit check_irq_o = 1'b0);
-    logic [31:0] data;
-    if (check_irq_o) begin
-      reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_DMA);
-      repeat (2) @(posedge clk);
-      if (!irq_o) fail("irq_o low with IRQ_STATUS.DMA and its enable set");
-    end
-    reg_write(DMA_IRQ_REG, 32'(channels));
-    reg_read(DMA_IRQ_REG, data);
-    if ((data[3:0] & channels) != 0) fail($sformatf("DMA_IRQ %h after clearing %h", data, channels));
-    reg_read(REG_IRQ_STATUS, data);
-    if (!data[IRQ_DMA]) fail("IRQ_STATUS.DMA cleared by a DMA_IRQ write");
-    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_DMA);
-    reg_read(REG_IRQ_STATUS, data);
-    if (data[IRQ_DMA]) fail("IRQ_STATUS.DMA stays set after its clear");
-    if (check_irq_o) begin
-      repeat (2) @(posedge clk);
-      if (irq_o) fail("irq_o high after IRQ_STATUS.DMA was cleared");
+    // Bank words the model saw written, placed by the window mapping
+    static function automatic void dma_compare_shared(int part, logic [31:0] shared_ofs,
+                                                      logic [31:0] dram_ofs, int unsigned words,
+                                                      string what);
+      int                 bank;
+      int                 row;
+      jv_ref_pkg::word_t  data;
+      jv_ref_pkg::wmask_t known;
+      jv_ref_pkg::word_t  want;
+      int                 bad;
+      bad = 0;
+      for (int i = 0; i < int'(words); i++) begin
+        shared_location(shared_ofs + 32'(64 * i), dma_part_banks[part], dma_part_log2[part], bank,
+                        row);
+        model_ref.smem_read(bank, row, data, known);
+        for (int k = 0; k < 8; k++) want[64*k+:64] = u_dram.peek64(40'(dram_ofs) + 40'(64 * i + 8 * k));
+        if (known != '1 || data != want) begin
+          bad++;
+          if (bad <= 4) begin
+            fail($sformatf("%s: word %0d at bank %0d row %0d known %h, differs from DRAM %h", what, i,
+                           bank, row, known, dram_ofs + 32'(64 * i)));
+          end
+        end
+      end
+      if (bad > 4) fail($sformatf("%s: %0d words differ", what, bad));
+    endfunction
+
+    // =========================================================================
+    // Tests
+    // =========================================================================
+    // The commit of the layout waits for irq_o, so the enables come first
+    static task automatic dma_begin();
       reg_write(REG_IRQ_ENABLE, 32'h3);
-    end
-  endtask
+      dma_layout();
+    endtask
 
-  task automatic dma_run(int channel, int part, bit dir, logic [31:0] dram_ofs,
-                         logic [31:0] shared_ofs, int unsigned words, dma_cause_e cause,
-                         logic [31:0] err_addr = '0);
-    logic [31:0] status;
-    dma_setup(channel, part, dir, dram_ofs, shared_ofs, words);
-    dma_start(channel);
-    dma_wait(channel, status);
-    dma_expect_end(channel, status, cause, err_addr);
-    dma_clear_irq(4'(1 << channel));
-  endtask
+    static task automatic test_dma_basic();
+      logic [31:0] status;
+      logic [31:0] data;
+      logic [31:0] src;
+      logic [31:0] dst;
+      logic [31:0] shared;
+      int          part;
+      logic [31:0] firsts[$];
+      int unsigned counts[$];
+      int unsigned least;
+      dma_begin();
 
-  // ==========================================================================
-  // Data
-  // ==========================================================================
-  function automatic void dma_fill(logic [31:0] dram_ofs, int unsigned words, int tag);
-    for (int i = 0; i < int'(words) * 8; i++) begin
-      u_dram.poke64(40'(dram_ofs) + 40'(8 * i), {8'(tag), 24'(i), $urandom()});
-    end
-  endfunction
-
-  function automatic void dma_compare_dram(logic [31:0] expect_ofs, logic [31:0] actual_ofs,
-                                           int unsigned words, string what);
-    logic [63:0] want;
-    logic [63:0] got;
-    int          bad;
-    bad = 0;
-    for (int i = 0; i < int'(words) * 8; i++) begin
-      want = u_dram.peek64(40'(expect_ofs) + 40'(8 * i));
-      got  = u_dram.peek64(40'(actual_ofs) + 40'(8 * i));
-      if (want != got) begin
-        bad++;
-        if (bad <= 4) begin
-          fail($sformatf("%s: DRAM %h holds %h, expected %h", what, actual_ofs + 32'(8 * i), got,
-                         want));
+      // Each channel in and out, starting 4 words short of a page
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        part   = c % 3;
+        src    = 32'h0100_0F00 + 32'(c * 'h1_0000);
+        dst    = 32'h0200_0040 + 32'(c * 'h1_0000);
+        shared = 32'h0000_8000 + 32'(c * 'h4000);
+        dma_fill(src, 37, c);
+        dma_run(c, part, 1'b0, src, shared, 37, CAUSE_NONE);
+        dma_compare_shared(part, shared, src, 37, $sformatf("channel %0d into P%0d", c, part));
+        dma_run(c, part, 1'b1, dst, shared, 37, CAUSE_NONE);
+        dma_compare_dram(src, dst, 37, $sformatf("channel %0d round trip", c));
+        dma_bursts('0, src, 37, firsts, counts);
+        least = firsts.size();
+        dma_bursts('0, dst, 37, firsts, counts);
+        least += firsts.size();
+        if (dma_bursts_seen[c] < least) begin
+          fail($sformatf("channel %0d: %0d bursts, at least %0d needed", c, dma_bursts_seen[c],
+                         least));
         end
       end
-    end
-    if (bad > 4) fail($sformatf("%s: %0d doublewords differ", what, bad));
-  endfunction
 
-  // Bank words the model saw written, placed by the window mapping
-  function automatic void dma_compare_shared(int part, logic [31:0] shared_ofs,
-                                             logic [31:0] dram_ofs, int unsigned words,
-                                             string what);
-    int                 bank;
-    int                 row;
-    jv_ref_pkg::word_t  data;
-    jv_ref_pkg::wmask_t known;
-    jv_ref_pkg::word_t  want;
-    int                 bad;
-    bad = 0;
-    for (int i = 0; i < int'(words); i++) begin
-      shared_location(shared_ofs + 32'(64 * i), dma_part_banks[part], dma_part_log2[part], bank,
-                      row);
-      model_ref.smem_read(bank, row, data, known);
-      for (int k = 0; k < 8; k++) want[64*k+:64] = u_dram.peek64(40'(dram_ofs) + 40'(64 * i + 8 * k));
-      if (known != '1 || data != want) begin
-        bad++;
-        if (bad <= 4) begin
-          fail($sformatf("%s: word %0d at bank %0d row %0d known %h, differs from DRAM %h", what, i,
-                         bank, row, known, dram_ofs + 32'(64 * i)));
+      // Last words of the P0 window, an exact fit
+      dma_fill(32'h0180_0000, 5, 9);
+      dma_run(0, 0, 1'b0, 32'h0180_0000, P0_WINDOW - 32'd320, 5, CAUSE_NONE);
+      dma_compare_shared(0, P0_WINDOW - 32'd320, 32'h0180_0000, 5, "end of the P0 window");
+
+      // Zero words end at once without traffic
+      data = 32'(dma_bursts_seen[1]);
+      dma_run(1, 1, 1'b0, 32'h0100_0000, 32'h0, 0, CAUSE_NONE);
+      if (dma_bursts_seen[1] != int'(data)) fail("a zero-word block issued AXI bursts");
+
+      // A busy channel refuses its registers and a second start
+      dma_fill(32'h0500_0000, 2000, 7);
+      dma_setup(2, 2, 1'b0, 32'h0500_0000, 32'h0, 2000);
+      dma_start(2);
+      reg_write(dma_reg(2, DREG_WORDS), 32'h5, AXI_SLVERR);
+      reg_write(dma_reg(2, DREG_CONFIG), 32'h1, AXI_SLVERR);
+      reg_write(dma_reg(2, DREG_DRAM_OFS), 32'h40, AXI_SLVERR);
+      reg_write(dma_reg(2, DREG_SHARED_OFS), 32'h40, AXI_SLVERR);
+      dma_start(2, AXI_SLVERR);
+      reg_read(dma_reg(2, DREG_STATUS), status);
+      if (status[2:0] != 3'b001) fail($sformatf("DMA 2 STATUS %h while running", status));
+      reg_read(dma_reg(2, DREG_WORDS), data);
+      if (data != 2000) fail($sformatf("DMA_WORDS of a busy channel changed to %0d", data));
+      reg_read(dma_reg(2, DREG_CONFIG), data);
+      if (data[8:0] != 9'h002) fail($sformatf("DMA_CONFIG of a busy channel changed to %h", data));
+      dma_wait(2, status);
+      dma_expect_end(2, status, CAUSE_NONE, '0);
+      dma_compare_shared(2, 32'h0, 32'h0500_0000, 2000, "long block into P2");
+      dma_clear_irq(4'b0100, 1'b1);
+      finish_part_test();
+    endtask
+
+    static task automatic test_dma_concurrent();
+      logic [31:0] status;
+      logic [31:0] src   [DMA_CHANNELS];
+      logic [31:0] dst   [DMA_CHANNELS];
+      logic [31:0] shared[DMA_CHANNELS];
+      int          part  [DMA_CHANNELS];
+      int unsigned words [DMA_CHANNELS];
+      begin_part_test("top_reconfig");
+      dma_layout();
+      for (int t = 0; t < N_TILES; t++) set_role(t, (t % 4 == 3) ? MODE_DRAM : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      // Tile slots sit below 0x9000 of each window, so the blocks start at
+      // 0x10000, and both blocks of P0 fit its 128 KiB window at 2x2
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        part[c]   = c % 3;
+        words[c]  = 300 + 41 * c;
+        src[c]    = 32'h0100_0000 + 32'(c * 'h10_0000) + 32'(c * 'h3C0);
+        dst[c]    = 32'h0180_0000 + 32'(c * 'h10_0000) + 32'(c * 'h140);
+        shared[c] = 32'h0001_0000 + ((c == 3) ? 32'h0000_8000 : 32'h0);
+        dma_fill(src[c], words[c], 16 + c);
+      end
+
+      // All four in, then all four out
+      for (int dir = 0; dir < 2; dir++) begin
+        for (int c = 0; c < DMA_CHANNELS; c++) begin
+          dma_setup(c, part[c], 1'(dir), (dir == 0) ? src[c] : dst[c], shared[c], words[c]);
         end
+        for (int c = 0; c < DMA_CHANNELS; c++) dma_start(c);
+        for (int c = 0; c < DMA_CHANNELS; c++) begin
+          dma_wait(c, status);
+          dma_expect_end(c, status, CAUSE_NONE, '0);
+        end
+        dma_clear_irq(4'hF);
+        expect_progress('1, 50000, "tiles beside the channels");
       end
-    end
-    if (bad > 4) fail($sformatf("%s: %0d words differ", what, bad));
-  endfunction
-
-  // ==========================================================================
-  // Tests
-  // ==========================================================================
-  task automatic dma_begin();
-    dma_layout();
-    reg_write(REG_IRQ_ENABLE, 32'h3);
-  endtask
-
-  task automatic test_dma_basic();
-    logic [31:0] status;
-    logic [31:0] data;
-    logic [31:0] src;
-    logic [31:0] dst;
-    logic [31:0] shared;
-    int          part;
-    logic [31:0] firsts[$];
-    int unsigned counts[$];
-    int unsigned least;
-    dma_begin();
-
-    // Each channel in and out, starting 4 words short of a page
-    for (int c = 0; c < DMA_CHANNELS; c++) begin
-      part   = c % 3;
-      src    = 32'h0100_0F00 + 32'(c * 'h1_0000);
-      dst    = 32'h0200_0040 + 32'(c * 'h1_0000);
-      shared = 32'h0002_0000 + 32'(c * 'h4000);
-      dma_fill(src, 37, c);
-      dma_run(c, part, 1'b0, src, shared, 37, CAUSE_NONE);
-      dma_compare_shared(part, shared, src, 37, $sformatf("channel %0d into P%0d", c, part));
-      dma_run(c, part, 1'b1, dst, shared, 37, CAUSE_NONE);
-      dma_compare_dram(src, dst, 37, $sformatf("channel %0d round trip", c));
-      dma_bursts('0, src, 37, firsts, counts);
-      least = firsts.size();
-      dma_bursts('0, dst, 37, firsts, counts);
-      least += firsts.size();
-      if (dma_bursts_seen[c] < least) begin
-        fail($sformatf("channel %0d: %0d bursts, at least %0d needed", c, dma_bursts_seen[c],
-                       least));
-      end
-    end
-
-    // Last words of the P0 window, an exact fit
-    dma_fill(32'h0180_0000, 5, 9);
-    dma_run(0, 0, 1'b0, 32'h0180_0000, 32'h0008_0000 - 32'd320, 5, CAUSE_NONE);
-    dma_compare_shared(0, 32'h0008_0000 - 32'd320, 32'h0180_0000, 5, "end of the P0 window");
-
-    // Zero words end at once without traffic
-    data = 32'(dma_bursts_seen[1]);
-    dma_run(1, 1, 1'b0, 32'h0100_0000, 32'h0, 0, CAUSE_NONE);
-    if (dma_bursts_seen[1] != int'(data)) fail("a zero-word block issued AXI bursts");
-
-    // A busy channel refuses its registers and a second start
-    dma_fill(32'h0500_0000, 2000, 7);
-    dma_setup(2, 2, 1'b0, 32'h0500_0000, 32'h0, 2000);
-    dma_start(2);
-    reg_write(dma_reg(2, DREG_WORDS), 32'h5, AXI_SLVERR);
-    reg_write(dma_reg(2, DREG_CONFIG), 32'h1, AXI_SLVERR);
-    reg_write(dma_reg(2, DREG_DRAM_OFS), 32'h40, AXI_SLVERR);
-    reg_write(dma_reg(2, DREG_SHARED_OFS), 32'h40, AXI_SLVERR);
-    dma_start(2, AXI_SLVERR);
-    reg_read(dma_reg(2, DREG_STATUS), status);
-    if (status[2:0] != 3'b001) fail($sformatf("DMA 2 STATUS %h while running", status));
-    reg_read(dma_reg(2, DREG_WORDS), data);
-    if (data != 2000) fail($sformatf("DMA_WORDS of a busy channel changed to %0d", data));
-    reg_read(dma_reg(2, DREG_CONFIG), data);
-    if (data[8:0] != 9'h002) fail($sformatf("DMA_CONFIG of a busy channel changed to %h", data));
-    dma_wait(2, status);
-    dma_expect_end(2, status, CAUSE_NONE, '0);
-    dma_compare_shared(2, 32'h0, 32'h0500_0000, 2000, "long block into P2");
-    dma_clear_irq(4'b0100, 1'b1);
-    finish_part_test();
-  endtask
-
-  task automatic test_dma_concurrent();
-    logic [31:0] status;
-    logic [31:0] src   [DMA_CHANNELS];
-    logic [31:0] dst   [DMA_CHANNELS];
-    logic [31:0] shared[DMA_CHANNELS];
-    int          part  [DMA_CHANNELS];
-    int unsigned words [DMA_CHANNELS];
-    begin_part_test("top_reconfig");
-    dma_layout();
-    for (int t = 0; t < N_TILES; t++) set_role(t, (t % 4 == 3) ? MODE_DRAM : MODE_CHECKED);
-    start_roles('1);
-    wait_progress('1, 20, 100000, "start");
-
-    // Tile slots sit below 0x9000 of each window, so the blocks start at 0x10000
-    for (int c = 0; c < DMA_CHANNELS; c++) begin
-      part[c]   = c % 3;
-      words[c]  = 300 + 41 * c;
-      src[c]    = 32'h0100_0000 + 32'(c * 'h10_0000) + 32'(c * 'h3C0);
-      dst[c]    = 32'h0180_0000 + 32'(c * 'h10_0000) + 32'(c * 'h140);
-      shared[c] = 32'h0001_0000 + ((c == 3) ? 32'h0002_0000 : 32'h0);
-      dma_fill(src[c], words[c], 16 + c);
-    end
-
-    // All four in, then all four out
-    for (int dir = 0; dir < 2; dir++) begin
       for (int c = 0; c < DMA_CHANNELS; c++) begin
-        dma_setup(c, part[c], 1'(dir), (dir == 0) ? src[c] : dst[c], shared[c], words[c]);
+        dma_compare_dram(src[c], dst[c], words[c], $sformatf("channel %0d with tile traffic", c));
       end
-      for (int c = 0; c < DMA_CHANNELS; c++) dma_start(c);
-      for (int c = 0; c < DMA_CHANNELS; c++) begin
-        dma_wait(c, status);
-        dma_expect_end(c, status, CAUSE_NONE, '0);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    static task automatic test_dma_bounds();
+      int unsigned bursts_before;
+      int unsigned foreign_before;
+      dma_begin();
+      bursts_before  = dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] +
+          dma_bursts_seen[3];
+      foreign_before = model_ref.n_foreign;
+
+      // Past the shared window of P0
+      dma_run(0, 0, 1'b0, 32'h0100_0000, P0_WINDOW - 32'h40, 2, CAUSE_BOUNDS);
+      dma_run(0, 0, 1'b1, 32'h0100_0000, P0_WINDOW - 32'h1_0000, 'h4001, CAUSE_BOUNDS);
+
+      // Past the 2 GiB DRAM window
+      dma_run(1, 1, 1'b0, 32'h7FFF_FFC0, 32'h0, 2, CAUSE_BOUNDS);
+      dma_run(1, 1, 1'b1, 32'h7FFF_0000, 32'h0, 'h401, CAUSE_BOUNDS);
+
+      // Partition entries that are not valid
+      dma_run(2, 3, 1'b0, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
+      dma_run(3, N_PARTS - 1, 1'b1, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
+
+      if (dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] + dma_bursts_seen[3] !=
+          bursts_before) begin
+        fail("a block that failed its bounds check issued AXI bursts");
       end
-      dma_clear_irq(4'hF);
-      expect_progress('1, 50000, "tiles beside the channels");
-    end
-    for (int c = 0; c < DMA_CHANNELS; c++) begin
-      dma_compare_dram(src[c], dst[c], words[c], $sformatf("channel %0d with tile traffic", c));
-    end
-    stop_roles();
-    finish_part_test();
-  endtask
+      if (model_ref.n_foreign != foreign_before) begin
+        fail($sformatf("%0d bank requests from blocks that failed their bounds check",
+                       model_ref.n_foreign - foreign_before));
+      end
 
-  task automatic test_dma_bounds();
-    int unsigned bursts_before;
-    int unsigned foreign_before;
-    dma_begin();
-    bursts_before  = dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] +
-        dma_bursts_seen[3];
-    foreign_before = model_ref.n_foreign;
+      // A block without DRAM access in its partition
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P1_TILES, 1'b0);
+      begin
+        longint unsigned cycles;
+        commit(PRES_OK, cycles);
+      end
+      dma_run(1, 1, 1'b0, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
+      if (model_ref.n_foreign != foreign_before) fail("bank request from a partition without DRAM");
 
-    // Past the 512 KiB shared window of P0
-    dma_run(0, 0, 1'b0, 32'h0100_0000, 32'h0007_FFC0, 2, CAUSE_BOUNDS);
-    dma_run(0, 0, 1'b1, 32'h0100_0000, 32'h0007_0000, 'h4001, CAUSE_BOUNDS);
+      // The same channel then runs clean
+      dma_fill(32'h0100_0000, 16, 3);
+      dma_run(0, 0, 1'b0, 32'h0100_0000, P0_WINDOW - 32'h400, 16, CAUSE_NONE);
+      dma_compare_shared(0, P0_WINDOW - 32'h400, 32'h0100_0000, 16, "block after a bounds error");
+      finish_part_test();
+    endtask
 
-    // Past the 2 GiB DRAM window
-    dma_run(1, 1, 1'b0, 32'h7FFF_FFC0, 32'h0, 2, CAUSE_BOUNDS);
-    dma_run(1, 1, 1'b1, 32'h7FFF_0000, 32'h0, 'h401, CAUSE_BOUNDS);
+    static task automatic test_dma_axi_error();
+      logic [31:0] expect_ofs;
+      logic [39:0] lo;
+      dma_begin();
 
-    // Partition entries that are not valid
-    dma_run(2, 5, 1'b0, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
-    dma_run(3, 7, 1'b1, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
+      // SLVERR on a read in the third burst
+      lo = 40'h0300_0000 + 40'(20 * 64);
+      u_dram.add_error_range(lo, lo + 40'd64, AXI_SLVERR);
+      if (!dma_error_burst('0, 32'h0300_0000, 40, lo, lo + 40'd64, expect_ofs)) fail("no error burst");
+      dma_fill(32'h0300_0000, 40, 1);
+      dma_run(1, 1, 1'b0, 32'h0300_0000, 32'h0, 40, CAUSE_AXI, expect_ofs);
 
-    if (dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] + dma_bursts_seen[3] !=
-        bursts_before) begin
-      fail("a block that failed its bounds check issued AXI bursts");
-    end
-    if (model_ref.n_foreign != foreign_before) begin
-      fail($sformatf("%0d bank requests from blocks that failed their bounds check",
-                     model_ref.n_foreign - foreign_before));
-    end
+      // DECERR on a write in the fourth burst
+      lo = 40'h0310_0000 + 40'(30 * 64);
+      u_dram.add_error_range(lo, lo + 40'd64, AXI_DECERR);
+      if (!dma_error_burst('0, 32'h0310_0000, 40, lo, lo + 40'd64, expect_ofs)) fail("no error burst");
+      dma_fill(32'h0320_0000, 40, 2);
+      dma_run(2, 2, 1'b0, 32'h0320_0000, 32'h0, 40, CAUSE_NONE);
+      dma_run(2, 2, 1'b1, 32'h0310_0000, 32'h0, 40, CAUSE_AXI, expect_ofs);
+      dma_compare_dram(32'h0320_0000, 32'h0310_0000, 24, "words ahead of the failing burst");
 
-    // A block without DRAM access in its partition
-    part_define(1, 1'b1, 2, bank_run(4, 4), tile_run(4, 4), 1'b0);
-    begin
+      // START clears the error state and the channel runs clean
+      dma_fill(32'h0330_0000, 24, 3);
+      dma_run(1, 1, 1'b0, 32'h0330_0000, 32'h4000, 24, CAUSE_NONE);
+      dma_compare_shared(1, 32'h4000, 32'h0330_0000, 24, "block after an AXI error");
+      finish_part_test();
+    endtask
+
+    static task automatic test_dma_backpressure();
+      logic [31:0] status;
+      dma_begin();
+      dma_fill(32'h0100_0000, 400, 4);
+
+      // Stall windows opened while each direction runs
+      dma_setup(0, 0, 1'b0, 32'h0100_0000, 32'h0001_0000, 400);
+      dma_start(0);
+      repeat (300) @(posedge clk);
+      axi_stall_start(2000);
+      dma_wait(0, status);
+      dma_expect_end(0, status, CAUSE_NONE, '0);
+      dma_clear_irq(4'b0001);
+      dma_compare_shared(0, 32'h0001_0000, 32'h0100_0000, 400, "in under back-pressure");
+
+      dma_setup(3, 0, 1'b1, 32'h0140_0040, 32'h0001_0000, 400);
+      dma_start(3);
+      repeat (300) @(posedge clk);
+      axi_stall_start(2000);
+      dma_wait(3, status);
+      dma_expect_end(3, status, CAUSE_NONE, '0);
+      dma_clear_irq(4'b1000);
+      dma_compare_dram(32'h0100_0000, 32'h0140_0040, 400, "out under back-pressure");
+      if (status[DSTAT_HELD]) fail("HELD set without a commit");
+      finish_part_test();
+    endtask
+
+    // Channel 0 is bound to P2, the largest window at either size, and the
+    // commit moves the last tile of P1 into P0
+    static task automatic test_dma_commit_other();
+      localparam int WORDS = 4000;
+      logic [31:0]     status;
       longint unsigned cycles;
+      longint unsigned base_gap;
+      dma_begin();
+      dma_fill(32'h0400_0000, WORDS, 5);
+
+      // Gap between bursts of channel 0 before and during a P0/P1 commit
+      dma_setup(0, 2, 1'b0, 32'h0400_0000, 32'h0, WORDS);
+      dma_start(0);
+      repeat (200) @(posedge clk);
+      dma_gap_max[0] = 0;
+      dma_gap_watch  = 1'b1;
+      repeat (3000) @(posedge clk);
+      base_gap       = dma_gap_max[0];
+      dma_gap_max[0] = 0;
+      part_members(0, P0_TILES | tile_bit(P2_FIRST - 1));
+      part_members(1, P1_TILES & ~tile_bit(P2_FIRST - 1));
       commit(PRES_OK, cycles);
-    end
-    dma_run(1, 1, 1'b0, 32'h0100_0000, 32'h0, 1, CAUSE_BOUNDS);
-    if (model_ref.n_foreign != foreign_before) fail("bank request from a partition without DRAM");
-
-    // The same channel then runs clean
-    dma_fill(32'h0100_0000, 16, 3);
-    dma_run(0, 0, 1'b0, 32'h0100_0000, 32'h0007_FC00, 16, CAUSE_NONE);
-    dma_compare_shared(0, 32'h0007_FC00, 32'h0100_0000, 16, "block after a bounds error");
-    finish_part_test();
-  endtask
-
-  task automatic test_dma_axi_error();
-    logic [31:0] expect_ofs;
-    logic [39:0] lo;
-    dma_begin();
-
-    // SLVERR on a read in the third burst
-    lo = 40'h0300_0000 + 40'(20 * 64);
-    u_dram.add_error_range(lo, lo + 40'd64, AXI_SLVERR);
-    if (!dma_error_burst('0, 32'h0300_0000, 40, lo, lo + 40'd64, expect_ofs)) fail("no error burst");
-    dma_fill(32'h0300_0000, 40, 1);
-    dma_run(1, 1, 1'b0, 32'h0300_0000, 32'h0, 40, CAUSE_AXI, expect_ofs);
-
-    // DECERR on a write in the fourth burst
-    lo = 40'h0310_0000 + 40'(30 * 64);
-    u_dram.add_error_range(lo, lo + 40'd64, AXI_DECERR);
-    if (!dma_error_burst('0, 32'h0310_0000, 40, lo, lo + 40'd64, expect_ofs)) fail("no error burst");
-    dma_fill(32'h0320_0000, 40, 2);
-    dma_run(2, 2, 1'b0, 32'h0320_0000, 32'h0, 40, CAUSE_NONE);
-    dma_run(2, 2, 1'b1, 32'h0310_0000, 32'h0, 40, CAUSE_AXI, expect_ofs);
-    dma_compare_dram(32'h0320_0000, 32'h0310_0000, 24, "words ahead of the failing burst");
-
-    // START clears the error state and the channel runs clean
-    dma_fill(32'h0330_0000, 24, 3);
-    dma_run(1, 1, 1'b0, 32'h0330_0000, 32'h4000, 24, CAUSE_NONE);
-    dma_compare_shared(1, 32'h4000, 32'h0330_0000, 24, "block after an AXI error");
-    finish_part_test();
-  endtask
-
-  task automatic test_dma_backpressure();
-    logic [31:0] status;
-    dma_begin();
-    dma_fill(32'h0100_0000, 400, 4);
-
-    // Stall windows opened while each direction runs
-    dma_setup(0, 0, 1'b0, 32'h0100_0000, 32'h0001_0000, 400);
-    dma_start(0);
-    repeat (300) @(posedge clk);
-    axi_stall_start(2000);
-    dma_wait(0, status);
-    dma_expect_end(0, status, CAUSE_NONE, '0);
-    dma_clear_irq(4'b0001);
-    dma_compare_shared(0, 32'h0001_0000, 32'h0100_0000, 400, "in under back-pressure");
-
-    dma_setup(3, 0, 1'b1, 32'h0140_0040, 32'h0001_0000, 400);
-    dma_start(3);
-    repeat (300) @(posedge clk);
-    axi_stall_start(2000);
-    dma_wait(3, status);
-    dma_expect_end(3, status, CAUSE_NONE, '0);
-    dma_clear_irq(4'b1000);
-    dma_compare_dram(32'h0100_0000, 32'h0140_0040, 400, "out under back-pressure");
-    if (status[DSTAT_HELD]) fail("HELD set without a commit");
-    finish_part_test();
-  endtask
-
-  task automatic test_dma_commit_other();
-    logic [31:0]     status;
-    longint unsigned cycles;
-    longint unsigned base_gap;
-    dma_begin();
-    dma_fill(32'h0400_0000, 6000, 5);
-
-    // Gap between bursts of channel 0 before and during a P1/P2 commit
-    dma_setup(0, 0, 1'b0, 32'h0400_0000, 32'h0, 6000);
-    dma_start(0);
-    repeat (200) @(posedge clk);
-    dma_gap_max[0] = 0;
-    dma_gap_watch  = 1'b1;
-    repeat (3000) @(posedge clk);
-    base_gap       = dma_gap_max[0];
-    dma_gap_max[0] = 0;
-    part_members(1, tile_run(4, 4) | tile_run(15, 1));
-    part_members(2, tile_run(8, 7));
-    commit(PRES_OK, cycles);
-    dma_gap_watch = 1'b0;
-    $display("tb: channel 0 burst gap %0d before, %0d during the commit", base_gap, dma_gap_max[0]);
-    if (dma_gap_max[0] > 2 * base_gap + DMA_GAP_SLACK) begin
-      fail($sformatf("channel 0 stalls %0d cycles in a commit of other partitions",
-                     dma_gap_max[0]));
-    end
-    reg_read(dma_reg(0, DREG_STATUS), status);
-    if (!status[DSTAT_BUSY]) fail("channel 0 ended before the commit was measured");
-    if (status[DSTAT_HELD]) fail("channel 0 HELD by a commit of other partitions");
-    dma_wait(0, status);
-    dma_expect_end(0, status, CAUSE_NONE, '0);
-    dma_clear_irq(4'b0001);
-    dma_compare_shared(0, 32'h0, 32'h0400_0000, 6000, "block across the commit");
-    finish_part_test();
-  endtask
-
-  // ==========================================================================
-  // Register map
-  // ==========================================================================
-  task automatic regmap_access(jv_ref_regmap shadow, logic [15:0] addr, bit write,
-                               logic [31:0] wdata, logic [3:0] strb);
-    reg_desc_t   d;
-    logic [31:0] want;
-    logic [31:0] data;
-    logic [1:0]  want_resp;
-    logic [1:0]  resp;
-    d = shadow.describe(addr);
-    if (write) begin
-      want_resp = shadow.write(addr, wdata, strb);
-      u_host.write(addr, wdata, resp, strb);
-      if (resp != want_resp) begin
-        fail($sformatf("write %h strb %h to %h (%s) answered %0d, expected %0d", wdata, strb, addr,
-                       d.name, resp, want_resp));
+      dma_gap_watch = 1'b0;
+      $display("tb: channel 0 burst gap %0d before, %0d during the commit", base_gap, dma_gap_max[0]);
+      if (dma_gap_max[0] > 2 * base_gap + DMA_GAP_SLACK) begin
+        fail($sformatf("channel 0 stalls %0d cycles in a commit of other partitions",
+                       dma_gap_max[0]));
       end
-    end else begin
-      shadow.read(addr, want, want_resp);
-      u_host.read(addr, data, resp);
-      if (resp != want_resp || (data & d.checked) != (want & d.checked)) begin
-        fail($sformatf("read of %h (%s): %0d %h, expected %0d %h", addr, d.name, resp, data,
-                       want_resp, want));
-      end
-    end
-  endtask
+      reg_read(dma_reg(0, DREG_STATUS), status);
+      if (!status[DSTAT_BUSY]) fail("channel 0 ended before the commit was measured");
+      if (status[DSTAT_HELD]) fail("channel 0 HELD by a commit of other partitions");
+      dma_wait(0, status);
+      dma_expect_end(0, status, CAUSE_NONE, '0);
+      dma_clear_irq(4'b0001);
+      dma_compare_shared(2, 32'h0, 32'h0400_0000, WORDS, "block across the commit");
+      finish_part_test();
+    endtask
 
-  task automatic test_axil_map_random();
-    jv_ref_regmap shadow;
-    logic [15:0]  mapped[$];
-    logic [15:0]  addr;
-    logic [31:0]  wdata;
-    reg_desc_t    d;
-    int unsigned  operations;
-    shadow = new(MESH_COLS, MESH_ROWS);
-    if (!$value$plusargs("map_ops=%d", operations)) operations = 4000;
-
-    // Reset values, every word of the map below 0x5000
-    for (int offset = 0; offset < 'h5000; offset += 4) begin
-      d = shadow.describe(16'(offset));
-      if (d.access == ACC_OTHER) continue;
-      if (d.access != ACC_UNMAPPED) mapped.push_back(16'(offset));
-      regmap_access(shadow, 16'(offset), 1'b0, '0, '0);
-    end
-    for (int offset = 'h5000; offset < 'h10000; offset += 'h7C) begin
-      regmap_access(shadow, 16'(offset & 'hFFFC), 1'b0, '0, '0);
-    end
-    $display("tb: %0d mapped registers read at reset", mapped.size());
-
-    // Random accesses, awaddr[1:0] random
-    for (int i = 0; i < int'(operations); i++) begin
-      if ($urandom_range(99) < 75) addr = mapped[$urandom_range(mapped.size() - 1)];
-      else addr = 16'($urandom());
-      addr[1:0] = 2'($urandom());
+    // =========================================================================
+    // Register map
+    // =========================================================================
+    static task automatic regmap_access(jv_ref_regmap shadow, logic [15:0] addr, bit write,
+                                        logic [31:0] wdata, logic [3:0] strb);
+      reg_desc_t   d;
+      logic [31:0] want;
+      logic [31:0] data;
+      logic [1:0]  want_resp;
+      logic [1:0]  resp;
       d = shadow.describe(addr);
-      if (d.access == ACC_OTHER) continue;
-      wdata = $urandom();
+      if (write) begin
+        want_resp = shadow.write(addr, wdata, strb);
+        u_host.write(addr, wdata, resp, strb);
+        if (resp != want_resp) begin
+          fail($sformatf("write %h strb %h to %h (%s) answered %0d, expected %0d", wdata, strb, addr,
+                         d.name, resp, want_resp));
+        end
+      end else begin
+        shadow.read(addr, want, want_resp);
+        u_host.read(addr, data, resp);
+        if (resp != want_resp || (data & d.checked) != (want & d.checked)) begin
+          fail($sformatf("read of %h (%s): %0d %h, expected %0d %h", addr, d.name, resp, data,
+                         want_resp, want));
+        end
+      end
+    endtask
 
-      // Actions are left out because they start tiles and channels
-      if (d.name.substr(0, 8) == "TILE_CTRL") wdata = '0;
-      if (d.name.substr(0, 7) == "DMA_CTRL") wdata[0] = 1'b0;
-      regmap_access(shadow, addr, $urandom_range(1), wdata, 4'($urandom()));
-    end
+    static task automatic test_axil_map_random();
+      jv_ref_regmap shadow;
+      logic [15:0]  mapped[$];
+      logic [15:0]  addr;
+      logic [31:0]  wdata;
+      reg_desc_t    d;
+      int unsigned  operations;
+      shadow = new(MESH_COLS, MESH_ROWS);
+      if (!$value$plusargs("map_ops=%d", operations)) operations = 4000;
 
-    // Final sweep of the mapped registers
-    foreach (mapped[i]) regmap_access(shadow, mapped[i], 1'b0, '0, '0);
-    if (irq_o) fail("irq_o high after register accesses alone");
-  endtask
+      // Reset values, every word of the map below 0x5000
+      for (int offset = 0; offset < 'h5000; offset += 4) begin
+        d = shadow.describe(16'(offset));
+        if (d.access == ACC_OTHER) continue;
+        if (d.access != ACC_UNMAPPED) mapped.push_back(16'(offset));
+        regmap_access(shadow, 16'(offset), 1'b0, '0, '0);
+      end
+      for (int offset = 'h5000; offset < 'h10000; offset += 'h7C) begin
+        regmap_access(shadow, 16'(offset & 'hFFFC), 1'b0, '0, '0);
+      end
+      $display("tb: %0d mapped registers read at reset", mapped.size());
+
+      // Random accesses, awaddr[1:0] random
+      for (int i = 0; i < int'(operations); i++) begin
+        if ($urandom_range(99) < 75) addr = mapped[$urandom_range(mapped.size() - 1)];
+        else addr = 16'($urandom());
+        addr[1:0] = 2'($urandom());
+        d = shadow.describe(addr);
+        if (d.access == ACC_OTHER) continue;
+        wdata = $urandom();
+
+        // Actions are left out because they start tiles and channels
+        if (d.name.substr(0, 8) == "TILE_CTRL") wdata = '0;
+        if (d.name.substr(0, 7) == "DMA_CTRL") wdata[0] = 1'b0;
+        regmap_access(shadow, addr, $urandom_range(1), wdata, 4'($urandom()));
+      end
+
+      // Final sweep of the mapped registers
+      foreach (mapped[i]) regmap_access(shadow, mapped[i], 1'b0, '0, '0);
+      if (irq_o) fail("irq_o high after register accesses alone");
+    endtask
