@@ -31,9 +31,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - A range passes only if both ends match one entry, no lower-numbered
        entry overlaps it, and it neither wraps nor leaves the low 4 GiB.
        Otherwise elements are checked one by one.
-     - ``review_pmp_inner`` (the same guard against scalar loads). The vector
-       forms ``vlsu_pmp_inner_entry`` and ``vlsu_pmp_na4_lmul8`` are not yet
-       built
+     - ``review_pmp_inner`` (the same guard against scalar loads),
+       ``vlsu_pmp_inner_entry`` and ``vlsu_pmp_na4_lmul8`` (the vector forms)
    * - 2
      - Mailbox 0 holds 6 of 8 words and a tile posts four sends back to back.
        The fourth finds the mailbox full and the pending entry of the tile
@@ -78,7 +77,9 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Major
      - The error raises the machine bus-error local interrupt with the
        address in a custom CSR, and failed elements are written as zero.
-     - ``top_vld_slverr`` (not yet built)
+     - ``vlsu_bus_err`` (error responses after the check in the load-store
+       unit testbench). ``top_vld_slverr`` at the array level (not yet
+       built)
    * - 6
      - ``vse32 v1,(a0)`` waits on a chained multiply while a younger
        ``vle32 v4,(a0)`` reads memory first. An older ``vle`` behind a slow
@@ -87,7 +88,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Critical
      - The ordering rules of the core and vector contract, with the NI
        injecting in acceptance order.
-     - ``top_vec_scalar_order`` (not yet built)
+     - ``top_vec_scalar_order``, ``top_vec_order_tiles``
    * - 7
      - A tile caches code of partition A at 0x1000_0000, moves to B, starts
        at the same address and runs A's stale lines.
@@ -105,8 +106,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        their partition changes.
      - ``make model`` run ``reconfig_move`` (a move never holds the DMA
        channel, clean). ``top_perf_move`` and ``top_move_four`` (a move never
-       stalls the other partitions). DMA is not built, so no test holds a
-       channel yet
+       stalls the other partitions). ``dma_commit_other`` (a commit of
+       another partition while a channel runs)
    * - 9
      - With one load in flight per tile the bandwidth target is out of reach,
        and with one request VC per destination a read to a busy bank blocks
@@ -114,7 +115,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Critical
      - Four loads in flight per group, 16 request headers queued per bank,
        responses on either VC.
-     - ``top_bandwidth`` (not yet built)
+     - ``smem_bw_uniform``
    * - 10
      - Four moving tiles each queue five LMUL 8 indexed loads, 1,280 element
        reads per tile, and the drain takes 2,864 cycles.
@@ -130,20 +131,22 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Major
      - PMP and window checks get the M stage, prediction and the target add
        move to D, the vector range length is formed in D.
-     - ``make synth`` core setup slack (not yet run)
+     - ``make synth`` of ``jv_core`` (+107 ps, before the vector contract
+       was added)
    * - 12
      - Dependent ``vwmacc`` instructions issued one at a time reach 73% of
        the MAC rate against 85%.
      - Major
      - The arithmetic group issues the next instruction's first element group
        in the cycle after the previous one's last.
-     - ``top_fir_tcm`` (not yet built)
+     - ``fir_tcm_mac_rate``
    * - 13
      - Flattened, the 2x2 build is about 960,000 cells, some 32 hours of
        layout.
      - Major
      - Per-unit cell budgets, and the 2x2 build assembles hardened units.
-     - ``make synth`` cell report and ``make pnr`` (not yet run)
+     - ``make synth`` cell report of every unit (Julier-VPU Implementation,
+       section 3). ``make pnr`` (not yet run)
    * - 14
      - A commit moves or powers up a gated tile. The switch waits for an
        acknowledge a gated tile cannot give, or the power-up reset wipes the
@@ -153,13 +156,16 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        power-up reset, and times out a missing power acknowledge.
      - ``make model`` run ``reconfig_gating`` (gating and wake, invariants
        hold, run without the progress check, moves of a gated tile not
-       modelled). ``partctrl_gated_move`` (not yet built)
+       modelled). ``partctrl_power_cycle`` (gate and wake, configuration
+       loaded after the power-up reset) and ``top_power_gate``. A move of a
+       gated tile has no test of its own (``partctrl_gated_move``, not yet
+       built)
    * - 15
      - DMA read data waits for request-network space while tile DRAM reads
        share the AXI R channel, so RREADY low couples tile reads to DMA.
      - Minor
      - An AXI read is issued only when its whole burst fits the buffer.
-     - ``sysport_dma_backpressure`` (not yet built)
+     - ``dma_backpressure`` (AXI ready and read valid held low at random)
    * - 16
      - A vector register written at one element width and read at another
        gives wrong data, because element i lives in lane i mod 4.
@@ -167,7 +173,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - Each vector register carries an element-width tag. A read at another
        width is rearranged by the cross-lane unit, and the scoreboard tracks
        the rearrangement.
-     - ``top_vec_eew_reinterpret`` (not yet built)
+     - ``top_vec_eew_reinterpret``
    * - 17
      - A vector store overwrites memory before an older vector load to the
        same bytes has read it.
@@ -175,7 +181,7 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - A vector store accesses memory only after every older vector load has
        sent all its requests, unless both are unit-stride or strided with
        byte ranges that do not overlap.
-     - ``top_vec_store_after_load`` (not yet built)
+     - ``top_vec_store_after_load``
    * - 18
      - DRAM backpressure in one partition blocks shared-memory reads of
        another partition, because system-port and bank 0 requests shared a
