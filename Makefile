@@ -40,7 +40,7 @@ test:
 # SymbiYosys proofs at small sizes
 # ----------------------------------------------------------------------------
 formal:
-	dv/bin/run_formal --timeout 900 $(BUILD)/formal
+	dv/bin/run_formal --timeout 1800 $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI

@@ -18,7 +18,7 @@ hierarchical name, so no RTL carries proof code.
 ``.sby`` file under ``dv/formal`` at once, each in its own folder of the build
 tree, and prints one line per task. A task passes only when SymbiYosys
 reports PASS. A failure, an error, an undecided induction or a task that runs
-past its time limit fails the target. ``make formal`` gives each task 900 s.
+past its time limit fails the target. ``make formal`` gives each task 1,800 s.
 
 Reset is applied in the first cycle only. Every harness tracker resets with
 the unit. Storage that the RTL does not reset (FIFO entries, switch registers,
@@ -538,8 +538,8 @@ measure the time of a move and a tile reset against 64 cycles instead.
 The results below are from runs of ``sby`` on ``jv_part_ctrl.sby`` on the
 shared project machine while it was short of memory, so the times are upper
 bounds. ``dv/bin/run_formal`` picks the file up as it does every ``.sby``
-under ``dv/formal``. The table gives the result of ``dv/bin/run_formal`` on
-the current RTL.
+under ``dv/formal``. The table gives the result of ``make formal`` on the
+current RTL, run by ``.ci/run`` side by side with the test builds.
 
 .. list-table:: Partition controller task results
    :header-rows: 1
@@ -552,11 +552,11 @@ the current RTL.
    * - ``partctrl/jv_part_ctrl:bmc``
      - Bounded, 36 cycles
      - PASS
-     - 80 s
+     - 89 s
    * - ``partctrl/jv_part_ctrl:progress``
      - Bounded, 46 cycles
      - PASS
-     - 479 s
+     - 662 s
 
 Before two harness timing fixes the ``bmc`` task found counterexamples at
 steps 20 (epoch switch) and 27 (release step), so both steps are reached
@@ -568,5 +568,7 @@ within the depth.
 The proof does not cover the DRAM registers, ``PART_BANKS1``,
 ``SHADOW_LOAD`` and register reads, more than two partitions, the 16-cycle
 tile reset (two cycles here) or the epoch wrap from 255, which needs more
-commits than the depth allows. No induction proof was attempted, so every
+commits than the depth allows. The harness keeps every power acknowledge low
+during reset, so the hold in reset of a tile whose acknowledge is still high
+after array reset is tested only in simulation. No induction proof was attempted, so every
 result holds only for traces up to the stated depth.
