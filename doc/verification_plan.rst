@@ -236,59 +236,59 @@ built.
      - Random fixed-point, multiply and multiply-add micro-ops at SEW 16 to
        64 with masks, ``vstart``, ``vl`` and scalar operands (two seeds each)
      - exists
-   * - top
+   * - top, top2x2
      - ``axil_regs``
      - Register map, reset values, W1C, SLVERR ranges
      - exists
-   * - top
+   * - top2x2
      - ``vec_int_arith``, ``vec_widen_narrow``, ``vec_compare_mask``,
        ``vec_mul_mac``, ``vec_divide``, ``vec_fixed_point``,
        ``vec_permute_reduce``, ``vec_loadstore``
      - One vector instruction class at every legal SEW and LMUL, masked and
        unmasked, with tails, compared with Spike (section 7)
-     - exists, fails until the vector unit passes
-   * - top
-     - ``vec_random_1`` to ``vec_random_3``
+     - exists
+   * - top2x2
+     - ``vec_random_1`` to ``vec_random_6``
      - Random vector programs from ``dv/bin/gen_random_vector``, compared with
        Spike
-     - exists, fails until the vector unit passes
-   * - top
+     - exists
+   * - top2x2
      - ``vlsu_pmp_inner_entry``, ``vlsu_pmp_na4_lmul8``
      - A no-access NAPOT guard inside the range of a U-mode ``vlse32`` and an
        NA4 entry inside an LMUL 8 unit-stride load, precise fault
-     - exists, fails until the vector unit passes
-   * - top
+     - exists
+   * - top2x2
      - ``top_vec_eew_reinterpret``
      - A register written at e8 and read at e32 and e64, partial write at
        another width
-     - exists, fails until the vector unit passes
-   * - top
+     - exists
+   * - top2x2
      - ``top_vec_store_after_load``, ``top_vec_scalar_order``,
        ``top_vec_order_tiles``
      - Order of vector and scalar accesses to one address on the TCM and in
        shared memory, the last with a second tile writing the word
-     - exists, fails until the vector unit passes
-   * - top
+     - exists
+   * - top, top2x2
      - ``main_path``
      - A program on every tile through NI, mesh, banks and AXI, compared with Spike
      - exists
-   * - top
+   * - top2x2
      - ``isa_alu``, ``isa_branch``, ``isa_loadstore``, ``isa_muldiv``, ``isa_amo``, ``isa_csr``, ``isa_traps``
      - Directed ISA programs on one tile, compared with Spike
      - exists
-   * - top
+   * - top2x2
      - ``random_isa``
      - Random ISA program on one tile, compared with Spike
      - exists
-   * - top
+   * - top, top2x2
      - ``lrsc_contention``
      - LR/SC and AMO contention from all tiles on few words
      - exists
-   * - top
+   * - top2x2
      - ``window_fault``, ``window_fault_self``
      - Access faults outside the partition's windows
      - exists
-   * - top
+   * - top2x2
      - ``dram_errors``
      - AXI error responses on DRAM accesses
      - exists
@@ -300,19 +300,19 @@ built.
      - ``latency_far_bank``
      - Unloaded 64-byte read from the farthest bank
      - exists
-   * - top2x2
+   * - top, top2x2
      - ``axil_regs``, ``main_path``, ``lrsc_contention``
      - The same tests on the 2x2 build
      - exists
-   * - top
+   * - top2x2
      - ``isa_pmp``
      - PMP modes, TOR bounds, priority, locked entries in M mode, compared with Spike
      - exists
-   * - top
+   * - top2x2
      - ``isa_icache``
      - Refills per line under LRU and ``fence.i`` after rewritten code
      - exists
-   * - top
+   * - top2x2
      - ``isa_interrupts``
      - Timer, software and bus-error interrupts, ``wfi``, self-checking
      - exists
@@ -323,106 +323,146 @@ built.
    * - top
      - ``tile_reset``
      - One tile reset in mid-traffic of the others
-     - exists, fails until the commit sequence is built
-   * - top
+     - exists
+   * - top, top2x2
      - ``review_stale_sc``, ``review_stale_sc_tiles``
      - An SC after a cancelling SC to another bank fails
      - exists
-   * - top
+   * - top2x2
      - ``review_fetch_stale``
      - No stale code after ``fence.i``
      - exists
-   * - top
+   * - top2x2
      - ``review_pmp_inner``
      - A PMP guard entry inside a larger region faults a scalar load
      - exists
    * - top
      - ``review_dram_backpressure``
      - Shared-memory reads progress while the AXI port stalls
-     - exists, needs a testbench stall feature
-   * - top
+     - exists
+   * - top, top2x2
      - ``top_move_one``, ``top_move_four``
      - One and four running tiles move from P1 to P0 and back while every
        other tile runs self-checking traffic. The longest gap between
        scalar responses of each unaffected tile during the commit stays
        within 32 cycles of its gap in the 3,000 cycles before it
      - exists
-   * - top
+   * - top2x2
      - ``top_bank_change``
      - P0 shrinks to two banks and takes them back in another order under
        traffic, the other partitions checked for stalls
      - exists
-   * - top
+   * - top2x2
      - ``top_clock_gate``, ``top_power_gate``
      - Clock gate and wake of a running tile, which then resumes. Power
        gate and power-up, after which the tile is halted, ``RESUME`` has no
        effect and a ``START`` runs it again with its TCM treated as lost
      - exists
-   * - top
+   * - top2x2
      - ``top_drain_timeout``, ``top_host_abort``
      - A tile holds DRAM writes in an AXI stall. The move ends with
        ``DRAIN_TIMEOUT`` (timeout 200) or ``ABORTED`` (host ``ABORT``), the
        old table reads back through ``SHADOW_LOAD``, an idle ``ABORT`` does
        nothing and the same move then succeeds
      - exists
-   * - top
+   * - top2x2, partctrl
      - ``partctrl_pwrup_timeout``
      - Wake of a power-gated tile with its acknowledge withheld, together
        with a bank change of P0. ``PWR_TIMEOUT``, no tile quiesced, the
        request raised again, the old table in force
      - exists
-   * - top
+   * - top2x2
      - ``top_commit_invalid``
      - One commit per validation rule, each ``INVALID`` with the epoch and
        every sideband unchanged
      - exists
-   * - top
+   * - top2x2
      - ``top_commit_busy``
      - Two ``COMMIT`` writes and refused shadow writes while a slow drain
        runs. The running commit takes effect, then one ``BUSY`` result
      - exists
-   * - top
+   * - top2x2
      - ``top_tile_reset_traffic``
      - Reset of a running tile under traffic, a ``STATUS`` read in the first
        cycle after its reset ends, and a restart
      - exists
-   * - top
+   * - top2x2
      - ``top_reset_mid_commit``
      - Array reset while a commit waits in its drain, reads in the first
        cycle after the reset ends, then a new layout and commit
      - exists
-   * - top
+   * - top2x2
      - ``top_reconfig_random``
      - Twelve random tables per seed, about one in three made invalid,
        with moves, bank changes, gating, wakes and resets under traffic
        (two seeds)
      - exists
-   * - top
+   * - top2x2
      - ``sync_barrier_sizes``
      - Barriers in partitions of one, two, four and eight tiles, with the
        generation counted by every tile
      - exists
-   * - top
+   * - top2x2
      - ``sync_mbox``, ``sync_mbox_backpressure``
      - Mailboxes between tiles and with the host. Back-to-back sends to a
        mailbox holding six words with a slow receiver while another
        partition runs barriers, with no word lost and no barrier stalled
      - exists
-   * - top
+   * - top2x2
      - ``sync_cross_partition``
      - Barrier 0 and mailbox 0 of three partitions side by side, and every
        access the unit answers with an error
      - exists
-   * - top
+   * - top2x2
      - ``sync_random``
      - Random layouts with barriers, mailbox pairs and host words (two
        seeds)
      - exists
-   * - top
+   * - top2x2
      - ``partctrl_join_barrier``, ``partctrl_drain_barrier``,
        ``top_reset_parked``, ``partctrl_leave_race``,
        ``top_drain_timeout_barrier``
      - Barriers across commits (section 5 and the design review)
+     - exists
+   * - top2x2
+     - ``vec_fxp_tail_mask``, ``vec_fxp_csr``, ``vec_q15_fir``
+     - Every fixed-point instruction at every legal SEW and LMUL with masks
+       and tails, ``vxrm``, ``vxsat`` and ``vcsr`` accesses, and a Q15 filter
+       with ``vsmul`` and ``vnclip``, compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_vstart``, ``top_vec_v0_two_layouts``
+     - Loads and stores from a nonzero ``vstart`` at every SEW and LMUL and
+       the illegal-instruction trap of arithmetic from a nonzero ``vstart``;
+       a masked load and store that also use v0 as data
+     - exists
+   * - top2x2
+     - ``isa_pmp_napot``, ``dram_fetch_error_once``
+     - NAPOT regions from 8 B to 64 KiB at aligned and misaligned bases; an
+       instruction fetch that fails once and succeeds when retried
+     - exists
+   * - top2x2
+     - ``dma_basic``, ``dma_concurrent``, ``dma_bounds``, ``dma_axi_error``,
+       ``dma_backpressure``, ``dma_commit_other``
+     - Every channel both ways, four channels with tile traffic to the same
+       banks and DRAM, bounds errors, AXI errors in mid-burst, AXI
+       backpressure, and a commit of another partition while a channel runs
+     - exists
+   * - top2x2
+     - ``axil_map_random``
+     - Random accesses over the whole AXI4-Lite map against a register model
+     - exists
+   * - vlsu
+     - ``vlsu_random``, ``vlsu_bus_err``, ``vlsu_outstanding``,
+       ``vlsu_tcm_stream``, ``vlsu_mask_tail``
+     - The load-store unit with the TCM and an NI model: random commands with
+       backpressure, error responses, 16 remote requests outstanding, a
+       stream of FIR loads, mask loads with tails
+     - exists
+   * - partctrl
+     - ``partctrl_move`` and the other unit tests of the Julier-VPU
+       Partitioning and Reconfiguration chapter, section 10
+     - The commit sequence in the unit testbench
      - exists
    * - top
      - ``icache_move``
