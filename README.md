@@ -118,7 +118,7 @@ The figures below were measured by the make target named with each.
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | not measured | |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run on an 8-core machine | aim 30 minutes | see below | `.ci/run` |
+| CI run on an 8-core machine | aim 30 minutes | 61 minutes: lint, elab, formal and test side by side 33 minutes, mutants 28 minutes, 15 of them on one mutant that reached the wall-clock limit before its cycle watchdog (watchdog tightened since) | `.ci/run` |
 
 ## 5 Known issues
 
@@ -210,6 +210,9 @@ Targets and budgets missed or not measured:
   of its own), the tile by 1,159 ps on a path through five units in one
   cycle (sequencer scoreboard to the instruction cache), and node 0 by
   172 ps from `rst_ni` to the bank macros' write enables.
+- CI takes about an hour on an 8-core machine against the half hour the
+  requirements aim at. The 4x4 testbench alone compiles for about ten
+  minutes, and `smem_bw_uniform` runs into the runner's 900 s limit.
 - The full 4x4 array has no synthesis result. It was run in levels (tile
   with empty lanes, node with empty tile); the array level with empty nodes
   was stopped after 29 minutes and 3.7 GiB inside elaboration. No block has
@@ -220,10 +223,12 @@ Verification gaps:
 - Coverage (`make coverage`) and the gate-level reset check of the
   synthesized netlist in Icarus have not been run.
 - 30 mutant rows are in the table. Two survivors (one in the stop, one in
-  the NI) are waived in `dv/mutants/waivers.tsv` with their reasons. The
-  core's row 19 survives and is owed a test (`dram_fetch_error_once`,
-  above). A row whose line moved is applied at the nearest line with the
-  same text.
+  the NI) are waived in `dv/mutants/waivers.tsv` with their reasons. Two
+  more survive and are listed in `dv/mutants/known_survivors.tsv`: the
+  core's row 19 is owed a test (`dram_fetch_error_once`, above), and the
+  sequencer's row 26 (a pending relayout dropped from the empty term) is
+  argued equivalent from the design but not proved with eqy. A row whose
+  line moved is applied at the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The progress task took
   662 s of its 1,800 s beside the test builds. The proof keeps every power
