@@ -6,7 +6,7 @@ BUILD     ?= build
 BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
 
-.PHONY: all lint test elab formal model mutants synth pnr clean
+.PHONY: all lint test coverage elab formal model mutants synth pnr clean
 
 all: lint elab test
 
@@ -35,6 +35,12 @@ elab:
 # ----------------------------------------------------------------------------
 test:
 	dv/bin/run_tests --build $(BUILD)/sim $(TEST_ARGS)
+
+# ----------------------------------------------------------------------------
+# Coverage of the tests that passed in the last make test
+# ----------------------------------------------------------------------------
+coverage:
+	dv/bin/coverage_report $(BUILD)/sim $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # SymbiYosys proofs at small sizes

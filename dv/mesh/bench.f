@@ -17,3 +17,4 @@ dv/mesh/tb_ep_sink.sv
 dv/mesh/tb_mesh_array.sv
 dv/mesh/tb_mesh.sv
 --top-module tb_mesh
+-f dv/coverage/coverage.f

@@ -3,3 +3,4 @@
 -f dv/checkers/partctrl_chk.f
 dv/partctrl/tb_partctrl.sv
 --top-module tb_partctrl
+-f dv/coverage/coverage.f

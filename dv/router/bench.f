@@ -11,3 +11,4 @@ dv/router/tb_link_src.sv
 dv/router/tb_link_sink.sv
 dv/router/tb_router.sv
 --top-module tb_router
+-f dv/coverage/coverage.f

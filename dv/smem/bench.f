@@ -6,3 +6,4 @@ dv/checkers/jv_fifo_chk.sv
 dv/smem/tb_smem_pkg.sv
 dv/smem/tb_smem.sv
 --top-module tb_smem
+-f dv/coverage/coverage.f

@@ -10,3 +10,4 @@ dv/top/tb_array.sv
 -GMESH_COLS=2
 -GMESH_ROWS=2
 --top-module tb_array
+-f dv/coverage/coverage.f

@@ -9,3 +9,4 @@ dv/checkers/jv_vlane_chk.sv
 dv/vlane/tb_vlane_model_pkg.sv
 dv/vlane/tb_vlane.sv
 --top-module tb_vlane
+-f dv/coverage/coverage.f

@@ -4,3 +4,4 @@ rtl/core/jv_pmp_check.sv
 -f dv/checkers/vlsu_chk.f
 dv/vlsu/tb_vlsu.sv
 --top-module tb_vlsu
+-f dv/coverage/coverage.f

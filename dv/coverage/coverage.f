@@ -1,0 +1,3 @@
+--coverage-line
+--coverage-user
+dv/coverage/coverage.vlt
