@@ -33,3 +33,13 @@ if {[llength $eject_inputs] > 0} {
   set eject_inputs [delete_from_list $eject_inputs [all_outputs]]
   set_input_delay -max $eject_delay -clock core_clk $eject_inputs
 }
+
+# ============================================================================
+# Exception: position straps
+# ============================================================================
+# The node straps are tied to constants at the array top, so no path starts
+# at them. A node or a router synthesized alone sees them as plain inputs.
+set strap_inputs [get_ports -quiet {x_i* y_i* node_i*}]
+if {[llength $strap_inputs] > 0} {
+  set_false_path -from $strap_inputs
+}

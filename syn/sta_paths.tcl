@@ -3,7 +3,8 @@
 # ============================================================================
 # Run as: TOP=jv_vlsu RESULTS=<flow results folder> sta -exit syn/sta_paths.tcl
 # FROM lists port patterns whose worst path is reported twice, under the
-# constraint file and again with the 1,000 ps input budget of a port.
+# constraint file and again with the 1,000 ps input budget of a port. PATHS
+# gives the number of worst endpoints listed whatever their slack.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -26,6 +27,15 @@ report_wns
 report_tns
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -format end -slack_max 0
+
+# ============================================================================
+# Worst endpoints
+# ============================================================================
+if {[info exists ::env(PATHS)] && $::env(PATHS) ne ""} {
+  report_checks -path_delay max -group_path_count $::env(PATHS) -endpoint_path_count 1 \
+    -format end
+  report_checks -path_delay max -path_group core_clk -digits 0
+}
 
 # ============================================================================
 # Paths from selected ports

@@ -3,11 +3,11 @@
 // ============================================================================
 
 module jv_mesh_stop_chk #(
-    parameter  int unsigned NODE = 0,
     localparam int unsigned N_VC = jv_pkg::N_VC
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
+    input logic [jv_pkg::NODE_W-1:0] node_i,
     input logic                 tile_rst_i,
     input logic                 tile_iso_i,
     input logic [1:0]           rsp_out_valid,
@@ -22,12 +22,12 @@ module jv_mesh_stop_chk #(
   // Slot 0 of each side is the tile
   a_no_flit_to_off_tile :
   assert property ((tile_iso_i || tile_rst_i) |-> !rsp_out_valid[0])
-  else $error("stop %0d: flit sent toward an isolated or reset tile", NODE);
+  else $error("stop %0d: flit sent toward an isolated or reset tile", node_i);
 
   a_no_credit_to_off_tile :
   assert property ((tile_iso_i || tile_rst_i) |-> (req_in_credit[0] == '0))
-  else $error("stop %0d: credit given to an isolated or reset tile", NODE);
+  else $error("stop %0d: credit given to an isolated or reset tile", node_i);
 
 endmodule
 
-bind jv_mesh_stop jv_mesh_stop_chk #(.NODE(NODE)) u_mesh_stop_chk (.*);
+bind jv_mesh_stop jv_mesh_stop_chk u_mesh_stop_chk (.*);

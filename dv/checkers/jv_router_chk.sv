@@ -5,16 +5,18 @@
 module jv_router_chk
   import jv_router_pkg::*;
 #(
-    parameter  int unsigned MESH_COLS = 4,
-    parameter  int unsigned MESH_ROWS = 4,
-    parameter  int unsigned X         = 0,
-    parameter  int unsigned Y         = 0,
-    parameter  int unsigned PAYLOAD_W = jv_pkg::REQ_PL_W,
+    parameter  int unsigned        MESH_COLS = 4,
+    parameter  int unsigned        MESH_ROWS = 4,
+    parameter  logic [N_PORTS-1:0] PORT_EN   = PORTS_ALL,
+    parameter  int unsigned        PAYLOAD_W = jv_pkg::REQ_PL_W,
     localparam int unsigned N_VC      = jv_pkg::N_VC,
     localparam int unsigned CREDIT_W  = $clog2(jv_pkg::VC_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic [jv_pkg::COORD_W-1:0] x_i,
+    input logic [jv_pkg::COORD_W-1:0] y_i,
 
     input logic          [N_PORTS-1:0]           in_valid,
     input logic          [N_PORTS-1:0]           in_vc,
@@ -50,15 +52,29 @@ module jv_router_chk
 
   localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
   localparam int unsigned N_NODES = MESH_COLS * MESH_ROWS;
-  localparam logic [N_PORTS-1:0] PORT_EN = port_enable(MESH_COLS, MESH_ROWS, X, Y);
-  localparam logic [jv_pkg::MAX_NODES-1:0][PORT_W-1:0] ROUTE = route_table(
-      MESH_COLS, MESH_ROWS, X, Y
-  );
+
+  // Position from the straps. The route model is the elaboration-time
+  // function of the router package, evaluated at run time.
+  int unsigned X;
+  int unsigned Y;
+  logic [N_PORTS-1:0] neighbour;
+
+  assign X         = int'(x_i);
+  assign Y         = int'(y_i);
+  assign neighbour = port_enable(MESH_COLS, MESH_ROWS, X, Y);
 
   default clocking cb @(posedge clk_i);
   endclocking
 
   default disable iff (!rst_ni);
+
+  a_straps_in_mesh :
+  assert property ((X < MESH_COLS) && (Y < MESH_ROWS))
+  else $error("router(%0d,%0d): position outside the mesh", X, Y);
+
+  a_ports_cover_neighbours :
+  assert property ((neighbour & ~PORT_EN) == '0)
+  else $error("router(%0d,%0d): a port with a neighbour is not built", X, Y);
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_port
     if (PORT_EN[port]) begin : g_on
@@ -102,7 +118,13 @@ module jv_router_chk
       // ======================================================================
       logic [PORT_W-1:0] in_route;
 
-      assign in_route = ROUTE[in_dst[port].node];
+      assign in_route = (32'(in_dst[port].node) < N_NODES)
+                      ? xy_route(MESH_COLS, X, Y, 32'(in_dst[port].node)) : PORT_LOCAL;
+
+      // A port built at the mesh edge must stay silent
+      a_no_exit :
+      assert property (!neighbour[port] |-> !out_valid[port] && !in_valid[port])
+      else $error("router(%0d,%0d): traffic on edge port %0d", X, Y, port);
 
       a_dst_in_mesh :
       assert property (in_valid[port] && in_head[port] |-> (32'(in_dst[port].node) < N_NODES))
@@ -128,7 +150,8 @@ module jv_router_chk
       // ======================================================================
       for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
         a_count_bound :
-        assert property (credit_cnt_q[port][vc] <= CREDIT_W'(VC_DEPTH))
+        assert property (
+          credit_cnt_q[port][vc] <= CREDIT_W'((port == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH))
         else $error("router(%0d,%0d): credit count above VC_DEPTH", X, Y);
 
         a_no_credit_no_grant :
@@ -255,9 +278,9 @@ module jv_router_chk
 
       if (PORT_EN[port]) begin : g_on
         a_buffer_bound :
-        assert property (model_cnt_q[port][vc] <= VC_DEPTH)
-        else $error("router(%0d,%0d): input %0d VC %0d holds more than VC_DEPTH flits", X, Y, port,
-                    vc);
+        assert property (model_cnt_q[port][vc] <= LINK_DEPTH)
+        else $error("router(%0d,%0d): input %0d VC %0d holds more than LINK_DEPTH flits", X, Y,
+                    port, vc);
 
         a_buffer_matches :
         assert property (cand_valid[port][vc] == ((model_cnt_q[port][vc] != 0) || hit[port][vc]))
@@ -379,7 +402,6 @@ endmodule
 bind jv_router jv_router_chk #(
     .MESH_COLS(MESH_COLS),
     .MESH_ROWS(MESH_ROWS),
-    .X        (X),
-    .Y        (Y),
+    .PORT_EN  (PORT_EN),
     .PAYLOAD_W(PAYLOAD_W)
 ) u_router_chk (.*);

@@ -5,12 +5,12 @@
 module jv_stop_eject_chk #(
     parameter  int unsigned            N_EP     = 2,
     parameter  logic        [N_EP-1:0] EP_EN    = '1,
-    parameter  int unsigned            NODE     = 0,
     localparam int unsigned            N_VC     = jv_pkg::N_VC,
     localparam int unsigned            CREDIT_W = $clog2(jv_pkg::VC_DEPTH + 1)
 ) (
     input logic                                             clk_i,
     input logic                                             rst_ni,
+    input logic          [jv_pkg::NODE_W-1:0]               node_i,
     input logic                                             link_valid_i,
     input logic                                             link_vc_i,
     input logic                                             link_head_i,
@@ -46,7 +46,7 @@ module jv_stop_eject_chk #(
   ) u_link (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .node_i  (NODE),
+      .node_i  (int'(node_i)),
       .slot_i  (-1),
       .reload_i(1'b0),
       .valid   (link_valid_i),
@@ -60,7 +60,7 @@ module jv_stop_eject_chk #(
   // Every flit is for an endpoint present at this node
   a_no_drop :
   assert property (drop == '0)
-  else $error("stop %0d: flit for %0d/%0d discarded", NODE, link_dst_i.node, link_dst_i.ep);
+  else $error("stop %0d: flit for %0d/%0d discarded", node_i, link_dst_i.node, link_dst_i.ep);
 
   // ==========================================================================
   // Endpoint side
@@ -72,7 +72,7 @@ module jv_stop_eject_chk #(
       ) u_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .node_i  (NODE),
+          .node_i  (int'(node_i)),
           .slot_i  (ep),
           .reload_i(ep_reset_i[ep]),
           .valid   (ep_valid_o[ep]),
@@ -96,26 +96,26 @@ module jv_stop_eject_chk #(
 
         a_buffer_bound :
         assert property (occupancy_q[vc] <= VC_DEPTH)
-        else $error("stop %0d endpoint %0d: VC %0d buffer overflow", NODE, ep, vc);
+        else $error("stop %0d endpoint %0d: VC %0d buffer overflow", node_i, ep, vc);
 
         a_count_bound :
         assert property (credit_cnt_q[ep][vc] <= CREDIT_W'(VC_DEPTH))
-        else $error("stop %0d endpoint %0d: credit count above VC_DEPTH", NODE, ep);
+        else $error("stop %0d endpoint %0d: credit count above VC_DEPTH", node_i, ep);
       end
 
       // Nothing is sent to an endpoint that is off, and nothing is addressed
       // to it by the network
       a_nothing_sent_off :
       assert property (ep_off_i[ep] |-> !ep_valid_o[ep])
-      else $error("stop %0d: flit sent to endpoint %0d while off", NODE, ep);
+      else $error("stop %0d: flit sent to endpoint %0d while off", node_i, ep);
 
       a_nothing_arrives_off :
       assert property (ep_off_i[ep] |-> (hit[ep] == '0))
-      else $error("stop %0d: flit addressed to endpoint %0d while off", NODE, ep);
+      else $error("stop %0d: flit addressed to endpoint %0d while off", node_i, ep);
     end else begin : g_off
       a_absent_quiet :
       assert property (!ep_valid_o[ep] && (ep_credit_i[ep] == '0))
-      else $error("stop %0d: absent endpoint %0d active", NODE, ep);
+      else $error("stop %0d: absent endpoint %0d active", node_i, ep);
     end
   end
 
@@ -123,6 +123,5 @@ endmodule
 
 bind jv_stop_eject jv_stop_eject_chk #(
     .N_EP (N_EP),
-    .EP_EN(EP_EN),
-    .NODE (NODE)
+    .EP_EN(EP_EN)
 ) u_stop_eject_chk (.*);

@@ -5,6 +5,7 @@
 module jv_stop_inject_chk #(
     parameter  int unsigned            N_EP     = 2,
     parameter  logic        [N_EP-1:0] EP_EN    = '1,
+    parameter  logic [N_EP-1:0][jv_pkg::N_VC-1:0] VC_EN = '1,
     localparam int unsigned            N_VC     = jv_pkg::N_VC,
     localparam int unsigned            EP_W     = (N_EP > 1) ? $clog2(N_EP) : 1,
     localparam int unsigned            CREDIT_W = $clog2(jv_pkg::VC_DEPTH + 1)
@@ -96,6 +97,12 @@ module jv_stop_inject_chk #(
           .credit  (ep_credit_o[ep])
       );
 
+      // An endpoint sends only on the VCs that have a buffer
+      a_vc_built :
+      assert property (ep_valid_i[ep] && !ep_off_i[ep] |-> VC_EN[ep][ep_vc_i[ep]])
+      else $error("stop injection endpoint %0d: flit on VC %0d, which has no buffer", ep,
+                  ep_vc_i[ep]);
+
       // Occupancy of the endpoint buffers
       int occupancy_q[N_VC];
 
@@ -138,5 +145,6 @@ endmodule
 
 bind jv_stop_inject jv_stop_inject_chk #(
     .N_EP (N_EP),
-    .EP_EN(EP_EN)
+    .EP_EN(EP_EN),
+    .VC_EN(VC_EN)
 ) u_stop_inject_chk (.*);

@@ -73,6 +73,9 @@ module tb_ep_src
         active = 1'b1;
         cur_dst = (cmd_dst[NET][id_i] >= 0) ? cmd_dst[NET][id_i] :
             $urandom_range(dest_count(NET, NODES) - 1);
+        while (!pair_exists(NET, id_i, cur_dst, NODES)) begin
+          cur_dst = $urandom_range(dest_count(NET, NODES) - 1);
+        end
         cur_dest = dest_of(NET, cur_dst, NODES);
         if (NET == NET_REQ) begin
           cur_vc = int'(jv_pkg::req_vc(cur_dest));

@@ -57,15 +57,22 @@ module tb_mesh_array
     localparam int unsigned Y = node / COLS;
     localparam int unsigned BASE = node * N_PORTS;
 
+    // Router ports of the node classes: corners of the system port and the
+    // sync unit drop their edge ports, every other node keeps all five
+    localparam logic [N_PORTS-1:0] ROUTER_PORTS =
+        (node == 0)         ? PORTS_FIRST :
+        (node == NODES - 1) ? PORTS_LAST  : PORTS_ALL;
+
     jv_router #(
         .MESH_COLS(COLS),
         .MESH_ROWS(ROWS),
-        .X        (X),
-        .Y        (Y),
+        .PORT_EN  (ROUTER_PORTS),
         .PAYLOAD_W(REQ_W)
     ) u_req_router (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .x_i    (jv_pkg::COORD_W'(X)),
+        .y_i    (jv_pkg::COORD_W'(Y)),
         .local_i(req_in[BASE+PORT_LOCAL]),
         .local_o(req_out[BASE+PORT_LOCAL]),
         .north_i(req_in[BASE+PORT_NORTH]),
@@ -81,12 +88,13 @@ module tb_mesh_array
     jv_router #(
         .MESH_COLS(COLS),
         .MESH_ROWS(ROWS),
-        .X        (X),
-        .Y        (Y),
+        .PORT_EN  (ROUTER_PORTS),
         .PAYLOAD_W(RSP_W)
     ) u_rsp_router (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
+        .x_i    (jv_pkg::COORD_W'(X)),
+        .y_i    (jv_pkg::COORD_W'(Y)),
         .local_i(rsp_in[BASE+PORT_LOCAL]),
         .local_o(rsp_out[BASE+PORT_LOCAL]),
         .north_i(rsp_in[BASE+PORT_NORTH]),
@@ -132,12 +140,12 @@ module tb_mesh_array
     end
 
     jv_mesh_stop #(
-        .NODE    (node),
         .HAS_SYS (node == 0),
         .HAS_SYNC(node == NODES - 1)
     ) u_stop (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .node_i      (jv_pkg::NODE_W'(node)),
         .tile_rst_i  (tile_rst[node]),
         .tile_iso_i  (tile_iso[node]),
         .req_inject_o(req_in[BASE+PORT_LOCAL]),
@@ -394,6 +402,9 @@ module tb_mesh_array
         int     prior;
         int     distance;
         longint latency;
+        if (!pair_exists(net, s, d, NODES)) begin
+          continue;
+        end
         prior = received[net][s][d];
         cmd_dst[net][s] = d;
         cmd_len[net][s] = 1;

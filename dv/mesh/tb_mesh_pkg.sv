@@ -38,6 +38,12 @@ package tb_mesh_pkg;
     return dst;
   endfunction
 
+  // The system port sends requests to banks and the sync unit only, so the
+  // stop has no VC 1 buffer for it
+  function automatic bit pair_exists(int net, int src, int dst, int nodes);
+    return !((net == NET_REQ) && (src == nodes) && (dst == nodes));
+  endfunction
+
   function automatic int source_node(int id, int nodes);
     if (id < nodes) return id;
     if (id == nodes) return 0;

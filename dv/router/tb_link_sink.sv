@@ -24,7 +24,8 @@ module tb_link_sink
 );
 
   localparam int unsigned N_VC = jv_pkg::N_VC;
-  localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
+  // The local output feeds a stop, the others a router input
+  localparam int unsigned VC_DEPTH = (PORT == PORT_LOCAL) ? jv_pkg::VC_DEPTH : LINK_DEPTH;
 
   longint      cycle;
   longint      release_q        [   N_VC] [   $];

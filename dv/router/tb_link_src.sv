@@ -105,7 +105,7 @@ module tb_link_src
   always_comb begin
     credits_home_o = 1'b1;
     for (int v = 0; v < N_VC; v++) begin
-      if (credits[v] != jv_pkg::VC_DEPTH) begin
+      if (credits[v] != LINK_DEPTH) begin
         credits_home_o = 1'b0;
       end
     end
@@ -129,7 +129,7 @@ module tb_link_src
       started    <= 0;
       sent_flits <= 0;
       for (int v = 0; v < N_VC; v++) begin
-        credits[v] = jv_pkg::VC_DEPTH;
+        credits[v] = LINK_DEPTH;
         active[v]  = 1'b0;
         for (int o = 0; o < N_PORTS; o++) begin
           seq_next[v][o]     = 0;

@@ -57,12 +57,12 @@ module tb_router;
   jv_router #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
-      .X        (X),
-      .Y        (Y),
       .PAYLOAD_W(PAYLOAD_W)
   ) dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
+      .x_i    (jv_pkg::COORD_W'(X)),
+      .y_i    (jv_pkg::COORD_W'(Y)),
       .local_i(in_link[PORT_LOCAL]),
       .local_o(out_link[PORT_LOCAL]),
       .north_i(in_link[PORT_NORTH]),
@@ -191,7 +191,7 @@ module tb_router;
     $display("%s: %0d packets sent, %0d received", phase, sent, recv);
   endtask
 
-  // Credits back at VC_DEPTH on every link once traffic has drained
+  // Credits back at the buffer depth on every link once traffic has drained
   task automatic check_credits_home(string phase);
     for (int port = 0; port < N_PORTS; port++) begin
       while (sink_busy[port]) @(posedge clk);
@@ -199,7 +199,8 @@ module tb_router;
     repeat (4) @(posedge clk);
     for (int out = 0; out < N_PORTS; out++) begin
       for (int vc = 0; vc < N_VC; vc++) begin
-        if (dut.credit_cnt_q[out][vc] != 3'(jv_pkg::VC_DEPTH)) begin
+        if (dut.credit_cnt_q[out][vc] != 3'((out == PORT_LOCAL) ? jv_pkg::VC_DEPTH : LINK_DEPTH))
+        begin
           $fatal(1, "%s: output %0d VC %0d holds %0d credits after drain", phase, out, vc,
                  dut.credit_cnt_q[out][vc]);
         end
@@ -374,7 +375,7 @@ module tb_router;
           $fatal(1, "reset: source %0d idle in the first cycle after reset", port);
         end
       end
-      if (dut.credit_cnt_q[PORT_EAST][0] != 3'(jv_pkg::VC_DEPTH)) begin
+      if (dut.credit_cnt_q[PORT_EAST][0] != 3'(LINK_DEPTH)) begin
         $fatal(1, "reset: credits not reloaded");
       end
       wait_delivered();

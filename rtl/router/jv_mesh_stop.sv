@@ -3,12 +3,14 @@
 // ============================================================================
 
 module jv_mesh_stop #(
-    parameter int unsigned NODE     = 0,
-    parameter bit          HAS_SYS  = 1'b0,
-    parameter bit          HAS_SYNC = 1'b0
+    parameter bit HAS_SYS  = 1'b0,
+    parameter bit HAS_SYNC = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Node number strap
+    input logic [jv_pkg::NODE_W-1:0] node_i,
 
     // Tile domain state, level
     input logic tile_rst_i,
@@ -61,6 +63,12 @@ module jv_mesh_stop #(
   localparam logic [2:0] REQ_OUT_EN = {HAS_SYNC, HAS_SYS, 1'b1};
   localparam logic [1:0] RSP_OUT_EN = {HAS_SYS, 1'b1};
   localparam logic [2:0][1:0] REQ_OUT_ID = {EP_SYNC, EP_SYS, EP_BANK};
+
+  // Requests use VC 1 only toward the system port (jv_pkg::req_vc), so each
+  // request endpoint but the tile needs a buffer on one VC only. The system
+  // port sends requests only to banks.
+  localparam logic [1:0][N_VC-1:0] REQ_IN_VC_EN = {2'b01, 2'b11};
+  localparam logic [2:0][N_VC-1:0] REQ_OUT_VC_EN = {2'b01, 2'b10, 2'b01};
   localparam logic [1:0][1:0] RSP_OUT_ID = {EP_SYS, EP_TILE};
 
   // Tile domain off: nothing is sent to it and no credit is given to it
@@ -98,6 +106,7 @@ module jv_mesh_stop #(
   jv_stop_inject #(
       .N_EP     (2),
       .EP_EN    (REQ_IN_EN),
+      .VC_EN    (REQ_IN_VC_EN),
       .PAYLOAD_W(REQ_W)
   ) u_req_inject (
       .clk_i         (clk_i),
@@ -195,11 +204,12 @@ module jv_mesh_stop #(
       .N_EP     (3),
       .EP_EN    (REQ_OUT_EN),
       .EP_ID    (REQ_OUT_ID),
-      .NODE     (NODE),
+      .VC_EN    (REQ_OUT_VC_EN),
       .PAYLOAD_W(REQ_W)
   ) u_req_eject (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .node_i        (node_i),
       .link_valid_i  (req_eject_i.valid),
       .link_vc_i     (req_eject_i.vc),
       .link_head_i   (req_eject_i.head),
@@ -257,11 +267,11 @@ module jv_mesh_stop #(
       .N_EP     (2),
       .EP_EN    (RSP_OUT_EN),
       .EP_ID    (RSP_OUT_ID),
-      .NODE     (NODE),
       .PAYLOAD_W(RSP_W)
   ) u_rsp_eject (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .node_i        (node_i),
       .link_valid_i  (rsp_eject_i.valid),
       .link_vc_i     (rsp_eject_i.vc),
       .link_head_i   (rsp_eject_i.head),

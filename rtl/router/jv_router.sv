@@ -5,14 +5,17 @@
 module jv_router
   import jv_router_pkg::*;
 #(
-    parameter int unsigned MESH_COLS = 4,
-    parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned X         = 0,
-    parameter int unsigned Y         = 0,
-    parameter int unsigned PAYLOAD_W = jv_pkg::REQ_PL_W
+    parameter int unsigned               MESH_COLS = 4,
+    parameter int unsigned               MESH_ROWS = 4,
+    parameter logic        [N_PORTS-1:0] PORT_EN   = PORTS_ALL,
+    parameter int unsigned               PAYLOAD_W = jv_pkg::REQ_PL_W
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Position straps
+    input logic [jv_pkg::COORD_W-1:0] x_i,
+    input logic [jv_pkg::COORD_W-1:0] y_i,
 
     jv_link_if.rx local_i,
     jv_link_if.tx local_o,
@@ -29,8 +32,6 @@ module jv_router
   localparam int unsigned N_VC = jv_pkg::N_VC;
   localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
   localparam int unsigned CREDIT_W = $clog2(VC_DEPTH + 1);
-
-  localparam logic [N_PORTS-1:0] PORT_EN = port_enable(MESH_COLS, MESH_ROWS, X, Y);
 
   // ==========================================================================
   // Link signals by port
@@ -155,12 +156,12 @@ module jv_router
       jv_router_input #(
           .MESH_COLS(MESH_COLS),
           .MESH_ROWS(MESH_ROWS),
-          .X        (X),
-          .Y        (Y),
           .PAYLOAD_W(PAYLOAD_W)
       ) u_input (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
+          .x_i             (x_i),
+          .y_i             (y_i),
           .link_valid_i    (in_valid[port]),
           .link_vc_i       (in_vc[port]),
           .link_head_i     (in_head[port]),
@@ -201,6 +202,8 @@ module jv_router
   // ==========================================================================
   // Downstream credits and output VC ownership
   // ==========================================================================
+  // The local output feeds the stop's ejection buffers, the others a router
+  // input.
   // A head claims its output VC and the tail releases it, so flits of two
   // packets never interleave on one VC of a link.
   logic [N_PORTS-1:0][N_VC-1:0][CREDIT_W-1:0] credit_cnt_q;
@@ -212,11 +215,13 @@ module jv_router
   for (genvar out = 0; out < N_PORTS; out++) begin : g_out_vc
     for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
       if (PORT_EN[out]) begin : g_on
+        localparam int unsigned DOWN_DEPTH = (out == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH;
+
         assign credit_ok[out][vc] = (credit_cnt_q[out][vc] != '0) || out_credit[out][vc];
 
         always_ff @(posedge clk_i) begin
           if (!rst_ni) begin
-            credit_cnt_q[out][vc] <= CREDIT_W'(VC_DEPTH);
+            credit_cnt_q[out][vc] <= CREDIT_W'(DOWN_DEPTH);
           end else if (out_credit[out][vc] != consume[out][vc]) begin
             credit_cnt_q[out][vc] <= consume[out][vc] ? credit_cnt_q[out][vc] - 1'b1
                                                       : credit_cnt_q[out][vc] + 1'b1;
@@ -383,14 +388,14 @@ module jv_router
         end
       end
 
+      // Loaded in every cycle without an enable, because a receiver reads
+      // the fields only while valid is asserted
       always_ff @(posedge clk_i) begin
-        if (xbar_valid_q[out]) begin
-          vc_q      <= xbar_vc_q[out];
-          head_q    <= switch_head[xbar_in_q[out]];
-          tail_q    <= switch_tail[xbar_in_q[out]];
-          dst_q     <= switch_dst[xbar_in_q[out]];
-          payload_q <= switch_payload[xbar_in_q[out]];
-        end
+        vc_q      <= xbar_vc_q[out];
+        head_q    <= switch_head[xbar_in_q[out]];
+        tail_q    <= switch_tail[xbar_in_q[out]];
+        dst_q     <= switch_dst[xbar_in_q[out]];
+        payload_q <= switch_payload[xbar_in_q[out]];
       end
 
       assign out_valid[out]   = valid_q;

@@ -20,6 +20,16 @@ package jv_router_pkg;
   } port_e;
 
   // ==========================================================================
+  // Router link buffers
+  // ==========================================================================
+  // Flits a router input holds per VC, and so the credits of every sender
+  // into a router input. A credit taken at the grant comes back three cycles
+  // later (switch, link, grant and credit at the next router) and can be
+  // spent in the cycle it arrives, so three keep a VC at one flit per cycle.
+  // The router's local output feeds the stop, which keeps jv_pkg::VC_DEPTH.
+  localparam int unsigned LINK_DEPTH = 3;
+
+  // ==========================================================================
   // Elaboration-time helpers
   // ==========================================================================
   // Output port of dimension-order routing, X first, at router (x, y)
@@ -58,6 +68,54 @@ package jv_router_pkg;
     end
     return table_out;
   endfunction
+
+  // ==========================================================================
+  // Run-time route from coordinate straps
+  // ==========================================================================
+  // Column, row and presence of every node id, so a router with its own
+  // coordinates on input pins needs no divider
+  typedef struct packed {
+    logic                       in_mesh;
+    logic [jv_pkg::COORD_W-1:0] x;
+    logic [jv_pkg::COORD_W-1:0] y;
+  } place_t;
+
+  function automatic place_t [jv_pkg::MAX_NODES-1:0] place_table(int unsigned cols,
+                                                                 int unsigned rows);
+    place_t [jv_pkg::MAX_NODES-1:0] table_out;
+    for (int unsigned node = 0; node < jv_pkg::MAX_NODES; node++) begin
+      table_out[node].in_mesh = (node < cols * rows);
+      table_out[node].x       = jv_pkg::COORD_W'(node % cols);
+      table_out[node].y       = jv_pkg::COORD_W'(node / cols);
+    end
+    return table_out;
+  endfunction
+
+  // Same decision as xy_route, on signals
+  function automatic port_e xy_port(place_t dst, logic [jv_pkg::COORD_W-1:0] x,
+                                    logic [jv_pkg::COORD_W-1:0] y);
+    if (!dst.in_mesh) begin
+      return PORT_LOCAL;
+    end
+    if (dst.x > x) begin
+      return PORT_EAST;
+    end
+    if (dst.x < x) begin
+      return PORT_WEST;
+    end
+    if (dst.y > y) begin
+      return PORT_SOUTH;
+    end
+    if (dst.y < y) begin
+      return PORT_NORTH;
+    end
+    return PORT_LOCAL;
+  endfunction
+
+  // Ports of the two corner node classes and of every other node
+  localparam logic [N_PORTS-1:0] PORTS_ALL = 5'b11111;
+  localparam logic [N_PORTS-1:0] PORTS_FIRST = 5'b01101;
+  localparam logic [N_PORTS-1:0] PORTS_LAST = 5'b10011;
 
   // Ports that have a neighbour
   function automatic logic [N_PORTS-1:0] port_enable(int unsigned cols, int unsigned rows,

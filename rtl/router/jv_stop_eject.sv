@@ -3,15 +3,18 @@
 // ============================================================================
 
 module jv_stop_eject #(
-    parameter  int unsigned                 N_EP      = 2,
-    parameter  logic        [N_EP-1:0]      EP_EN     = '1,
-    parameter  logic        [N_EP-1:0][1:0] EP_ID     = '0,
-    parameter  int unsigned                 NODE      = 0,
-    parameter  int unsigned                 PAYLOAD_W = jv_pkg::REQ_PL_W,
-    localparam int unsigned                 N_VC      = jv_pkg::N_VC
+    parameter  int unsigned                              N_EP      = 2,
+    parameter  logic        [N_EP-1:0]                   EP_EN     = '1,
+    parameter  logic        [N_EP-1:0][             1:0] EP_ID     = '0,
+    // VCs that get a buffer at each endpoint
+    parameter  logic        [N_EP-1:0][jv_pkg::N_VC-1:0] VC_EN     = '1,
+    parameter  int unsigned                              PAYLOAD_W = jv_pkg::REQ_PL_W,
+    localparam int unsigned                              N_VC      = jv_pkg::N_VC
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic [jv_pkg::NODE_W-1:0] node_i,
 
     // Router local output
     input  logic                          link_valid_i,
@@ -63,7 +66,7 @@ module jv_stop_eject #(
           payload: link_payload_i
       };
 
-  assign node_match = (link_dst_i.node == jv_pkg::NODE_W'(NODE));
+  assign node_match = (link_dst_i.node == node_i);
 
   // ==========================================================================
   // Endpoint buffers, bypassed when empty
@@ -83,42 +86,59 @@ module jv_stop_eject #(
         flit_t buffer_flit;
         logic  credit_ok;
 
-        assign hit[ep][vc] = link_valid_i && node_match && (link_vc_i == VC_ID) &&
+        if (VC_EN[ep][vc]) begin : g_on
+          assign hit[ep][vc] = link_valid_i && node_match && (link_vc_i == VC_ID) &&
                              (link_dst_i.ep == EP_ID[ep]);
 
-        // Credits guarantee space, so push_ready_o and count_o are not needed
-        /* verilator lint_off PINCONNECTEMPTY */
-        jv_fifo #(
-            .WIDTH(FLIT_W),
-            .DEPTH(VC_DEPTH)
-        ) u_buffer (
-            .clk_i       (clk_i),
-            .rst_ni      (rst_ni),
-            .push_valid_i(hit[ep][vc] && !(take[ep][vc] && !buffer_valid[vc])),
-            .push_ready_o(),
-            .push_data_i (link_flit),
-            .pop_valid_o (buffer_valid[vc]),
-            .pop_ready_i (take[ep][vc] && buffer_valid[vc]),
-            .pop_data_o  (buffer_flit),
-            .count_o     ()
-        );
-        /* verilator lint_on PINCONNECTEMPTY */
+          // Credits guarantee space, so push_ready_o and count_o are not needed
+          /* verilator lint_off PINCONNECTEMPTY */
+          jv_fifo #(
+              .WIDTH(FLIT_W),
+              .DEPTH(VC_DEPTH)
+          ) u_buffer (
+              .clk_i       (clk_i),
+              .rst_ni      (rst_ni),
+              .push_valid_i(hit[ep][vc] && !(take[ep][vc] && !buffer_valid[vc])),
+              .push_ready_o(),
+              .push_data_i (link_flit),
+              .pop_valid_o (buffer_valid[vc]),
+              .pop_ready_i (take[ep][vc] && buffer_valid[vc]),
+              .pop_data_o  (buffer_flit),
+              .count_o     ()
+          );
+          /* verilator lint_on PINCONNECTEMPTY */
 
-        assign cand[vc] = buffer_valid[vc] ? buffer_flit : link_flit;
-        assign cand_valid[vc] = buffer_valid[vc] || hit[ep][vc];
+          assign cand[vc] = buffer_valid[vc] ? buffer_flit : link_flit;
+          assign cand_valid[vc] = buffer_valid[vc] || hit[ep][vc];
 
-        // Endpoint credits, reloaded while the endpoint is in reset
-        assign credit_ok = (credit_cnt_q[ep][vc] != '0) || (ep_credit_i[ep][vc] && !ep_reset_i[ep]);
-        assign eligible[vc] = cand_valid[vc] && credit_ok && !ep_off_i[ep];
-        assign take[ep][vc] = send && (send_vc == VC_ID);
+          // Endpoint credits, reloaded while the endpoint is in reset
+          assign credit_ok = (credit_cnt_q[ep][vc] != '0) || (ep_credit_i[ep][vc] && !ep_reset_i[ep]);
+          assign eligible[vc] = cand_valid[vc] && credit_ok && !ep_off_i[ep];
+          assign take[ep][vc] = send && (send_vc == VC_ID);
 
-        always_ff @(posedge clk_i) begin
-          if (!rst_ni || ep_reset_i[ep]) begin
-            credit_cnt_q[ep][vc] <= CREDIT_W'(VC_DEPTH);
-          end else if (ep_credit_i[ep][vc] != take[ep][vc]) begin
-            credit_cnt_q[ep][vc] <= take[ep][vc] ? credit_cnt_q[ep][vc] - 1'b1
+          always_ff @(posedge clk_i) begin
+            if (!rst_ni || ep_reset_i[ep]) begin
+              credit_cnt_q[ep][vc] <= CREDIT_W'(VC_DEPTH);
+            end else if (ep_credit_i[ep][vc] != take[ep][vc]) begin
+              credit_cnt_q[ep][vc] <= take[ep][vc] ? credit_cnt_q[ep][vc] - 1'b1
                                                  : credit_cnt_q[ep][vc] + 1'b1;
+            end
           end
+        end else begin : g_off
+          // A flit on this VC is not steered here, so it is dropped
+          logic unused_vc;
+
+          assign hit[ep][vc] = 1'b0;
+          assign buffer_valid[vc] = 1'b0;
+          assign buffer_flit = '0;
+          assign credit_ok = 1'b0;
+          assign cand[vc] = '0;
+          assign cand_valid[vc] = 1'b0;
+          assign eligible[vc] = 1'b0;
+          assign take[ep][vc] = 1'b0;
+          assign credit_cnt_q[ep][vc] = '0;
+          assign unused_vc            = ^{buffer_flit, buffer_valid[vc], cand_valid[vc], credit_ok,
+                                          ep_credit_i[ep][vc], send_vc};
         end
       end
 

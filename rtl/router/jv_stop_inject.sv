@@ -3,11 +3,13 @@
 // ============================================================================
 
 module jv_stop_inject #(
-    parameter  int unsigned            N_EP      = 2,
-    parameter  logic        [N_EP-1:0] EP_EN     = '1,
-    parameter  int unsigned            PAYLOAD_W = jv_pkg::REQ_PL_W,
-    localparam int unsigned            N_VC      = jv_pkg::N_VC,
-    localparam int unsigned            EP_W      = (N_EP > 1) ? $clog2(N_EP) : 1
+    parameter  int unsigned                              N_EP      = 2,
+    parameter  logic        [N_EP-1:0]                   EP_EN     = '1,
+    // VCs that get a buffer at each endpoint
+    parameter  logic        [N_EP-1:0][jv_pkg::N_VC-1:0] VC_EN     = '1,
+    parameter  int unsigned                              PAYLOAD_W = jv_pkg::REQ_PL_W,
+    localparam int unsigned                              N_VC      = jv_pkg::N_VC,
+    localparam int unsigned                              EP_W      = (N_EP > 1) ? $clog2(N_EP) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -74,39 +76,53 @@ module jv_stop_inject #(
         logic  buffer_valid;
         flit_t buffer_flit;
 
-        assign hit = ep_valid_i[ep] && !ep_off_i[ep] && (ep_vc_i[ep] == VC_ID);
+        if (VC_EN[ep][vc]) begin : g_on
 
-        // Credits guarantee space, so push_ready_o and count_o are not needed
-        /* verilator lint_off PINCONNECTEMPTY */
-        jv_fifo #(
-            .WIDTH(FLIT_W),
-            .DEPTH(VC_DEPTH)
-        ) u_buffer (
-            .clk_i       (clk_i),
-            .rst_ni      (rst_ni),
-            .push_valid_i(hit && !(take[ep][vc] && !buffer_valid)),
-            .push_ready_o(),
-            .push_data_i (link_flit),
-            .pop_valid_o (buffer_valid),
-            .pop_ready_i (take[ep][vc]),
-            .pop_data_o  (buffer_flit),
-            .count_o     ()
-        );
-        /* verilator lint_on PINCONNECTEMPTY */
+          assign hit = ep_valid_i[ep] && !ep_off_i[ep] && (ep_vc_i[ep] == VC_ID);
 
-        assign cand[ep][vc]       = buffer_valid ? buffer_flit : link_flit;
-        assign cand_valid[ep][vc] = buffer_valid || hit;
+          // Credits guarantee space, so push_ready_o and count_o are not needed
+          /* verilator lint_off PINCONNECTEMPTY */
+          jv_fifo #(
+              .WIDTH(FLIT_W),
+              .DEPTH(VC_DEPTH)
+          ) u_buffer (
+              .clk_i       (clk_i),
+              .rst_ni      (rst_ni),
+              .push_valid_i(hit && !(take[ep][vc] && !buffer_valid)),
+              .push_ready_o(),
+              .push_data_i (link_flit),
+              .pop_valid_o (buffer_valid),
+              .pop_ready_i (take[ep][vc]),
+              .pop_data_o  (buffer_flit),
+              .count_o     ()
+          );
+          /* verilator lint_on PINCONNECTEMPTY */
 
-        // Credit return, held while the endpoint is off
-        always_ff @(posedge clk_i) begin
-          if (!rst_ni || ep_reset_i[ep]) begin
-            owed_q[ep][vc] <= '0;
-          end else if (take[ep][vc] != ep_credit_o[ep][vc]) begin
-            owed_q[ep][vc] <= take[ep][vc] ? owed_q[ep][vc] + 1'b1 : owed_q[ep][vc] - 1'b1;
+          assign cand[ep][vc]       = buffer_valid ? buffer_flit : link_flit;
+          assign cand_valid[ep][vc] = buffer_valid || hit;
+
+          // Credit return, held while the endpoint is off
+          always_ff @(posedge clk_i) begin
+            if (!rst_ni || ep_reset_i[ep]) begin
+              owed_q[ep][vc] <= '0;
+            end else if (take[ep][vc] != ep_credit_o[ep][vc]) begin
+              owed_q[ep][vc] <= take[ep][vc] ? owed_q[ep][vc] + 1'b1 : owed_q[ep][vc] - 1'b1;
+            end
           end
-        end
 
-        assign ep_credit_o[ep][vc] = (owed_q[ep][vc] != '0) && !ep_off_i[ep];
+          assign ep_credit_o[ep][vc] = (owed_q[ep][vc] != '0) && !ep_off_i[ep];
+        end else begin : g_off
+          logic unused_vc;
+
+          assign hit                 = 1'b0;
+          assign buffer_valid        = 1'b0;
+          assign buffer_flit         = '0;
+          assign unused_vc           = ^{hit, buffer_valid, buffer_flit, take[ep][vc]};
+          assign cand[ep][vc]        = '0;
+          assign cand_valid[ep][vc]  = 1'b0;
+          assign owed_q[ep][vc]      = '0;
+          assign ep_credit_o[ep][vc] = 1'b0;
+        end
       end
     end else begin : g_off
       logic unused_endpoint;
@@ -136,7 +152,7 @@ module jv_stop_inject #(
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        credit_cnt_q[vc] <= CREDIT_W'(VC_DEPTH);
+        credit_cnt_q[vc] <= CREDIT_W'(jv_router_pkg::LINK_DEPTH);
       end else if (link_credit_i[vc] != consume[vc]) begin
         credit_cnt_q[vc] <= consume[vc] ? credit_cnt_q[vc] - 1'b1 : credit_cnt_q[vc] + 1'b1;
       end
@@ -235,11 +251,10 @@ module jv_stop_inject #(
     end
   end
 
+  // No enable, because the router reads the fields only while valid is set
   always_ff @(posedge clk_i) begin
-    if (send) begin
-      link_vc_q <= send_vc;
-      link_q    <= cand[send_ep][send_vc];
-    end
+    link_vc_q <= send_vc;
+    link_q    <= cand[send_ep][send_vc];
   end
 
   assign link_valid_o   = link_valid_q;

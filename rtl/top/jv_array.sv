@@ -158,6 +158,12 @@ module jv_array #(
     $error("jv_array: the system port and the sync unit need separate nodes");
   end
 
+  // jv_node removes the routers' edge ports of its system and sync classes
+  // on the assumption that these nodes sit at the first and last corner
+  if (SYS_NODE != 0 || SYNC_NODE != N_TILES - 1) begin : g_corner_classes
+    $error("jv_array: the system node must be node 0 and the sync node the last");
+  end
+
   // ==========================================================================
   // Partition controller sideband
   // ==========================================================================
@@ -209,13 +215,13 @@ module jv_array #(
     jv_node #(
         .MESH_COLS(MESH_COLS),
         .MESH_ROWS(MESH_ROWS),
-        .X        (n % MESH_COLS),
-        .Y        (n / MESH_COLS),
         .HAS_SYS  (n == SYS_NODE),
         .HAS_SYNC (n == SYNC_NODE)
     ) u_node (
         .clk_i      (clk),
         .rst_ni     (rst_n),
+        .x_i        (COORD_W'(n % MESH_COLS)),
+        .y_i        (COORD_W'(n / MESH_COLS)),
         .req_north_i(req_link[in_link(n, DIR_N)]),
         .req_north_o(req_link[n*N_DIRS+DIR_N]),
         .req_south_i(req_link[in_link(n, DIR_S)]),

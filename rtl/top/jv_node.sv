@@ -5,13 +5,15 @@
 module jv_node #(
     parameter int unsigned MESH_COLS = 4,
     parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned X         = 0,
-    parameter int unsigned Y         = 0,
     parameter bit          HAS_SYS   = 1'b0,
     parameter bit          HAS_SYNC  = 1'b0
 ) (
     input  logic          clk_i,
     input  logic          rst_ni,
+
+    // Position straps
+    input  logic [jv_pkg::COORD_W-1:0] x_i,
+    input  logic [jv_pkg::COORD_W-1:0] y_i,
 
     // Request network neighbours
     jv_link_if.rx         req_north_i,
@@ -52,7 +54,16 @@ module jv_node #(
 
   import jv_pkg::*;
 
-  localparam int unsigned NODE = Y * MESH_COLS + X;
+  // The system port sits at the first node and the sync unit at the last, so
+  // those two classes drop their routers' ports off the mesh edge. A plain
+  // node keeps all five, because it can be placed at any position.
+  localparam logic [jv_router_pkg::N_PORTS-1:0] ROUTER_PORTS =
+      HAS_SYS  ? jv_router_pkg::PORTS_FIRST :
+      HAS_SYNC ? jv_router_pkg::PORTS_LAST  : jv_router_pkg::PORTS_ALL;
+
+  logic [NODE_W-1:0] node_number;
+
+  assign node_number = NODE_W'(y_i) * NODE_W'(MESH_COLS) + NODE_W'(x_i);
 
   // ==========================================================================
   // Node-internal links
@@ -78,12 +89,13 @@ module jv_node #(
   jv_router #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
-      .X        (X),
-      .Y        (Y),
+      .PORT_EN  (ROUTER_PORTS),
       .PAYLOAD_W(REQ_PL_W)
   ) u_req_router (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .x_i    (x_i),
+      .y_i    (y_i),
       .local_i(req_local_in),
       .local_o(req_local_out),
       .north_i(req_north_i),
@@ -99,12 +111,13 @@ module jv_node #(
   jv_router #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
-      .X        (X),
-      .Y        (Y),
+      .PORT_EN  (ROUTER_PORTS),
       .PAYLOAD_W(RSP_PL_W)
   ) u_rsp_router (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .x_i    (x_i),
+      .y_i    (y_i),
       .local_i(rsp_local_in),
       .local_o(rsp_local_out),
       .north_i(rsp_north_i),
@@ -127,12 +140,12 @@ module jv_node #(
   assign tile_off = tile_ctrl.iso || !tile_ctrl.clk_en;
 
   jv_mesh_stop #(
-      .NODE    (NODE),
       .HAS_SYS (HAS_SYS),
       .HAS_SYNC(HAS_SYNC)
   ) u_stop (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .node_i      (node_number),
       .tile_rst_i  (tile_ctrl.rst),
       .tile_iso_i  (tile_off),
       .req_inject_o(req_local_in),
@@ -154,11 +167,10 @@ module jv_node #(
   // ==========================================================================
   // Shared-memory bank
   // ==========================================================================
-  jv_smem_bank #(
-      .NODE(NODE)
-  ) u_bank (
+  jv_smem_bank u_bank (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .node_i (node_number),
       .req_in (bank_req),
       .rsp_out(bank_rsp),
       .ctrl   (bank_ctrl)
@@ -241,7 +253,7 @@ module jv_node #(
   ) u_tile (
       .clk_i    (tile_clk),
       .rst_ni   (tile_rst_n),
-      .node_i   (NODE_W'(NODE)),
+      .node_i   (node_number),
       .req_out  (tile_req_raw),
       .rsp_in   (tile_rsp_raw),
       .ctrl     (tile_ctrl_raw),

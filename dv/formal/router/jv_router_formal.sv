@@ -79,12 +79,13 @@ module jv_router_formal
   jv_router #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
-      .X        (X),
-      .Y        (Y),
+      .PORT_EN  (PORT_EN),
       .PAYLOAD_W(PAYLOAD_W)
   ) u_router (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .x_i    (jv_pkg::COORD_W'(X)),
+      .y_i    (jv_pkg::COORD_W'(Y)),
       .local_i(link_in[PORT_LOCAL]),
       .local_o(link_out[PORT_LOCAL]),
       .north_i(link_in[PORT_NORTH]),
@@ -165,7 +166,7 @@ module jv_router_formal
 
       always_ff @(posedge clk_i) begin
         if (!rst_ni) begin
-          up_count_q[port][v]  <= CREDIT_W'(VC_DEPTH);
+          up_count_q[port][v]  <= CREDIT_W'(LINK_DEPTH);
           up_open_q[port][v]   <= 1'b0;
           up_parity_q[port][v] <= 1'b0;
         end else begin
@@ -273,7 +274,7 @@ module jv_router_formal
       end
 
       if (PORT_EN[port]) begin : g_on
-        assign buffer_count[port][v] = u_router.g_input[port].g_on.u_input.g_vc[v].u_buffer.count_o;
+        assign buffer_count[port][v] = CREDIT_W'(u_router.g_input[port].g_on.u_input.count_q[v]);
       end else begin : g_off
         assign buffer_count[port][v] = '0;
       end
@@ -434,28 +435,34 @@ module jv_router_formal
 
   assign star_pipe = stored[star_port_q][star_vc_q] - COUNT_W'(buffer_count[star_port_q][star_vc_q]);
 
-  logic [N_PORTS-1:0][N_VC-1:0][VC_DEPTH-1:0] slot_full;
-  logic [N_PORTS-1:0][N_VC-1:0][VC_DEPTH-1:0] slot_marked;
-  logic [N_PORTS-1:0][N_VC-1:0][VC_DEPTH-1:0] slot_at_ahead;
-  ident_t [N_PORTS-1:0][N_VC-1:0][VC_DEPTH-1:0] slot_ident;
+  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_full;
+  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_marked;
+  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_at_ahead;
+  ident_t [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_ident;
+
+  // Slot distance modulo the buffer depth
+  function automatic logic [1:0] slot_age(int unsigned slot, logic [1:0] read_slot);
+    return 2'((slot + LINK_DEPTH - 32'(read_slot)) % LINK_DEPTH);
+  endfunction
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_slot
     for (genvar v = 0; v < N_VC; v++) begin : g_vc
       if (PORT_EN[port]) begin : g_ptr
         a_buffer_pointers :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
-                         || (u_router.g_input[port].g_on.u_input.g_vc[v].u_buffer.wr_ptr_q
-                             == u_router.g_input[port].g_on.u_input.g_vc[v].u_buffer.rd_ptr_q
-                                + 2'(buffer_count[port][v])));
+                         || ((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[v]) < LINK_DEPTH)
+                             && (u_router.g_input[port].g_on.u_input.wr_ptr_q[v]
+                                 == 2'((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[v])
+                                        + 32'(buffer_count[port][v])) % LINK_DEPTH))));
       end
 
-      for (genvar k = 0; k < VC_DEPTH; k++) begin : g_k
+      for (genvar k = 0; k < LINK_DEPTH; k++) begin : g_k
         if (PORT_EN[port]) begin : g_on
           logic [FLIT_W-1:0] entry;
           logic [1:0]        age;
 
-          assign entry = u_router.g_input[port].g_on.u_input.g_vc[v].u_buffer.storage_q[k];
-          assign age   = 2'(k) - u_router.g_input[port].g_on.u_input.g_vc[v].u_buffer.rd_ptr_q;
+          assign entry = u_router.g_input[port].g_on.u_input.slot_q[v*LINK_DEPTH+k];
+          assign age   = slot_age(k, u_router.g_input[port].g_on.u_input.rd_ptr_q[v]);
           assign slot_ident[port][v][k]    = ident_t'(entry[PAYLOAD_W-1:0]);
           assign slot_full[port][v][k]     = (CREDIT_W'(age) < buffer_count[port][v]);
           assign slot_marked[port][v][k]   = slot_full[port][v][k] && slot_ident[port][v][k].mark;
@@ -471,6 +478,29 @@ module jv_router_formal
           assign slot_marked[port][v][k]   = 1'b0;
           assign slot_at_ahead[port][v][k] = 1'b0;
         end
+      end
+    end
+  end
+
+  // A granted flit is read from its slot in the next cycle. The slot is the
+  // one behind the read pointer of its VC, and its credit is on the way back.
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_read
+    for (genvar port = 0; port < N_PORTS; port++) begin : g_port
+      if (PORT_EN[port]) begin : g_on
+        logic                   reading;
+        logic [1:0]             read_slot;
+        logic [2*LINK_DEPTH-1:0] read_sel;
+
+        assign reading   = u_router.xbar_valid_q[out] && (u_router.xbar_in_q[out] == PORT_W'(port));
+        assign read_slot = 2'((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[u_router.xbar_vc_q[out]])
+                               + LINK_DEPTH - 1) % LINK_DEPTH);
+        assign read_sel  = (2*LINK_DEPTH)'(1) << (32'(u_router.xbar_vc_q[out]) * LINK_DEPTH
+                                                 + 32'(read_slot));
+
+        a_read_slot :
+        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !reading
+                         || ((u_router.g_input[port].g_on.u_input.switch_sel_q == read_sel)
+                             && u_router.g_input[port].g_on.u_input.credit_q[u_router.xbar_vc_q[out]]));
       end
     end
   end
@@ -590,9 +620,12 @@ module jv_router_formal
         assign inflight = (CREDIT_W + 1)'(u_router.xbar_valid_q[port] && (u_router.xbar_vc_q[port] == 1'(v)))
                         + (CREDIT_W + 1)'(arrive);
 
+        // The local output feeds a stop, the others a router input
+        localparam int unsigned DOWN_DEPTH = (port == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH;
+
         // Credit counter range
         a_credit_bound :
-        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || (u_router.credit_cnt_q[port][v] <= CREDIT_W'(VC_DEPTH)));
+        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || (u_router.credit_cnt_q[port][v] <= CREDIT_W'(DOWN_DEPTH)));
 
         a_credit_no_underflow :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !u_router.consume[port][v]
@@ -603,13 +636,13 @@ module jv_router_formal
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                          || ((CREDIT_W + 2)'(u_router.credit_cnt_q[port][v]) + (CREDIT_W + 2)'(inflight)
                              + (CREDIT_W + 2)'(down_occ_q[port][v]) + (CREDIT_W + 2)'(down_credit_q[port][v])
-                             == (CREDIT_W + 2)'(VC_DEPTH)));
+                             == (CREDIT_W + 2)'(DOWN_DEPTH)));
 
         // Input side: sender credits, buffered flits and credits on the way back
         a_input_credit_conserved :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                          || ((CREDIT_W + 2)'(up_count_q[port][v]) + (CREDIT_W + 2)'(buffer_count[port][v])
-                             + (CREDIT_W + 2)'(up_credit[port][v]) == (CREDIT_W + 2)'(VC_DEPTH)));
+                             + (CREDIT_W + 2)'(up_credit[port][v]) == (CREDIT_W + 2)'(LINK_DEPTH)));
 
         // VC kept from input to output
         a_vc_kept :
@@ -621,7 +654,7 @@ module jv_router_formal
 
         // No flit without a credit: the receiver never overflows
         a_no_flit_without_credit :
-        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !arrive || (down_occ_q[port][v] < CREDIT_W'(VC_DEPTH)));
+        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !arrive || (down_occ_q[port][v] < CREDIT_W'(DOWN_DEPTH)));
 
         if (BOUNDED && !PROGRESS) begin : g_bounded
           // Output framing: one packet per output VC from head to tail
