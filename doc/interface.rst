@@ -734,7 +734,8 @@ privileged architecture. ``mtval`` holds the faulting address.
 ----------------------------------------
 
 A request that has left the tile can still fail. A bank answers an ownership
-error when the partition in the request is not the bank's owner. The system
+error when the partition in the request is not the bank's owner at the time
+the request arrives at the bank. The system
 port answers an error when AXI returns ``SLVERR`` or ``DECERR``. The
 synchronization unit answers an error in the cases of section 4.4. The table
 below gives the result in the tile.
@@ -1000,8 +1001,11 @@ address or resource.
    * - Host access and a tile in reset or gated
      - ``SLVERR``, no effect
    * - Request and a bank owner change
-     - Cannot meet with correct sequencing. A request whose partition is not the
-       owner gets an ownership error and has no effect
+     - Ownership is decided when the request arrives at the bank. A request
+       queued in the bank when the owner changes completes under the old owner
+       and its response returns to its source. A later request whose partition
+       is not the new owner gets an ownership error and has no effect. The
+       change clears every reservation of the bank
 
 5.4 Request networks
 --------------------

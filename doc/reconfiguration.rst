@@ -351,6 +351,12 @@ at power-up. A gated tile is never a member for the synchronization unit
 No response can reach a gated tile, because gating needs the tile quiesced
 and quiesce waits for every tag.
 
+A tile whose ``tile_pwr_ack_i[t]`` is still high when the array leaves reset
+is held in reset and isolated, as a power-gated tile, until the acknowledge
+falls. Reset and isolation end in the same cycle, and the tile comes out
+halted with the reset configuration. Once the acknowledge has fallen, a later
+rise does not hold the tile again.
+
 4 Synchronization membership
 ============================
 
@@ -842,14 +848,16 @@ The RTL of ``jv_part_ctrl`` builds the partition registers of section 6 and
 the commit sequence of sections 2 and 3. It is split into the register block
 (``jv_part_regs``), the validator (``jv_part_check``), the sequencer with the
 active table (``jv_part_seq``) and the acknowledge and epoch search unit
-(``jv_part_ack``). One item of the specification is not built:
+(``jv_part_ack``).
 
-* A bank applies an owner change once its read, merge and write-back stages
-  are empty. Requests still in its header queue at that time are checked
-  against the new owner, so a request of the old owner that is queued but not
-  yet issued is answered with an ownership error. With correct sequencing no
-  such request exists, because the drain waits for every tag of the old
-  owner.
+A bank applies an owner change once its read, merge and write-back stages are
+empty. Ownership is decided as the head of each request arrives on the link,
+so a request of the old owner still in the VC buffers or the header queue
+completes under the old owner after the change, while a request that arrives
+later is checked against the new owner. With correct sequencing no such
+request exists, because the drain waits for every tag of the old owner. The
+unit tests ``smem_owner_change`` and ``smem_owner_change_full`` cover the
+queued cases.
 
 The tests are listed in section 10 and the proofs in the Julier-VPU Formal
 Proofs, section 6.
@@ -938,8 +946,9 @@ configuration and acknowledge after random delays. The tests are run by
        handshake ends, and the result is ``GATE_TIMEOUT`` (D3).
    * - ``partctrl_pwr_ack_reset``
      - The power acknowledge of a tile stays high through array reset. The
-       tile is held in reset with its STATUS reset bit set and START refused,
-       and once the acknowledge falls it is released halted with epoch 0.
+       tile is held in reset and isolated with its STATUS reset bit set and
+       START refused. Once the acknowledge falls, reset and isolation end in
+       the same cycle and the tile is released halted with epoch 0.
 
 10.2 Tests from counterexamples
 -------------------------------

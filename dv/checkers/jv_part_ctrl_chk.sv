@@ -37,6 +37,9 @@ module jv_part_ctrl_chk
     input logic         [N_TILES-1:0]            tile_rst_q,
     input logic         [N_TILES-1:0]            tile_pwr_req_q,
     input logic         [N_TILES-1:0]            ack_hold_q,
+    input logic         [N_TILES-1:0]            tile_rst,
+    input logic         [N_TILES-1:0]            tile_iso,
+    input logic         [N_TILES-1:0]            ack_hold,
     input part_cfg_t    [N_PART-1:0]             active_part,
     input logic [                           4:0] seq_state,
     input part_result_e                          result,
@@ -212,6 +215,10 @@ module jv_part_ctrl_chk
   // Hold in reset after array reset
   // ==========================================================================
   // The hold is set by the reset itself, so the first cycle after it is left out
+  a_ack_hold_isolated :
+  assert property ((ack_hold & ~(tile_rst & tile_iso)) == '0)
+  else $error("tile held for its power acknowledge is not in reset and isolated");
+
   a_ack_hold_only_falls :
   assert property ($past(rst_ni) |-> (ack_hold_q & ~$past(ack_hold_q)) == '0)
   else $error("power acknowledge hold rose after array reset");
@@ -278,6 +285,9 @@ bind jv_part_ctrl jv_part_ctrl_chk #(
     .tile_rst_q     (tile_rst_q),
     .tile_pwr_req_q (tile_pwr_req_q),
     .ack_hold_q     (ack_hold_q),
+    .tile_rst       (tile_rst),
+    .tile_iso       (tile_iso),
+    .ack_hold       (ack_hold),
     .active_part    (active_part),
     .seq_state      (u_seq.state_q),
     .result         (result),

@@ -6,7 +6,6 @@ module jv_smem_bank_chk
   import jv_pkg::*;
   import jv_smem_pkg::*;
 #(
-    parameter int unsigned NODE          = 0,
     // Set when a test sends requests of a foreign partition on purpose. The
     // plusarg +jv_smem_allow_owner_err does the same at run time.
     parameter bit          ALLOW_OWN_ERR = 1'b0,
@@ -18,6 +17,7 @@ module jv_smem_bank_chk
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
+    input logic [NODE_W-1:0]           node,
 
     // Request link
     input logic                        req_valid,
@@ -62,6 +62,7 @@ module jv_smem_bank_chk
     input logic                        c_rmw,
     input logic                        c_data,
     input logic                        own_ok,
+    input logic                        arrive_owned,
     input logic                        sram_en,
     input logic                        sram_we,
     input logic [BANK_ROW_W-1:0]       sram_row,
@@ -91,6 +92,25 @@ module jv_smem_bank_chk
   // ==========================================================================
   a_reset_quiet: assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid && (req_credit == '0))
     else $error("smem: response or credit during reset");
+
+  // The bank does not mask the link with reset, so senders must be quiet
+  // once their own reset has been applied
+  logic [1:0] reset_edges_q;
+
+  initial reset_edges_q = '0;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      reset_edges_q <= '0;
+    end else if (reset_edges_q != 2'd3) begin
+      reset_edges_q <= reset_edges_q + 2'd1;
+    end
+  end
+
+  a_reset_no_flit: assert property (@(posedge clk_i) disable iff (1'b0)
+    !rst_ni && (reset_edges_q >= 2'd2) |-> !req_valid
+  ) else $error("smem: request flit after the first reset cycle");
+
 
   // ==========================================================================
   // Queue occupancy
@@ -186,8 +206,17 @@ module jv_smem_bank_chk
     req_valid |-> req_tail == (in_pkt_q[req_vc] ? (in_left_q[req_vc] == 3'd1) : (req_nflits == '0))
   ) else $error("smem: request tail flag out of place");
 
+  req_head_t arrive_head;
+
+  assign arrive_head = req_head_t'(req_payload.data);
+
+  a_owned_at_arrival: assert property (
+    req_valid && !in_pkt_q[req_vc] |->
+        arrive_owned == (cfg_q.owned && (arrive_head.part == cfg_q.owner))
+  ) else $error("smem: ownership of an arriving head not taken from the applied owner");
+
   a_req_dest: assert property (
-    req_valid && !in_pkt_q[req_vc] |-> (req_dst.node == NODE_W'(NODE)) && (req_dst.ep == EP_BANK)
+    req_valid && !in_pkt_q[req_vc] |-> (req_dst.node == node) && (req_dst.ep == EP_BANK)
   ) else $error("smem: request for another endpoint");
 
   // ==========================================================================
@@ -210,7 +239,7 @@ module jv_smem_bank_chk
   logic        issue_err;
 
   // Malformed or foreign requests are answered with one error flit
-  assign issue_err = !cfg_q.owned || (cand.part != cfg_q.owner) || (cand.op > OP_AMOMAXU)
+  assign issue_err = !cand.owned || (cand.op > OP_AMOMAXU)
                   || (((cand.op == OP_READ) || (cand.op == OP_WRITE)) ? (cand.size > SZ_64)
                       : ((cand.size != SZ_4) && (cand.size != SZ_8)));
 
@@ -344,8 +373,8 @@ module jv_smem_bank_chk
   // ==========================================================================
   a_owner: assert property (
     issue && !own_ok |-> allow_own_err
-  ) else $error("smem: request of partition %0d at bank owned by %0d (owned %0b)", cand.part,
-                cfg_q.owner, cfg_q.owned);
+  ) else $error("smem: request from node %0d tag %0d refused at bank owned by %0d (owned %0b)",
+                cand.src.node, cand.tag, cfg_q.owner, cfg_q.owned);
 
   a_no_issue_pending: assert property (issue |-> !cfg_pending);
 
@@ -377,11 +406,10 @@ module jv_smem_bank_chk
 
 endmodule
 
-bind jv_smem_bank jv_smem_bank_chk #(
-    .NODE(NODE)
-) u_smem_bank_chk (
+bind jv_smem_bank jv_smem_bank_chk u_smem_bank_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .node       (node_i),
     .req_valid  (req_in.valid),
     .req_vc     (req_in.vc),
     .req_head   (req_in.head),
@@ -418,6 +446,7 @@ bind jv_smem_bank jv_smem_bank_chk #(
     .c_rmw      (c_rmw),
     .c_data     (c_data),
     .own_ok     (own_ok),
+    .arrive_owned(u_ingress.in_flit.owned),
     .sram_en    (u_array.en_i),
     .sram_we    (u_array.we_i),
     .sram_row   (u_array.row_i),

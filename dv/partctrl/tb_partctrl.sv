@@ -1668,10 +1668,14 @@ module tb_partctrl;
       if (tile_rst_now[t] !== (t == 5)) begin
         fail($sformatf("tile %0d reset %b after array reset", t, tile_rst_now[t]));
       end
+      if (tile_iso_now[t] !== (t == 5)) begin
+        fail($sformatf("tile %0d isolation %b after array reset", t, tile_iso_now[t]));
+      end
     end
     wait_acked(100);
     repeat (50) @(posedge clk);
     if (tile_rst_now[5] !== 1'b1) fail("tile 5 left reset with its acknowledge high");
+    if (tile_iso_now[5] !== 1'b1) fail("tile 5 left isolation with its acknowledge high");
     reg_read(tile_reg(5, TREG_STATUS), data);
     if (data[TSTAT_RESET] !== 1'b1) fail($sformatf("STATUS of the held tile %h", data));
     reg_write(tile_reg(5, TREG_CTRL), 32'(1 << TCTRL_START), 1'b1);
@@ -1683,9 +1687,12 @@ module tb_partctrl;
     held = 0;
     while (tile_rst_now[5] && held < 100) begin
       @(posedge clk);
+      #1;
+      if (tile_iso_now[5] !== tile_rst_now[5]) fail("tile 5 isolation and reset end apart");
       held++;
     end
     if (tile_rst_now[5] !== 1'b0) fail("tile 5 still in reset after its acknowledge fell");
+    if (tile_iso_now[5] !== 1'b0) fail("tile 5 still isolated after its reset ended");
     if (pwr_ack[5] !== 1'b0) fail("tile 5 left reset with its acknowledge high");
     repeat (10) @(posedge clk);
     check_pwr_ack_tile(5);

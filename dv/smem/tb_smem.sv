@@ -31,11 +31,10 @@ module tb_smem;
   jv_link_if #(.PAYLOAD_W(RSP_PL_W)) rsp_if ();
   jv_bank_ctrl_if ctrl_if ();
 
-  jv_smem_bank #(
-      .NODE(NODE)
-  ) dut (
+  jv_smem_bank dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
+      .node_i (NODE_W'(NODE)),
       .req_in (req_if),
       .rsp_out(rsp_if),
       .ctrl   (ctrl_if)
@@ -401,6 +400,8 @@ module tb_smem;
       "smem_hazards":      t_hazards();
       "smem_lrsc":         t_lrsc();
       "smem_owner":        t_owner();
+      "smem_owner_change": t_owner_change();
+      "smem_owner_change_full": t_owner_change_full();
       "smem_backpressure": t_backpressure();
       "smem_reset":        t_reset();
       "smem_random":       t_random();

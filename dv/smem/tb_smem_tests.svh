@@ -350,6 +350,105 @@
   endtask
 
   // ==========================================================================
+  // smem_owner_change
+  // ==========================================================================
+  // Requests of the old owner wait in the header queue behind held responses
+  // while the owner changes. They complete under the old owner. Requests
+  // that arrive after the change are refused, and reservations are cleared.
+  task automatic t_owner_change();
+    int           errs;
+    int           queued;
+    int           late;
+    logic [511:0] data;
+    pick_rows(8);
+    set_cfg(1'b1, 6);
+    preload();
+    wait_idle();
+
+    for (int round = 0; round < 4; round++) begin
+      // Reservation taken under the old owner
+      lr(9, rows[7]);
+      wait_idle();
+
+      // Fill the bank with old-owner requests while responses are held
+      sink_pct = 0;
+      for (int i = 0; i < 4; i++) rd(rows[i], 0, SZ_64, i);
+      wr(rows[4], 0, SZ_64, rand_word(), 4);
+      amo(OP_AMOADD, rows[5], 8, SZ_8, rand_word(), 5);
+      wr(rows[6], 16, SZ_16, rand_word(), 6);
+      for (int i = 0; i < 5; i++) rd(rows[i], 16 * (i % 4), SZ_16, 7 + i);
+      while (drv_q0.size() != 0 || drv_q1.size() != 0) @(posedge clk);
+      wait_cycles(8);
+      queued = int'(dut.u_ingress.u_hdr_q.count_o);
+      if (queued < 4) $fatal(1, "only %0d requests queued at the owner change", queued);
+
+      // Owner change while they wait
+      set_cfg(1'b1, round % 2 == 0 ? 2 : 6 - round);
+      if (int'(dut.u_ingress.u_hdr_q.count_o) == 0) $fatal(1, "queue drained before the change");
+
+      // Late requests of the old owner are refused
+      errs = errors_seen;
+      late = 0;
+      for (int i = 0; i < 3; i++) begin
+        send(OP_READ, SZ_64, rows[i], 0, 12 + i, 6, '0, '0);
+        late++;
+      end
+      send(OP_WRITE, SZ_64, rows[3], 0, 15, 6, rand_word(), '1);
+      late++;
+      send(OP_SC, SZ_8, rows[7], 0, 9, 6, rand_word(), 64'hff);
+      late++;
+
+      // The new owner's SC finds the reservation cleared
+      sc(9, rows[7]);
+      data = rand_word();
+      wr(rows[0], 0, SZ_64, data, 1);
+      sink_pct = 100;
+      wait_idle();
+      if (errors_seen - errs != late) begin
+        $fatal(1, "round %0d: %0d error responses, expected %0d", round, errors_seen - errs, late);
+      end
+      readback();
+      set_cfg(1'b1, 6);
+    end
+  endtask
+
+  // Same with the header queue full, so that later heads of the old owner
+  // wait in the request VC buffer when the owner changes
+  task automatic t_owner_change_full();
+    int errs;
+    int in_buffer;
+    pick_rows(8);
+    set_cfg(1'b1, 6);
+    preload();
+    wait_idle();
+
+    sink_pct  = 0;
+    in_buffer = 0;
+    for (int i = 0; i < 40 && in_buffer < 2; i++) begin
+      rd(rows[i % 8], 16 * (i % 4), SZ_16, i % 4);
+      wait_cycles(4);
+      in_buffer = int'(dut.u_ingress.g_vc[0].u_buf.count_o);
+    end
+    wait_cycles(8);
+    in_buffer = int'(dut.u_ingress.g_vc[0].u_buf.count_o);
+    if (int'(dut.u_ingress.u_hdr_q.count_o) != jv_smem_pkg::HDR_DEPTH || in_buffer == 0) begin
+      $fatal(1, "header queue %0d, VC buffer %0d at the owner change",
+             dut.u_ingress.u_hdr_q.count_o, in_buffer);
+    end
+
+    set_cfg(1'b1, 2);
+    errs = errors_seen;
+    send(OP_READ, SZ_64, rows[0], 0, 12, 6, '0, '0);
+    rd(rows[1], 0, SZ_64, 13);
+    sink_pct = 100;
+    wait_idle();
+    if (errors_seen - errs != 1) begin
+      $fatal(1, "%0d error responses, expected 1", errors_seen - errs);
+    end
+    readback();
+  endtask
+
+  // ==========================================================================
   // smem_backpressure
   // ==========================================================================
   bit hdr_full_seen;

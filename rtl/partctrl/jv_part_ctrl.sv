@@ -92,6 +92,7 @@ module jv_part_ctrl
   logic [N_TILES-1:0] ack_hold_q;
   logic [N_TILES-1:0] ack_hold;
   logic [N_TILES-1:0] tile_rst;
+  logic [N_TILES-1:0] tile_iso;
 
   always_ff @(posedge clk_i) begin
     pwr_ack_sample_q <= tile_pwr_ack_i;
@@ -273,7 +274,10 @@ module jv_part_ctrl
   // ==========================================================================
   // Sideband outputs
   // ==========================================================================
+  // A tile held for its power acknowledge is isolated as a gated tile, and
+  // both isolation and reset end in the cycle the acknowledge is seen low.
   assign tile_rst = tile_rst_q | ack_hold;
+  assign tile_iso = tile_iso_q | ack_hold;
 
   for (genvar t = 0; t < N_TILES; t++) begin : g_tile_out
     assign tile_ctrl[t].cfg      = tile_cfg_q[t];
@@ -282,7 +286,7 @@ module jv_part_ctrl
     assign tile_ctrl[t].start    = start[t];
     assign tile_ctrl[t].start_pc = start_pc[t];
     assign tile_ctrl[t].clk_en   = tile_clk_en_q[t];
-    assign tile_ctrl[t].iso      = tile_iso_q[t];
+    assign tile_ctrl[t].iso      = tile_iso[t];
     assign tile_ctrl[t].rst      = tile_rst[t];
     assign bank_ctrl[t].cfg      = bank_cfg_q[t];
   end

@@ -99,7 +99,7 @@ module jv_part_regs
   logic [           5:0] part_offset;
   logic [TILE_IDX_W-1:0] cfg_tile;
 
-  assign addr          = reg_bus.req_addr;
+  assign addr          = {reg_bus.req_addr[REG_AW-1:2], 2'b00};
   assign wdata         = reg_bus.req_wdata;
   assign wstrb         = reg_bus.req_wstrb;
   assign write         = reg_bus.req_write;
@@ -124,7 +124,6 @@ module jv_part_regs
   logic      [       15:0]              pwr_timeout_q;
 
   logic      [N_TILES-1:0][   XLEN-1:0] start_addr_q;
-  logic      [N_TILES-1:0][   XLEN-1:0] start_pc_q;
   logic      [N_TILES-1:0]              start_q;
   logic      [N_TILES-1:0]              halt_q;
   logic      [N_TILES-1:0]              reset_stop_q;
@@ -381,7 +380,6 @@ module jv_part_regs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       start_addr_q <= '0;
-      start_pc_q   <= '0;
       start_q      <= '0;
       halt_q       <= '1;
       reset_stop_q <= '1;
@@ -411,10 +409,9 @@ module jv_part_regs
           end
           if (reg_offset == TREG_CTRL) begin
             if (ctrl_action[TCTRL_START]) begin
-              start_q[t]    <= 1'b1;
-              start_pc_q[t] <= start_addr_q[t];
-              halt_q[t]     <= 1'b0;
-              started_q[t]  <= 1'b1;
+              start_q[t]   <= 1'b1;
+              halt_q[t]    <= 1'b0;
+              started_q[t] <= 1'b1;
             end
             if (ctrl_action[TCTRL_RESUME] && started_q[t]) begin
               halt_q[t] <= 1'b0;
@@ -436,12 +433,15 @@ module jv_part_regs
     end
   end
 
+  // The start address drives start_pc without a copy. A write to it accepted
+  // in the cycle of the start pulse takes effect after the pulse, so the
+  // pulse carries the address the tile was started with.
   assign halt_o     = halt_q;
   assign start_o    = start_q;
-  assign start_pc_o = start_pc_q;
+  assign start_pc_o = start_addr_q;
 
-  // Upper address bits and the part field of written entries are fixed
+  // Address bits above the register space and below the word are not decoded
   logic unused_inputs;
-  assign unused_inputs = ^{addr[REG_AW-1:12]};
+  assign unused_inputs = ^{addr[REG_AW-1:12], reg_bus.req_addr[1:0]};
 
 endmodule

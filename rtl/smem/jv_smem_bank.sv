@@ -5,14 +5,14 @@
 module jv_smem_bank
   import jv_pkg::*;
   import jv_smem_pkg::*;
-#(
-    // Node of this bank; read by the bound checker only
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned NODE = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input  logic         clk_i,
     input  logic         rst_ni,
+
+    // Node of this bank; read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NODE_W-1:0] node_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     jv_link_if.rx        req_in,
     jv_link_if.tx        rsp_out,
@@ -45,8 +45,8 @@ module jv_smem_bank
   // Configuration
   // ==========================================================================
   // A new configuration waits until stages R, X and W are empty, with issue
-  // held, so every request in flight was checked against the owner it ran
-  // under. Requests still in the header queue are checked after the switch.
+  // held. Ownership is decided as each head arrives on the link, so requests
+  // still queued at the change complete under the old owner.
   bank_cfg_t cfg_in_q;
   bank_cfg_t cfg_q;
   logic      sampled_q;
@@ -103,13 +103,18 @@ module jv_smem_bank
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_link = ^{req_in.dst, req_in.head, req_in.tail};
 
+  // The link valid is not masked with rst_ni, which would put reset on the
+  // path to the macro enables. Every sender is reset with the bank, so no
+  // flit arrives after the first reset cycle (bound checker).
   jv_smem_ingress u_ingress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .in_valid_i   (req_in.valid && rst_ni),
+      .in_valid_i   (req_in.valid),
       .in_vc_i      (req_in.vc),
       .in_payload_i (req_pl_t'(req_in.payload)),
       .in_credit_o  (req_in.credit),
+      .owned_i      (cfg_q.owned),
+      .owner_i      (cfg_q.owner),
       .cand_valid_o (cand_valid),
       .cand_hdr_o   (cand),
       .issue_i      (issue),
@@ -167,7 +172,7 @@ module jv_smem_bank
   assign c_amo   = is_amo(cand.op);
   assign size_ok = (c_read || c_write) ? (cand.size <= SZ_64)
                                        : ((cand.size == SZ_4) || (cand.size == SZ_8));
-  assign own_ok  = cfg_q.owned && (cand.part == cfg_q.owner);
+  assign own_ok  = cand.owned;
   assign c_err   = !(op_ok && size_ok && own_ok);
   assign c_data  = (req_data_flits(cand.op, cand.size) != '0);
 

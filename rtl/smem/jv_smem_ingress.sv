@@ -15,6 +15,10 @@ module jv_smem_ingress
     input  req_pl_t                in_payload_i,
     output logic [N_VC-1:0]        in_credit_o,
 
+    // Bank owner applied now
+    input  logic                   owned_i,
+    input  logic [PART_W-1:0]      owner_i,
+
     // Oldest request, from the header queue or straight from the link
     output logic                   cand_valid_o,
     output hdr_t                   cand_hdr_o,
@@ -35,7 +39,13 @@ module jv_smem_ingress
 
   // Packet boundaries follow from the head's opcode and size, so the head
   // and tail flags of the link are not kept. The bound checker compares them.
-  typedef req_pl_t flit_t;
+  // Ownership is decided as a head comes off the link, so a head that waits
+  // in its VC buffer across an owner change keeps the old owner. The bit is
+  // meaningless on data flits.
+  typedef struct packed {
+    logic    owned;
+    req_pl_t flit;
+  } flit_t;
 
   // ==========================================================================
   // Per-VC flit buffers
@@ -53,7 +63,14 @@ module jv_smem_ingress
   flit_t [N_VC-1:0]    flit;
   logic  [N_VC-1:0]    credit_q;
 
-  assign in_flit = in_payload_i;
+  // Only the partition field of an arriving head is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_head_t in_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_head       = req_head_t'(in_payload_i.data);
+  assign in_flit.owned = owned_i && (in_head.part == owner_i);
+  assign in_flit.flit  = in_payload_i;
 
   for (genvar v = 0; v < N_VC; v++) begin : g_vc
     logic arriving;
@@ -134,7 +151,7 @@ module jv_smem_ingress
 
   assign sel_valid  = avail[sel_vc];
   assign sel_flit   = flit[sel_vc];
-  assign head       = req_head_t'(sel_flit.data);
+  assign head       = req_head_t'(sel_flit.flit.data);
   assign head_flits = req_data_flits(head.op, head.size);
 
   assign head_take  = sel_valid && !lock_q && !hdr_full;
@@ -152,7 +169,7 @@ module jv_smem_ingress
       offset: head.addr[WORD_OFS_W-1:0],
       src:    head.src,
       tag:    head.tag,
-      part:   head.part
+      owned:  sel_flit.owned
   };
 
   always_ff @(posedge clk_i) begin
@@ -260,12 +277,12 @@ module jv_smem_ingress
   always_ff @(posedge clk_i) begin
     if (data_take) begin
       if (single_q) begin
-        wdata_mem_q[wdata_wr_q].mask <= WORD_BYTES'(sel_flit.mask)
+        wdata_mem_q[wdata_wr_q].mask <= WORD_BYTES'(sel_flit.flit.mask)
                                         << (chunk_q * FLIT_MASK_W);
-        wdata_mem_q[wdata_wr_q].data <= {CHUNKS{sel_flit.data}};
+        wdata_mem_q[wdata_wr_q].data <= {CHUNKS{sel_flit.flit.data}};
       end else begin
-        wdata_mem_q[wdata_wr_q].mask[chunk_q*FLIT_MASK_W+:FLIT_MASK_W] <= sel_flit.mask;
-        wdata_mem_q[wdata_wr_q].data[chunk_q*FLIT_DATA_W+:FLIT_DATA_W] <= sel_flit.data;
+        wdata_mem_q[wdata_wr_q].mask[chunk_q*FLIT_MASK_W+:FLIT_MASK_W] <= sel_flit.flit.mask;
+        wdata_mem_q[wdata_wr_q].data[chunk_q*FLIT_DATA_W+:FLIT_DATA_W] <= sel_flit.flit.data;
       end
     end
   end

@@ -30,7 +30,8 @@ package jv_smem_pkg;
   // ==========================================================================
   // Queue entries
   // ==========================================================================
-  // Request header as kept in the input queue
+  // Request header as kept in the input queue, with the ownership decided
+  // when its head arrived
   typedef struct packed {
     op_e                    op;
     size_e                  size;
@@ -38,7 +39,7 @@ package jv_smem_pkg;
     logic [WORD_OFS_W-1:0]  offset;
     dest_t                  src;
     logic [TAG_W-1:0]       tag;
-    logic [PART_W-1:0]      part;
+    logic                   owned;
   } hdr_t;
 
   // Write data of one request, placed at its position in the 64-byte word

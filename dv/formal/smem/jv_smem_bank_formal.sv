@@ -57,11 +57,10 @@ module jv_smem_bank_formal
   jv_link_if #(.PAYLOAD_W(RSP_PL_W)) rsp_link ();
   jv_bank_ctrl_if ctrl ();
 
-  jv_smem_bank #(
-      .NODE(NODE)
-  ) u_bank (
+  jv_smem_bank u_bank (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .node_i (NODE_W'(NODE)),
       .req_in (req_link),
       .rsp_out(rsp_link),
       .ctrl   (ctrl)
@@ -273,8 +272,8 @@ module jv_smem_bank_formal
   assign star_rsp   = rsp_link.valid && (rsp_link.dst.node == star_node_q)
                     && (rsp_payload.tag == star_tag_q);
 
-  // Foreign partition, checked against the applied configuration
-  assign star_bad   = !u_bank.cfg_q.owned || (u_bank.cand.part != u_bank.cfg_q.owner);
+  // Foreign partition, as decided against the owner applied at arrival
+  assign star_bad   = !u_bank.cand.owned;
 
   assign bank_idle  = (heads_q == answered_q) && !u_bank.u_ingress.buf_valid[0]
                     && !u_bank.u_ingress.buf_valid[1] && !u_bank.u_ingress.lock_q;
