@@ -33,7 +33,9 @@ The block is split into the modules below.
    * - ``jv_sys_dma_regs``
      - DMA channel registers, bounds check, step choice, ``dma_idle``
    * - ``jv_sys_dma_move``
-     - Four DMA burst slots, bank packets on ``req_out``, responses on ``rsp_in``
+     - Four DMA burst slots, their order checks and AXI channels
+   * - ``jv_sys_dma_bank``
+     - Burst buffer RAM, bank packets on ``req_out``, responses on ``rsp_in``, W data
    * - ``jv_sys_dma_axi``
      - Merge of tile and DMA traffic into the AXI4 output registers
    * - ``jv_sys_port``
@@ -69,12 +71,13 @@ outstanding. A write does not issue while any slot on the same line is
 outstanding. A transaction enters the table in the cycle it is placed in the
 AR or AW register, before the subordinate sees it.
 
-DMA bursts take part in the same table through the claims of section 4.2.
-A tile read waits while a DMA burst toward DRAM claims its line, and a tile
-write waits while any DMA burst claims it. The port holds at most 16
-transactions outstanding. A tile request issues only while fewer than 16 are
-counted, and a DMA burst only while at most 13 are counted, because one cycle
-can issue a tile request, a DMA read and a DMA write together.
+DMA transfers take part in the same table through the claims of sections 4.1
+and 4.2. A tile read waits while a DMA transfer or burst toward DRAM claims
+its line, and a tile write waits while any DMA transfer or burst claims it.
+The port holds at most 16 transactions outstanding. A tile request issues
+only while fewer than 16 are counted, and a DMA burst only while at most 13
+are counted, because one cycle can issue a tile request, a DMA read and a DMA
+write together.
 
 2.3 Responses
 -------------
@@ -150,19 +153,71 @@ channel completes the steps it has already handed out. ``dma_idle`` of a
 channel is low while any slot holds a step of it, and ``dma_part`` is the
 ``PART`` field of ``DMA_CONFIG``.
 
+A transfer is accepted by the port in its first running cycle. From then on
+the channel claims the DRAM lines it has not yet handed to a slot, from the
+line of its next step to its last line, counted at the AXI address. The claim
+is a write claim for a move to DRAM and a read claim otherwise, and it ends
+when the last step is handed out or an error stops the channel. A tile
+request issued after the acceptance waits behind the claim (section 2.2),
+and one issued before it is older, so the bursts of the transfer wait for it
+at AR and AW. A tile packet still in the receive buffer at the acceptance
+counts as later.
+
+Two transfers are ordered by acceptance. When a channel is accepted, every
+running channel whose transfer overlaps it becomes a predecessor, and the
+new channel hands out no step until all its predecessors have ended. Two
+transfers overlap when they share a DRAM line and at least one moves to DRAM,
+or when they share a shared-memory word of the same partition and at least
+one moves to shared memory. Channels accepted in the same cycle are ordered
+by channel number. Overlapping transfers therefore run one after the other
+as a whole, while transfers that do not overlap keep running side by side.
+
 4.2 Burst slots
 ---------------
 
-``jv_sys_dma_move`` has four slots, each with a buffer of eight 64-byte words,
+``jv_sys_dma_move`` has four slots, each with eight 64-byte words of buffer,
 so up to four bursts of any mix of channels are in progress. A step that
 moves DRAM to shared memory waits in its slot until its AXI read may issue,
-fills the buffer from R and then sends one 64-byte write packet per word on
+fills its buffer from R and then sends one 64-byte write packet per word on
 VC 0. A step that moves shared memory to DRAM sends one 64-byte read packet
-per word, fills the buffer from the responses and then issues its AXI write
-burst with all strobes high. Since every slot owns its buffer, R beats and
-bank responses always have space and ``rready`` stays high. Bank packets use
-tag ``{slot, word}``. Slots take turns on ``req_out`` at packet boundaries
-and on AR and AW with round-robin arbiters.
+per word, fills its buffer from the responses and then issues its AXI write
+burst with all strobes high. Bank packets use tag ``{slot, word}``. Slots
+take turns on ``req_out`` at packet boundaries and on AR and AW with
+round-robin arbiters.
+
+The buffers of the four slots share one single-port RAM of 64 rows of 256
+bits (``jv_sram_sp``, a ``fakeram7_64x256`` macro in ASAP7). Row
+``{slot, word, half}`` holds one AXI beat, which is half of a 64-byte word.
+The RAM serves one access per cycle in the priority order below.
+
+.. list-table:: Buffer RAM access priority
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Priority
+     - Access
+     - Behaviour when refused
+   * - 1
+     - Write of an R beat
+     - Never refused, so ``rready`` stays high
+   * - 2
+     - Write of two bank response beats
+     - The odd beat stays in its VC buffer and its credit is held back
+   * - 3
+     - Read for a bank write data flit
+     - The flit is not sent in this cycle
+   * - 4
+     - Read of a W beat
+     - ``wvalid`` drops once the two-entry W queue is empty
+
+Bank responses wait in a buffer of ``VC_DEPTH`` flits per VC, and a flit's
+credit returns in the cycle after it is taken. An even data beat of a move
+to DRAM is held in a staging register of its VC until its odd partner, the
+next flit on the same VC, is taken, and the pair is written as one row. A
+bank write data flit is read from the RAM when it is sent and leaves on
+``req_out`` directly from the RAM output in the next cycle. W beats are read
+up to two ahead into a queue, so a burst moves one beat per cycle while the
+RAM has no other user.
 
 Several bursts of one channel share its AXI ID. A slot counts the older
 outstanding bursts of its channel when its AR or AW is taken and accepts R
@@ -182,8 +237,7 @@ An ``SLVERR`` or ``DECERR`` on any beat, an error on B, or a bank response
 other than ``ST_OK`` stops the channel from the next cycle. Its slots then
 start no new packet, AR or AW, transactions in flight complete, and a slot
 whose step has not reached its writes ends without them. ``ST_RETRY`` from a
-bank is treated as an error. Responses on ``rsp_in`` are always accepted and
-credited back in the following cycle.
+bank is treated as an error.
 
 4.3 AXI merge
 -------------
@@ -200,18 +254,19 @@ IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
 4.4 Known limitations
 ---------------------
 
-The implementation falls short of the interface specification or the
-budgets in the points below.
+The points below are known weaknesses of the implementation.
 
-* The four slot buffers are flip-flops (16,384 bits). With a single buffer
-  the system port had 38,612 cells after ``make synth`` against its budget
-  of 40,000, so this version will exceed the budget until the buffers move
-  into a RAM macro. It has not been synthesized.
-* A DMA burst enters the order table when its slot takes the step, not when
-  the channel accepted the transfer. A tile request that reaches the port
-  after the start of a transfer but before the step of an overlapping burst
-  is therefore ordered ahead of that burst.
 * Bank write packets of a step are sent only after its last R beat.
+* Overlapping transfers are ordered as a whole (section 4.1). A transfer
+  that overlaps an earlier one in a single line waits for all of it.
+* The port misses its area budget of 40,000 cells with 82,167, and its
+  worst setup path misses 400 MHz by 200 ps. The path runs from the
+  outstanding count through the DMA AR request, the AXI merge and the tile
+  issue to the receive buffer. Both figures come from
+  ``syn/run_flow.sh synth <build> jv_sys_port rtl/sysport/sysport.f``.
+* A tile request waiting behind a channel claim stalls the request input,
+  so requests behind it on other lines wait as well. A claim of a channel
+  held by ``dma_hold`` lasts until the hold is released.
 
 5 Controller sideband
 =====================

@@ -289,7 +289,8 @@ module jv_ni_chk
             else
               $error("jv_ni: beat %0d, expected %0d on port %0d", rsp_beat[p], next_beat_q[p], p);
             a_rsp_last :
-            assert (rsp_last[p] == (3'(next_beat_q[p]) == pending_q[p][0].beats - 1))
+            assert (rsp_last[p] == (rsp_status[p] != ST_OK
+                                    || 3'(next_beat_q[p]) == pending_q[p][0].beats - 1))
             else $error("jv_ni: last flag wrong on port %0d", p);
             if (rsp_last[p]) begin
               if (pending_q[p][0].sync) begin

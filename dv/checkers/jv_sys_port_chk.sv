@@ -79,7 +79,17 @@ module jv_sys_port_chk (
     input logic                  dma_r_beat,
     input logic            [3:0] dma_r_slot,
     input logic                  dma_b_resp,
-    input logic            [3:0] dma_b_slot
+    input logic            [3:0] dma_b_slot,
+
+    // DMA burst buffer
+    input logic            [1:0] dma_buf_push,
+    input logic            [1:0] dma_buf_push_ready,
+    input logic                  dma_buf_r_write,
+    input logic                  dma_buf_rsp_write,
+    input logic                  dma_buf_tx_read,
+    input logic                  dma_buf_w_read,
+    input logic            [1:0] dma_buf_wq_count,
+    input logic                  dma_buf_w_inflight
 );
 
   import jv_pkg::*;
@@ -468,8 +478,23 @@ module jv_sys_port_chk (
   ));
 
   // ==========================================================================
+  // DMA burst buffer
+  // ==========================================================================
+  a_dma_rsp_room :
+  assert property ((dma_buf_push & ~dma_buf_push_ready) == '0)
+  else $error("DMA bank response arrived at a full buffer");
+  a_dma_buf_one_access :
+  assert property ($onehot0({dma_buf_r_write, dma_buf_rsp_write, dma_buf_tx_read, dma_buf_w_read}))
+  else $error("two accesses to the DMA buffer in one cycle");
+  a_dma_wq_bound :
+  assert property (int'(dma_buf_wq_count) + int'(dma_buf_w_inflight) <= 2)
+  else $error("DMA W queue overrun");
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
+  c_dma_rsp_wait :
+  cover property (dma_buf_r_write && (dma_buf_push != '0));
   c_read_burst :
   cover property (m_axi_arvalid && m_axi_arready && m_axi_arlen == 8'd1);
   c_write_burst :
@@ -550,5 +575,13 @@ bind jv_sys_port jv_sys_port_chk u_sys_port_chk (
     .dma_r_beat     (u_dma_move.r_dma),
     .dma_r_slot     (u_dma_move.r_hit),
     .dma_b_resp     (u_dma_move.b_dma),
-    .dma_b_slot     (u_dma_move.b_hit)
+    .dma_b_slot     (u_dma_move.b_hit),
+    .dma_buf_push      (u_dma_move.u_bank.fifo_push),
+    .dma_buf_push_ready(u_dma_move.u_bank.fifo_push_ready),
+    .dma_buf_r_write   (u_dma_move.u_bank.r_write),
+    .dma_buf_rsp_write (u_dma_move.u_bank.rsp_write),
+    .dma_buf_tx_read   (u_dma_move.u_bank.tx_read),
+    .dma_buf_w_read    (u_dma_move.u_bank.w_read),
+    .dma_buf_wq_count  (u_dma_move.u_bank.wq_count_q),
+    .dma_buf_w_inflight(u_dma_move.u_bank.w_inflight_q)
 );

@@ -138,9 +138,10 @@ module jv_ni_rob
                          && (oq_count_q != OQ_CNT_W'(OQ_DEPTH));
   assign ram_free_o = !rd_issue;
 
+  // A failed tag closes on its one error beat, whatever its burst length
   assign step = rd_issue || fail_emit || bypass_i;
   assign step_beats = rd_issue ? rd_beats : 2'd1;
-  assign done = step && (ret_beat_q + step_beats - 2'd1 == last_beat);
+  assign done = fail_emit || (step && (ret_beat_q + step_beats - 2'd1 == last_beat));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -269,7 +270,7 @@ module jv_ni_rob
       push_count          = 2'd1;
       push_meta[0].status = fail_status_q[head_q];
       push_meta[0].beat   = ret_beat_q;
-      push_meta[0].last   = done;
+      push_meta[0].last   = 1'b1;
     end else if (bypass_i) begin
       push_count          = 2'd1;
       push_data[0]        = bypass_data_i;

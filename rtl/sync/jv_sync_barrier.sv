@@ -21,8 +21,10 @@ module jv_sync_barrier
     input logic [ IDX_W-1:0] index_i,
     input logic [NODE_W-1:0] tile_i,
 
-    // Arrivals taken back by withdrawn loads
-    input logic [N_PART-1:0][N_BARRIERS-1:0][N_TILES-1:0] withdraw_i,
+    // Tiles parked on a barrier, from the pending table
+    input logic [N_TILES-1:0]             parked_i,
+    input logic [N_TILES-1:0][PART_W-1:0] parked_part_i,
+    input logic [N_TILES-1:0][ IDX_W-1:0] parked_index_i,
 
     output logic [N_PART-1:0][N_BARRIERS-1:0] complete_o,
     output logic [ GEN_W-1:0]                 gen_o
@@ -30,9 +32,24 @@ module jv_sync_barrier
 
   localparam int unsigned SEL_W = $clog2(N_PART);
 
-  logic [N_PART-1:0][N_BARRIERS-1:0][N_TILES-1:0] arrived_q;
+  logic [N_PART-1:0][N_BARRIERS-1:0][N_TILES-1:0] arrived;
   logic [N_PART-1:0][N_BARRIERS-1:0][  GEN_W-1:0] gen_q;
   logic [N_PART-1:0][N_BARRIERS-1:0][N_TILES-1:0] arrived_all;
+
+  // ==========================================================================
+  // Arrivals
+  // ==========================================================================
+  // A tile has arrived exactly while its pending entry is parked on the
+  // barrier, so the arrival bits are decoded from the table and not stored.
+  // A withdrawn or served entry leaves the parked state in the same edge.
+  always_comb begin
+    arrived = '0;
+    for (int unsigned t = 0; t < N_TILES; t++) begin
+      if (parked_i[t] && 32'(parked_part_i[t]) < N_PART) begin
+        arrived[parked_part_i[t][SEL_W-1:0]][parked_index_i[t]][t] = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Completion
@@ -45,7 +62,7 @@ module jv_sync_barrier
 
       assign arrive_bit = (arrive_i && part_i == PART_W'(p) && index_i == IDX_W'(b))
                           ? N_TILES'(1) << tile_i : '0;
-      assign arrived_all[p][b] = (arrived_q[p][b] & members_i[p]) | arrive_bit;
+      assign arrived_all[p][b] = (arrived[p][b] & members_i[p]) | arrive_bit;
       assign complete_o[p][b] = (arrived_all[p][b] == members_i[p]) && (arrived_all[p][b] != '0);
     end
   end
@@ -55,16 +72,12 @@ module jv_sync_barrier
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      arrived_q <= '0;
-      gen_q     <= '0;
+      gen_q <= '0;
     end else begin
       for (int unsigned p = 0; p < N_PART; p++) begin
         for (int unsigned b = 0; b < N_BARRIERS; b++) begin
           if (complete_o[p][b]) begin
-            arrived_q[p][b] <= '0;
-            gen_q[p][b]     <= gen_q[p][b] + 1'b1;
-          end else begin
-            arrived_q[p][b] <= arrived_all[p][b] & ~withdraw_i[p][b];
+            gen_q[p][b] <= gen_q[p][b] + 1'b1;
           end
         end
       end

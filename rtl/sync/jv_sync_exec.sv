@@ -145,20 +145,21 @@ module jv_sync_exec
   // ==========================================================================
   // Barriers
   // ==========================================================================
-  logic [ N_PART-1:0][N_BARRIERS-1:0][N_TILES-1:0] bar_withdraw;
-  logic [ N_PART-1:0][N_BARRIERS-1:0]              bar_complete;
-  logic [  GEN_W-1:0]                              bar_gen;
-  logic                                            arrive;
-  logic [N_TILES-1:0]                              withdraw;
+  logic [N_TILES-1:0]                 bar_parked;
+  logic [N_TILES-1:0][    PART_W-1:0] bar_part;
+  logic [N_TILES-1:0][     IDX_W-1:0] bar_index;
+  logic [ N_PART-1:0][N_BARRIERS-1:0] bar_complete;
+  logic [  GEN_W-1:0]                 bar_gen;
+  logic                               arrive;
+  logic [N_TILES-1:0]                 withdraw;
 
   assign arrive = a_act && !a_host && (a_kind == K_BARRIER);
 
   always_comb begin
-    bar_withdraw = '0;
     for (int unsigned t = 0; t < N_TILES; t++) begin
-      if (withdraw[t] && entry_q[t].kind == K_BARRIER && 32'(entry_q[t].part) < N_PART) begin
-        bar_withdraw[entry_q[t].part[SEL_W-1:0]][entry_q[t].index][t] = 1'b1;
-      end
+      bar_parked[t] = (entry_q[t].state == E_PARKED) && (entry_q[t].kind == K_BARRIER);
+      bar_part[t]   = entry_q[t].part;
+      bar_index[t]  = entry_q[t].index;
     end
   end
 
@@ -166,16 +167,18 @@ module jv_sync_exec
       .N_TILES(N_TILES),
       .N_PART (N_PART)
   ) u_barrier (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .members_i (members),
-      .arrive_i  (arrive),
-      .part_i    (a_part),
-      .index_i   (a_index),
-      .tile_i    (tile_op_i.tile),
-      .withdraw_i(bar_withdraw),
-      .complete_o(bar_complete),
-      .gen_o     (bar_gen)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .members_i     (members),
+      .arrive_i      (arrive),
+      .part_i        (a_part),
+      .index_i       (a_index),
+      .tile_i        (tile_op_i.tile),
+      .parked_i      (bar_parked),
+      .parked_part_i (bar_part),
+      .parked_index_i(bar_index),
+      .complete_o    (bar_complete),
+      .gen_o         (bar_gen)
   );
 
   // ==========================================================================

@@ -78,7 +78,7 @@ module jv_sync_host
   logic        [ REG_DW-1:0] local_rdata;
   logic                      local_err;
 
-  assign accept = reg_bus.req_valid && (state_q == H_IDLE);
+  assign accept = reg_bus.req_valid && reg_bus.req_ready;
 
   always_comb begin
     local_rdata = '0;
@@ -172,8 +172,8 @@ module jv_sync_host
     end
   end
 
-  assign reg_bus.req_ready = (state_q == H_IDLE);
-  assign reg_bus.rsp_valid = (state_q == H_RESP);
+  assign reg_bus.req_ready = rst_ni && (state_q == H_IDLE);
+  assign reg_bus.rsp_valid = rst_ni && (state_q == H_RESP);
   assign reg_bus.rsp_rdata = rdata_q;
   assign reg_bus.rsp_err   = err_q;
 

@@ -48,7 +48,7 @@ module jv_sync_rx
     end
   end
 
-  assign req_in.credit = credit_q;
+  assign req_in.credit = rst_ni ? credit_q : '0;
 
   // ==========================================================================
   // Decode of a head flit

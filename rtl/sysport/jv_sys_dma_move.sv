@@ -61,8 +61,6 @@ module jv_sys_dma_move (
   import jv_pkg::*;
   import jv_sys_pkg::*;
 
-  localparam int unsigned CRED_W = $clog2(VC_DEPTH + 1);
-  localparam int unsigned WORD_W = WORD_BYTES * 8;
   localparam int unsigned N_SLOT = N_DMA_SLOTS;
 
   typedef enum logic [2:0] {
@@ -82,24 +80,23 @@ module jv_sys_dma_move (
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  slot_state_e                                       state_q    [N_SLOT];
-  dma_step_t   [         N_SLOT-1:0]                 step_q;
-  span_t       [         N_SLOT-1:0]                 span_q;
-  logic        [DMA_BURST_WORDS-1:0][    WORD_W-1:0] buf_q      [N_SLOT];
-  logic        [         N_SLOT-1:0][           3:0] beat_q;
-  logic        [         N_SLOT-1:0][           3:0] sent_q;
-  logic        [         N_SLOT-1:0][           3:0] acked_q;
-  logic        [         N_SLOT-1:0][DMA_SLOT_W-1:0] rd_order_q;
-  logic        [         N_SLOT-1:0][DMA_SLOT_W-1:0] wr_order_q;
-  logic        [         N_SLOT-1:0]                 rd_out_q;
-  logic        [         N_SLOT-1:0]                 wr_out_q;
-  logic        [         N_SLOT-1:0][           2:0] cause_q;
-  logic        [         N_SLOT-1:0][          31:0] err_addr_q;
-  logic        [          N_DMA-1:0]                 halt_q;
-  logic        [         N_SLOT-1:0][    N_SLOT-1:0] before_q;
+  slot_state_e                              state_q    [N_SLOT];
+  dma_step_t   [N_SLOT-1:0]                 step_q;
+  span_t       [N_SLOT-1:0]                 span_q;
+  logic        [N_SLOT-1:0][           3:0] beat_q;
+  logic        [N_SLOT-1:0][           3:0] sent_q;
+  logic        [N_SLOT-1:0][           3:0] acked_q;
+  logic        [N_SLOT-1:0][DMA_SLOT_W-1:0] rd_order_q;
+  logic        [N_SLOT-1:0][DMA_SLOT_W-1:0] wr_order_q;
+  logic        [N_SLOT-1:0]                 rd_out_q;
+  logic        [N_SLOT-1:0]                 wr_out_q;
+  logic        [N_SLOT-1:0][           2:0] cause_q;
+  logic        [N_SLOT-1:0][          31:0] err_addr_q;
+  logic        [ N_DMA-1:0]                 halt_q;
+  logic        [N_SLOT-1:0][    N_SLOT-1:0] before_q;
 
-  logic        [         N_SLOT-1:0]                 halted;
-  logic        [         N_SLOT-1:0]                 busy;
+  logic        [N_SLOT-1:0]                 halted;
+  logic        [N_SLOT-1:0]                 busy;
 
   always_comb begin
     for (int unsigned s = 0; s < N_SLOT; s++) begin
@@ -137,14 +134,15 @@ module jv_sys_dma_move (
   // writes. Tile entries are older than any DMA burst they overlap, because
   // a DMA claim keeps overlapping tile requests out from the step onward.
   logic  [N_SLOT-1:0] ar_clear;
+  logic  [N_SLOT-1:0] ar_table_clear;
   logic  [N_SLOT-1:0] aw_clear;
   logic               aw_show;
   slot_t              aw_slot;
 
   always_comb begin
     for (int unsigned s = 0; s < N_SLOT; s++) begin
-      ar_clear[s] = 1'b1;
-      aw_clear[s] = 1'b1;
+      ar_table_clear[s] = 1'b1;
+      aw_clear[s]       = 1'b1;
       for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
         if (tile_rd_out_i[i] && span_overlap(span_q[s], line_span(tile_rd_line_i[i]))) begin
           aw_clear[s] = 1'b0;
@@ -152,23 +150,29 @@ module jv_sys_dma_move (
       end
       for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
         if (tile_wr_out_i[i] && span_overlap(span_q[s], line_span(tile_wr_line_i[i]))) begin
-          ar_clear[s] = 1'b0;
-          aw_clear[s] = 1'b0;
+          ar_table_clear[s] = 1'b0;
+          aw_clear[s]       = 1'b0;
         end
       end
       for (int unsigned o = 0; o < N_SLOT; o++) begin
         if (o != s && span_overlap(span_q[s], span_q[o])) begin
           if (wr_out_q[o]) begin
-            ar_clear[s] = 1'b0;
+            ar_table_clear[s] = 1'b0;
           end
           if (rd_out_q[o] || wr_out_q[o]) begin
             aw_clear[s] = 1'b0;
           end
         end
       end
-      if (aw_show && aw_slot != slot_t'(s) && span_overlap(span_q[s], span_q[aw_slot])) begin
-        ar_clear[s] = 1'b0;
-      end
+    end
+  end
+
+  // A block of its own, because the AW request reads aw_clear and a shared
+  // block would form a false loop in simulation
+  always_comb begin
+    for (int unsigned s = 0; s < N_SLOT; s++) begin
+      ar_clear[s] = ar_table_clear[s] &&
+          !(aw_show && aw_slot != slot_t'(s) && span_overlap(span_q[s], span_q[aw_slot]));
     end
   end
 
@@ -233,9 +237,7 @@ module jv_sys_dma_move (
   logic               aw_take;
   logic               w_busy;
   slot_t              w_slot;
-  logic  [       3:0] w_beat_q;
-  logic               w_last;
-  logic               w_take;
+  logic               w_done;
 
   // Writes of one channel reach AW in step order, so an error on B never
   // cancels the write of an older step
@@ -280,20 +282,6 @@ module jv_sys_dma_move (
   assign axi_awaddr_o  = step_q[aw_slot].addr;
   assign axi_awlen_o   = 8'({step_q[aw_slot].words, 1'b0} - 5'd1);
 
-  assign w_last        = (5'(w_beat_q) == {step_q[w_slot].words, 1'b0} - 5'd1);
-  assign w_take        = axi_wvalid_o && axi_wready_i;
-  assign axi_wvalid_o  = rst_ni && w_busy;
-  assign axi_wdata_o   = buf_q[w_slot][w_beat_q[3:1]][w_beat_q[0]*BEAT_W+:BEAT_W];
-  assign axi_wlast_o   = w_last;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_take) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 4'd1;
-    end
-  end
-
   // ==========================================================================
   // Write responses
   // ==========================================================================
@@ -311,23 +299,16 @@ module jv_sys_dma_move (
   end
 
   // ==========================================================================
-  // Bank packets
+  // Buffer and bank side
   // ==========================================================================
-  // A packet holds the link from head to tail, and slots take turns at
-  // packet boundaries. Tag {slot, word} is free again once answered.
   logic  [N_SLOT-1:0] tx_req;
-  logic  [N_SLOT-1:0] tx_grant;
-  slot_t              tx_pick;
-  logic               tx_pick_valid;
-  logic               tx_open_q;
-  slot_t              tx_slot_q;
-  logic  [       2:0] flit_q;
-  logic  [CRED_W-1:0] credit_q;
-  slot_t              tx_slot;
-  logic               send;
-  logic               send_head;
-  logic               send_tail;
-  logic  [       2:0] tx_word;
+  logic  [N_SLOT-1:0] sent_word;
+  logic  [N_SLOT-1:0] tx_open;
+  logic               rsp_take;
+  logic               rsp_end;
+  logic               rsp_ok;
+  slot_t              rsp_slot;
+  logic  [       2:0] rsp_word;
 
   always_comb begin
     for (int unsigned s = 0; s < N_SLOT; s++) begin
@@ -335,147 +316,40 @@ module jv_sys_dma_move (
     end
   end
 
-  jv_rr_arb #(
-      .N(N_SLOT)
-  ) u_tx_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (tx_req),
-      .advance_i    (send_head),
-      .grant_o      (tx_grant),
-      .grant_idx_o  (tx_pick),
-      .grant_valid_o(tx_pick_valid)
+  jv_sys_dma_bank u_bank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .epoch_i     (epoch_i),
+      .step_i      (step_q),
+      .tx_req_i    (tx_req),
+      .sent_i      (sent_q),
+      .sent_word_o (sent_word),
+      .tx_open_o   (tx_open),
+      .rsp_take_o  (rsp_take),
+      .rsp_end_o   (rsp_end),
+      .rsp_ok_o    (rsp_ok),
+      .rsp_slot_o  (rsp_slot),
+      .rsp_word_o  (rsp_word),
+      .r_hit_i     (r_hit),
+      .r_beat_i    (beat_q),
+      .r_data_i    (axi_rdata_i),
+      .w_busy_i    (w_busy),
+      .w_slot_i    (w_slot),
+      .axi_wvalid_o(axi_wvalid_o),
+      .axi_wready_i(axi_wready_i),
+      .axi_wdata_o (axi_wdata_o),
+      .axi_wlast_o (axi_wlast_o),
+      .w_done_o    (w_done),
+      .req_out     (req_out),
+      .rsp_in      (rsp_in)
   );
-
-  assign tx_slot   = tx_open_q ? tx_slot_q : tx_pick;
-  assign send      = rst_ni && (credit_q != '0) && (tx_open_q || tx_pick_valid);
-  assign send_head = send && !tx_open_q;
-  assign send_tail = send && (step_q[tx_slot].to_dram || flit_q == 3'(PKT_DATA));
-  assign tx_word   = sent_q[tx_slot][2:0];
-
-  logic      [SMEM_WORD_W-1:0] shared_word;
-  logic      [ BANK_ROW_W-1:0] bank_row;
-  logic      [            3:0] bank_sel;
-  dest_t                       bank_dst;
-  req_head_t                   head;
-  req_pl_t                     flit;
-  logic      [            1:0] chunk;
-
-  assign chunk       = 2'(flit_q - 3'd1);
-  assign shared_word = step_q[tx_slot].shared_word + SMEM_WORD_W'(tx_word);
-  assign bank_sel    = shared_word[3:0] & 4'((5'd1 << step_q[tx_slot].bank_log2) - 5'd1);
-  assign bank_row    = BANK_ROW_W'(shared_word >> step_q[tx_slot].bank_log2);
-  assign bank_dst    = '{node: step_q[tx_slot].bank_list[bank_sel], ep: EP_BANK};
-
-  always_comb begin
-    head       = '0;
-    head.epoch = epoch_i;
-    head.part  = step_q[tx_slot].part;
-    head.tag   = {tx_slot, tx_word};
-    head.src   = '{node: '0, ep: EP_SYS};
-    head.addr  = NET_ADDR_W'({bank_row, 6'd0});
-    head.size  = SZ_64;
-    head.op    = step_q[tx_slot].to_dram ? OP_READ : OP_WRITE;
-  end
-
-  always_comb begin
-    flit = '0;
-    if (!tx_open_q) begin
-      flit.data = head;
-    end else begin
-      flit.mask = '1;
-      flit.data = buf_q[tx_slot][tx_word][chunk*FLIT_DATA_W+:FLIT_DATA_W];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tx_open_q <= 1'b0;
-      tx_slot_q <= '0;
-      flit_q    <= '0;
-      credit_q  <= CRED_W'(VC_DEPTH);
-    end else begin
-      credit_q <= credit_q + CRED_W'(req_out.credit[0]) - CRED_W'(send);
-      if (send) begin
-        if (send_tail) begin
-          tx_open_q <= 1'b0;
-          flit_q    <= '0;
-        end else begin
-          tx_open_q <= 1'b1;
-          tx_slot_q <= tx_slot;
-          flit_q    <= flit_q + 3'd1;
-        end
-      end
-    end
-  end
-
-  logic                 out_valid_q;
-  logic                 out_head_q;
-  logic                 out_tail_q;
-  dest_t                out_dst_q;
-  logic  [REQ_PL_W-1:0] out_payload_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= send;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (send) begin
-      out_head_q    <= !tx_open_q;
-      out_tail_q    <= send_tail;
-      out_dst_q     <= bank_dst;
-      out_payload_q <= flit;
-    end
-  end
-
-  assign req_out.valid   = out_valid_q;
-  assign req_out.vc      = 1'b0;
-  assign req_out.head    = out_head_q;
-  assign req_out.tail    = out_tail_q;
-  assign req_out.dst     = out_dst_q;
-  assign req_out.payload = out_payload_q;
-
-  // ==========================================================================
-  // Bank responses
-  // ==========================================================================
-  // Every flit has its slot's buffer waiting, so it is taken at once and its
-  // credit goes back the next cycle.
-  rsp_pl_t            rsp;
-  logic               rsp_take;
-  logic               rsp_end;
-  slot_t              rsp_slot;
-  logic    [     2:0] rsp_word;
-  logic    [N_VC-1:0] rsp_credit_q;
-
-  assign rsp      = rsp_pl_t'(rsp_in.payload);
-  assign rsp_take = rst_ni && rsp_in.valid;
-  assign rsp_end  = rsp_take && rsp_in.tail;
-  assign rsp_slot = rsp.tag[TAG_W-1:3];
-  assign rsp_word = rsp.tag[2:0];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rsp_credit_q <= '0;
-    end else begin
-      for (int unsigned v = 0; v < N_VC; v++) begin
-        rsp_credit_q[v] <= rsp_in.valid && (rsp_in.vc == VC_W'(v));
-      end
-    end
-  end
-
-  assign rsp_in.credit = rst_ni ? rsp_credit_q : '0;
 
   // ==========================================================================
   // Slot sequence
   // ==========================================================================
-  slot_t              done_slot;
-  logic               done_any;
-  logic  [N_SLOT-1:0] sent_word;
-  logic  [ N_DMA-1:0] fault;
+  slot_t             done_slot;
+  logic              done_any;
+  logic  [N_DMA-1:0] fault;
 
   always_comb begin
     done_slot = '0;
@@ -485,9 +359,6 @@ module jv_sys_dma_move (
         done_slot = slot_t'(s);
         done_any  = 1'b1;
       end
-    end
-    for (int unsigned s = 0; s < N_SLOT; s++) begin
-      sent_word[s] = send_tail && (tx_slot == slot_t'(s));
     end
   end
 
@@ -516,7 +387,7 @@ module jv_sys_dma_move (
     fault = '0;
     for (int unsigned s = 0; s < N_SLOT; s++) begin
       if ((r_hit[s] && axi_rresp_i[1]) || (b_hit[s] && axi_bresp_i[1])
-          || (rsp_take && rsp_slot == slot_t'(s) && rsp.status != ST_OK)) begin
+          || (rsp_take && rsp_slot == slot_t'(s) && !rsp_ok)) begin
         fault[step_q[s].chan] = 1'b1;
       end
     end
@@ -576,8 +447,7 @@ module jv_sys_dma_move (
         if (rsp_end && rsp_slot == slot_t'(s)) begin
           acked_q[s] <= acked_q[s] + 4'd1;
         end
-        if (rsp_take && rsp_slot == slot_t'(s) && rsp.status != ST_OK
-            && cause_q[s] == DMA_CAUSE_NONE) begin
+        if (rsp_take && rsp_slot == slot_t'(s) && !rsp_ok && cause_q[s] == DMA_CAUSE_NONE) begin
           cause_q[s]    <= DMA_CAUSE_BANK;
           err_addr_q[s] <= 32'({step_q[s].shared_word + SMEM_WORD_W'(rsp_word), 6'd0});
         end
@@ -629,10 +499,10 @@ module jv_sys_dma_move (
 
           // Packets to the banks until every sent one is answered
           S_SEND: begin
-            if ((sent_q[s] == step_q[s].words || halted[s]) && !(tx_open_q && tx_slot_q == slot_t'(s))
+            if ((sent_q[s] == step_q[s].words || halted[s]) && !tx_open[s]
                 && !sent_word[s] && (acked_q[s] + 4'(rsp_end && rsp_slot == slot_t'(s)) == sent_q[s])) begin
               if (step_q[s].to_dram && !halted[s] && cause_q[s] == DMA_CAUSE_NONE
-                  && !(rsp_take && rsp_slot == slot_t'(s) && rsp.status != ST_OK)) begin
+                  && !(rsp_take && rsp_slot == slot_t'(s) && !rsp_ok)) begin
                 state_q[s] <= S_AW;
               end else begin
                 state_q[s] <= S_DONE;
@@ -651,7 +521,7 @@ module jv_sys_dma_move (
             end
           end
           S_W: begin
-            if (w_take && w_last) begin
+            if (w_done) begin
               state_q[s] <= S_B;
             end
           end
@@ -673,20 +543,6 @@ module jv_sys_dma_move (
           end
           default: state_q[s] <= S_IDLE;
         endcase
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Data buffers
-  // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < N_SLOT; s++) begin
-      if (r_hit[s]) begin
-        buf_q[s][beat_q[s][3:1]][beat_q[s][0]*BEAT_W+:BEAT_W] <= axi_rdata_i;
-      end
-      if (rsp_take && rsp_slot == slot_t'(s) && step_q[s].to_dram) begin
-        buf_q[s][rsp_word][rsp.beat*FLIT_DATA_W+:FLIT_DATA_W] <= rsp.data;
       end
     end
   end
@@ -734,8 +590,7 @@ module jv_sys_dma_move (
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{req_out.credit[1], rsp_in.head, rsp_in.dst, axi_rresp_i[0],
-                           axi_bresp_i[0], ar_grant, aw_grant, tx_grant};
+  assign unused_inputs = ^{axi_rresp_i[0], axi_bresp_i[0], ar_grant, aw_grant};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

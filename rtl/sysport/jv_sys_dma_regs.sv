@@ -21,11 +21,15 @@ module jv_sys_dma_regs (
     output jv_sys_pkg::dma_step_t step_o,
 
     // Step results from the mover
-    input  logic                    [jv_sys_pkg::N_DMA-1:0] chan_busy_i,
-    input  logic                    [jv_sys_pkg::N_DMA-1:0] halt_i,
-    output logic                    [jv_sys_pkg::N_DMA-1:0] run_o,
-    input  logic                                            result_valid_i,
-    input  jv_sys_pkg::dma_result_t                         result_i,
+    input  logic                    [jv_sys_pkg::N_DMA-1:0]                         chan_busy_i,
+    input  logic                    [jv_sys_pkg::N_DMA-1:0]                         halt_i,
+    output logic                    [jv_sys_pkg::N_DMA-1:0]                         run_o,
+    output logic                    [jv_sys_pkg::N_DMA-1:0]                         claim_o,
+    output logic                    [jv_sys_pkg::N_DMA-1:0]                         claim_to_dram_o,
+    output logic                    [jv_sys_pkg::N_DMA-1:0][jv_sys_pkg::LINE_W-1:0] claim_first_o,
+    output logic                    [jv_sys_pkg::N_DMA-1:0][jv_sys_pkg::LINE_W-1:0] claim_last_o,
+    input  logic                                                                    result_valid_i,
+    input  jv_sys_pkg::dma_result_t                                                 result_i,
 
     output logic irq_o
 );
@@ -75,6 +79,10 @@ module jv_sys_dma_regs (
   logic        [ N_DMA-1:0]                  fail_q;
   logic        [ N_DMA-1:0][            2:0] fail_cause_q;
   logic        [ N_DMA-1:0][     REG_DW-1:0] fail_addr_q;
+  logic        [ N_DMA-1:0][     LINE_W-1:0] claim_first_q;
+  logic        [ N_DMA-1:0][     LINE_W-1:0] xfer_first_q;
+  logic        [ N_DMA-1:0][     LINE_W-1:0] xfer_last_q;
+  logic        [ N_DMA-1:0][      N_DMA-1:0] after_q;
 
   // ==========================================================================
   // Host access decode
@@ -221,6 +229,69 @@ module jv_sys_dma_regs (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
+  // Transfer order
+  // ==========================================================================
+  // A transfer is accepted in its first running cycle. From then on the
+  // lines it has not handed to the mover are claimed against tile requests,
+  // and a later transfer that overlaps it on a DRAM line, or on a shared word
+  // of the same partition, hands out no step until it has finished. Channels
+  // starting in the same cycle are taken in channel order.
+  logic [N_DMA-1:0]             finish;
+  logic [N_DMA-1:0]             enter;
+  logic [N_DMA-1:0][LINE_W-1:0] enter_first;
+  logic [N_DMA-1:0][LINE_W-1:0] enter_last;
+  logic [N_DMA-1:0][ N_DMA-1:0] enter_after;
+
+  // Only the DRAM base of an entry is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      part_cfg_t entry;
+      entry = part_i[cfg_part_q[c]];
+      enter[c] = (state_q[c] == CH_WAIT) && !hold_i[c] && bounds_ok[c] && (words_q[c] != '0);
+      enter_first[c] = LINE_W'(entry.dram_base[AXI_AW-1:WORD_OFS_W]) + LINE_W'(dram_word_q[c]);
+      enter_last[c] = enter_first[c] + LINE_W'(words_q[c]) - LINE_W'(1);
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      enter_after[c] = '0;
+      for (int unsigned d = 0; d < N_DMA; d++) begin
+        logic                 older;
+        logic [   LINE_W-1:0] first;
+        logic [   LINE_W-1:0] last;
+        logic [SMEM_WORD_W:0] shared_end_c;
+        logic [SMEM_WORD_W:0] shared_end_d;
+        logic                 dram_hit;
+        logic                 shared_hit;
+        older = (d != c) && (((state_q[d] == CH_RUN) && !finish[d]) || (enter[d] && d < c));
+        first = (state_q[d] == CH_RUN) ? xfer_first_q[d] : enter_first[d];
+        last = (state_q[d] == CH_RUN) ? xfer_last_q[d] : enter_last[d];
+        shared_end_c = (SMEM_WORD_W + 1)'(shared_word_q[c]) + (SMEM_WORD_W + 1)'(words_q[c]);
+        shared_end_d = (SMEM_WORD_W + 1)'(shared_word_q[d]) + (SMEM_WORD_W + 1)'(words_q[d]);
+        dram_hit = (cfg_dir_q[c] || cfg_dir_q[d])
+                   && (enter_first[c] <= last) && (first <= enter_last[c]);
+        shared_hit = (!cfg_dir_q[c] || !cfg_dir_q[d]) && (cfg_part_q[c] == cfg_part_q[d])
+                     && ((SMEM_WORD_W + 1)'(shared_word_q[c]) < shared_end_d)
+                     && ((SMEM_WORD_W + 1)'(shared_word_q[d]) < shared_end_c);
+        enter_after[c][d] = older && (dram_hit || shared_hit);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      claim_o[c]         = (state_q[c] == CH_RUN) && (remain_q[c] != '0) && !fail_q[c];
+      claim_to_dram_o[c] = cfg_dir_q[c];
+    end
+  end
+
+  assign claim_first_o = claim_first_q;
+  assign claim_last_o  = xfer_last_q;
+
+  // ==========================================================================
   // Step selection
   // ==========================================================================
   logic  [N_DMA-1:0] eligible;
@@ -235,7 +306,7 @@ module jv_sys_dma_regs (
   always_comb begin
     for (int unsigned c = 0; c < N_DMA; c++) begin
       eligible[c] = (state_q[c] == CH_RUN) && !hold_i[c] && !halt_i[c] && !fail_q[c]
-                    && (remain_q[c] != '0);
+                    && (remain_q[c] != '0) && (after_q[c] == '0);
     end
   end
 
@@ -292,7 +363,6 @@ module jv_sys_dma_regs (
   // ==========================================================================
   // Channel sequence
   // ==========================================================================
-  logic [N_DMA-1:0] finish;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -315,6 +385,10 @@ module jv_sys_dma_regs (
       fail_q        <= '0;
       fail_cause_q  <= '0;
       fail_addr_q   <= '0;
+      claim_first_q <= '0;
+      xfer_first_q  <= '0;
+      xfer_last_q   <= '0;
+      after_q       <= '0;
     end else begin
       // Host writes. Only the field bits of each merged word are stored.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -360,9 +434,13 @@ module jv_sys_dma_regs (
           end
           CH_WAIT: begin
             if (!hold_i[c]) begin
-              cur_dram_q[c]   <= dram_word_q[c];
-              cur_shared_q[c] <= shared_word_q[c];
-              remain_q[c]     <= words_q[c];
+              cur_dram_q[c]    <= dram_word_q[c];
+              cur_shared_q[c]  <= shared_word_q[c];
+              remain_q[c]      <= words_q[c];
+              claim_first_q[c] <= enter_first[c];
+              xfer_first_q[c]  <= enter_first[c];
+              xfer_last_q[c]   <= enter_last[c];
+              after_q[c]       <= enter_after[c];
               if (!bounds_ok[c]) begin
                 state_q[c] <= CH_IDLE;
                 err_q[c]   <= 1'b1;
@@ -377,9 +455,10 @@ module jv_sys_dma_regs (
           end
           CH_RUN: begin
             if (step_take && pick == chan_t'(c)) begin
-              cur_dram_q[c]   <= cur_dram_q[c] + DRAM_WORD_W'(step_words);
-              cur_shared_q[c] <= cur_shared_q[c] + SMEM_WORD_W'(step_words);
-              remain_q[c]     <= remain_q[c] - step_words;
+              cur_dram_q[c]    <= cur_dram_q[c] + DRAM_WORD_W'(step_words);
+              cur_shared_q[c]  <= cur_shared_q[c] + SMEM_WORD_W'(step_words);
+              remain_q[c]      <= remain_q[c] - step_words;
+              claim_first_q[c] <= claim_first_q[c] + LINE_W'(step_words);
             end
             if (result_valid_i && result_i.chan == chan_t'(c)
                 && result_i.cause != DMA_CAUSE_NONE && !fail_q[c]) begin
@@ -398,6 +477,13 @@ module jv_sys_dma_regs (
           end
           default: state_q[c] <= CH_IDLE;
         endcase
+      end
+
+      // Finished transfers release the ones behind them
+      for (int unsigned c = 0; c < N_DMA; c++) begin
+        if (state_q[c] == CH_RUN) begin
+          after_q[c] <= after_q[c] & ~finish;
+        end
       end
 
       // A new completion wins over a clear in the same cycle

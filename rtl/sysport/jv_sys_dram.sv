@@ -34,6 +34,10 @@ module jv_sys_dram (
     input logic [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_rd_claim_i,
     input logic [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_wr_claim_i,
     input jv_sys_pkg::span_t [jv_sys_pkg::N_DMA_SLOTS-1:0] dma_span_i,
+    input logic [jv_sys_pkg::N_DMA-1:0] chan_claim_i,
+    input logic [jv_sys_pkg::N_DMA-1:0] chan_to_dram_i,
+    input logic [jv_sys_pkg::N_DMA-1:0][jv_sys_pkg::LINE_W-1:0] chan_first_i,
+    input logic [jv_sys_pkg::N_DMA-1:0][jv_sys_pkg::LINE_W-1:0] chan_last_i,
     input logic issue_ok_i,
 
     // AXI4 manager
@@ -191,7 +195,8 @@ module jv_sys_dram (
   assign rd_any_free = !(&rd_busy_q);
   assign wr_any_free = !(&wr_busy_q);
 
-  // DMA bursts claimed before this request keep it waiting
+  // DMA bursts and transfers accepted before this request keep it waiting.
+  // A transfer claims the lines it has not yet handed to a burst slot.
   logic dma_rd_hit;
   logic dma_wr_hit;
 
@@ -202,6 +207,12 @@ module jv_sys_dram (
       if (span_overlap(dma_span_i[s], line_span(line))) begin
         dma_rd_hit |= dma_rd_claim_i[s];
         dma_wr_hit |= dma_wr_claim_i[s];
+      end
+    end
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      if (chan_claim_i[c] && (chan_first_i[c] <= line) && (line <= chan_last_i[c])) begin
+        dma_rd_hit |= !chan_to_dram_i[c];
+        dma_wr_hit |= chan_to_dram_i[c];
       end
     end
   end

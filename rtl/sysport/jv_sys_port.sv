@@ -111,6 +111,10 @@ module jv_sys_port #(
   logic      [N_DMA_SLOTS-1:0]               dma_rd_claim;
   logic      [N_DMA_SLOTS-1:0]               dma_wr_claim;
   span_t     [N_DMA_SLOTS-1:0]               dma_span;
+  logic      [      N_DMA-1:0]               chan_claim;
+  logic      [      N_DMA-1:0]               chan_to_dram;
+  logic      [      N_DMA-1:0][  LINE_W-1:0] chan_first;
+  logic      [      N_DMA-1:0][  LINE_W-1:0] chan_last;
   logic      [OUT_COUNT_W-1:0]               dma_count;
   logic      [OUT_COUNT_W-1:0]               out_count;
   logic                                      tile_issue_ok;
@@ -176,6 +180,10 @@ module jv_sys_port #(
       .dma_rd_claim_i(dma_rd_claim),
       .dma_wr_claim_i(dma_wr_claim),
       .dma_span_i    (dma_span),
+      .chan_claim_i  (chan_claim),
+      .chan_to_dram_i(chan_to_dram),
+      .chan_first_i  (chan_first),
+      .chan_last_i   (chan_last),
       .issue_ok_i    (tile_issue_ok),
       .m_axi_awvalid (t_awvalid),
       .m_axi_awready (t_awready),
@@ -284,22 +292,26 @@ module jv_sys_port #(
   epoch_t                  ack_epoch_q;
 
   jv_sys_dma_regs u_dma_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .dma_reg       (dma_reg),
-      .part_i        (ctrl.part),
-      .hold_i        (ctrl.dma_hold),
-      .idle_o        (ctrl.dma_idle),
-      .part_o        (ctrl.dma_part),
-      .step_valid_o  (step_valid),
-      .step_ready_i  (step_ready),
-      .step_o        (step),
-      .chan_busy_i   (chan_busy),
-      .halt_i        (chan_halt),
-      .run_o         (chan_run),
-      .result_valid_i(result_valid),
-      .result_i      (result),
-      .irq_o         (dma_irq)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .dma_reg        (dma_reg),
+      .part_i         (ctrl.part),
+      .hold_i         (ctrl.dma_hold),
+      .idle_o         (ctrl.dma_idle),
+      .part_o         (ctrl.dma_part),
+      .step_valid_o   (step_valid),
+      .step_ready_i   (step_ready),
+      .step_o         (step),
+      .chan_busy_i    (chan_busy),
+      .halt_i         (chan_halt),
+      .run_o          (chan_run),
+      .claim_o        (chan_claim),
+      .claim_to_dram_o(chan_to_dram),
+      .claim_first_o  (chan_first),
+      .claim_last_o   (chan_last),
+      .result_valid_i (result_valid),
+      .result_i       (result),
+      .irq_o          (dma_irq)
   );
 
   // DMA side of the AXI merge

@@ -168,7 +168,7 @@ module jv_sys_regs #(
     end
   end
 
-  assign irq_o = irq_q;
+  assign irq_o = rst_ni && irq_q;
 
   // ==========================================================================
   // Access sequence
