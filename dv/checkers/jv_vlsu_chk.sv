@@ -42,9 +42,12 @@ module jv_vlsu_chk
     input logic          [31:0] unit_head_addr,
 
     // TCM port
-    input logic tcm_req_valid,
-    input logic tcm_req_ready,
-    input logic tcm_rsp_valid,
+    input logic                                     tcm_req_valid,
+    input logic                                     tcm_req_ready,
+    input jv_pkg::tcm_op_e                          tcm_req_op,
+    input logic            [jv_pkg::TCM_ADDR_W-1:0] tcm_req_addr,
+    input logic            [                  31:0] tcm_req_wmask,
+    input logic                                     tcm_rsp_valid,
 
     // Issue stage
     input logic            check_fault,
@@ -171,6 +174,15 @@ module jv_vlsu_chk
       mem_req_addr
   ));
 
+  a_tcm_req_stable :
+  assert property (tcm_req_valid && !tcm_req_ready |=> tcm_req_valid && $stable(
+      tcm_req_op
+  ) && $stable(
+      tcm_req_addr
+  ) && $stable(
+      tcm_req_wmask
+  ));
+
   // ==========================================================================
   // Grants
   // ==========================================================================
@@ -248,12 +260,15 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .unit_head_addr (u_ret.head.addr),
     .tcm_req_valid  (tcm.req_valid),
     .tcm_req_ready  (tcm.req_ready),
+    .tcm_req_op     (tcm.req_op),
+    .tcm_req_addr   (tcm.req_addr),
+    .tcm_req_wmask  (tcm.req_wmask),
     .tcm_rsp_valid  (tcm.rsp_valid),
     .check_fault    (u_issue.a_fault),
     .issue_load     (u_issue.a_pass),
-    .issue_slot     (u_issue.item_i.slot),
-    .issue_end      (u_issue.item_i.kind == jv_vlsu_pkg::IT_END),
-    .issue_elem     (u_issue.item_i.elem),
+    .issue_slot     (u_issue.p_q.slot),
+    .issue_end      (u_issue.p_q.kind == jv_vlsu_pkg::IT_END),
+    .issue_elem     (u_issue.p_q.elem),
     .alloc          (vmem.cmd_valid && vmem.cmd_ready),
     .alloc_slot     (alloc_ptr_q),
     .check_valid    (check_valid),

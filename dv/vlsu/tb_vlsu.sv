@@ -215,6 +215,12 @@ module tb_vlsu;
     end
   end
 
+  int requests;
+
+  always @(posedge clk) begin
+    if (rst_n && mem.req_valid && mem.req_ready) requests++;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       outstanding <= outstanding + int'(mem.req_valid && mem.req_ready) -
@@ -312,9 +318,24 @@ module tb_vlsu;
     return area_of(address) > AREA_TCM && line >= error_low && line < error_high;
   endfunction
 
-  // PMP entry 0 is a locked read-only NAPOT region of 256 bytes
-  function automatic bit pmp_denied(longint unsigned address, bit store);
-    return store && address >= 64'h1000_4000 && address < 64'h1000_4100;
+  // PMP entry 0 is a locked read-only NAPOT region of 256 bytes, entry 1 a
+  // locked read-only NA4 word in the middle of a 32-byte block. An access of
+  // bytes bytes that covers only part of the word fails, load or store.
+  localparam longint unsigned NA4_WORD = 64'h1000_4124;
+
+  function automatic bit na4_overlap(longint unsigned address, int bytes);
+    return address < NA4_WORD + 4 && address + bytes > NA4_WORD;
+  endfunction
+
+  function automatic bit pmp_denied(longint unsigned address, bit store, int bytes = 1);
+    if (na4_overlap(
+            address, bytes
+        ) && !(address >= NA4_WORD && address + bytes <= NA4_WORD + 4)) begin
+      return 1'b1;
+    end
+    return store && ((address >= 64'h1000_4000 && address < 64'h1000_4100) || na4_overlap(
+        address, bytes
+    ));
   endfunction
 
   // Lane-order byte of byte b of element j at width w bytes
@@ -328,7 +349,7 @@ module tb_vlsu;
     return 64 * (i % 4) + i / 4;
   endfunction
 
-  function automatic report_t model(vmem_cmd_t c);
+  function automatic report_t model(vmem_cmd_t c, bit error_first = 1'b1);
     report_t         report;
     int              log2_w;
     int              w;
@@ -385,7 +406,7 @@ module tb_vlsu;
             if ((address % w) != 0) begin
               faulted = 1'b1;
               cause   = c.store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
-            end else if (area_of(address) == AREA_NONE || pmp_denied(address, c.store)) begin
+            end else if (area_of(address) == AREA_NONE || pmp_denied(address, c.store, w)) begin
               faulted = 1'b1;
               cause   = c.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
             end
@@ -396,6 +417,18 @@ module tb_vlsu;
             report.vstart = j;
             report.addr   = address;
             report.cause  = cause;
+            return report;
+          end
+
+          // An error response on an element of a checked load that comes
+          // back before the report is a precise fault at that element, which
+          // stays unwritten. Otherwise the element is written as zero.
+          if (pass == 1 && !c.store && !c.range_ok && error_first && in_error(address)) begin
+            report.fault  = !(c.ff && j > 0);
+            report.trim   = c.ff && j > 0;
+            report.vstart = j;
+            report.addr   = address;
+            report.cause  = CAUSE_LOAD_FAULT;
             return report;
           end
 
@@ -582,13 +615,70 @@ module tb_vlsu;
       ok     = (c.base % w == 0) && area_of(c.base) != AREA_NONE;
       if (evl > c.vstart) begin
         for (longint unsigned a = low; a <= high; a++) begin
-          if (area_of(a) != area_of(c.base) || pmp_denied(a, c.store)) ok = 1'b0;
+          if (area_of(a) != area_of(c.base) || pmp_denied(a, c.store) || na4_overlap(a, 1)) begin
+            ok = 1'b0;
+          end
         end
       end
       c.range_ok = ok;
     end
     c.pc = 64'(position);
     return c;
+  endfunction
+
+  // ==========================================================================
+  // Outcomes of checked loads
+  // ==========================================================================
+  // Whether an error response of a checked load returns before its report
+  // depends on timing. Both outcomes are modelled, and the report of the DUT
+  // selects the one its registers must match.
+  bit                 dual     [4];
+  report_t            if_first [4];
+  report_t            if_later [4];
+  logic    [VLEN-1:0] vrf_first[4] [N_VREGS];
+  logic    [VLEN-1:0] vrf_later[4] [N_VREGS];
+  int                 firsts;
+  int                 laters;
+
+  function automatic bit same_report(report_t a, report_t b);
+    return a.valid == b.valid && a.fault == b.fault && a.trim == b.trim &&
+           (!(a.fault || a.trim) || (a.vstart == b.vstart && a.addr == b.addr && a.cause == b.cause));
+  endfunction
+
+  function automatic report_t model_both(vmem_cmd_t c, int k);
+    logic [VLEN-1:0] saved[N_VREGS];
+    dual[k] = 1'b0;
+    if (c.store || c.range_ok) return model(c);
+    foreach (model_vrf[r]) saved[r] = model_vrf[r];
+    if_first[k] = model(c, 1'b1);
+    foreach (model_vrf[r]) vrf_first[k][r] = model_vrf[r];
+    foreach (model_vrf[r]) model_vrf[r] = saved[r];
+    if_later[k] = model(c, 1'b0);
+    foreach (model_vrf[r]) vrf_later[k][r] = model_vrf[r];
+    dual[k] = !same_report(if_first[k], if_later[k]);
+    return if_later[k];
+  endfunction
+
+  // Picks the outcome of every dual command from the reports received
+  function automatic void resolve(report_t expected[4], int count, output report_t chosen[4]);
+    int next;
+    next = 0;
+    for (int k = 0; k < count; k++) begin
+      chosen[k] = expected[k];
+      if (dual[k] && next < reports.size()) begin
+        bit first;
+        first = same_report(reports[next], if_first[k]);
+        chosen[k] = first ? if_first[k] : if_later[k];
+        if (first) firsts++;
+        else laters++;
+        foreach (model_vrf[r]) begin
+          if (vrf_first[k][r] !== vrf_later[k][r]) begin
+            model_vrf[r] = first ? vrf_first[k][r] : vrf_later[k][r];
+          end
+        end
+      end
+      if (expected[k].valid) next++;
+    end
   endfunction
 
   // ==========================================================================
@@ -727,13 +817,14 @@ module tb_vlsu;
 
       for (int k = 0; k < count; k++) begin
         commands[k] = random_command(k, (batch * 4 + k) % SB_DEPTH);
-        expected[k] = model(commands[k]);
+        expected[k] = model_both(commands[k], k);
       end
 
       done_count = 0;
       reports.delete();
       for (int k = 0; k < count; k++) send_in_order(commands[k], reports.size());
       wait_complete(count, $sformatf("batch %0d", batch));
+      resolve(expected, count, expected);
       compare_reports(commands, expected, count, batch);
       compare_registers(commands, count, batch);
       if (errors > 10) break;
@@ -868,6 +959,176 @@ module tb_vlsu;
     end
   endtask
 
+  // Checked loads from DRAM with an error line in their first 256 bytes.
+  // An error consumed before the report must give the fault at the first
+  // active element in that line. One consumed later must raise a bus error
+  // and leave the element zero. Both cases must occur.
+  task automatic run_late_error();
+    firsts    = 0;
+    laters    = 0;
+    grant_pct = 100;
+    ready_pct = 100;
+    for (int k = 0; k < 300; k++) begin
+      vmem_cmd_t commands     [4];
+      report_t   expected     [4];
+      int        later_before;
+      int        bus_before;
+      commands[0]          = random_command(0, k % SB_DEPTH);
+      commands[0].store    = 1'b0;
+      commands[0].range_ok = 1'b0;
+      commands[0].ff       = (commands[0].mode == VM_UNIT) && ($urandom % 3 == 0);
+      commands[0].base     = pick_base(2, 0);
+      if ($urandom % 4 != 0) begin
+        commands[0].base = commands[0].base & ~64'((1 << commands[0].eew) - 1);
+      end
+      error_low    = (commands[0].base & ~64'd63) + 64 * ($urandom % 4);
+      error_high   = error_low + 64;
+      expected[0]  = model_both(commands[0], 0);
+      later_before = laters;
+      bus_before   = bus_errors;
+      done_count   = 0;
+      reports.delete();
+      send_in_order(commands[0], 0);
+      wait_complete(1, $sformatf("late error load %0d", k));
+      resolve(expected, 1, expected);
+      compare_reports(commands, expected, 1, k);
+      compare_registers(commands, 1, k);
+      if (laters != later_before && bus_errors == bus_before) begin
+        fail($sformatf("load %0d: error after the report without a bus error", k));
+      end
+      if (!dual[0] && bus_errors != bus_before) begin
+        fail($sformatf("load %0d: bus error without an error response", k));
+      end
+      if (errors > 10) break;
+    end
+    error_low  = '1;
+    error_high = '0;
+    $display("%0d of 300 checked loads faulted at an early error, %0d met it after the report",
+             firsts, laters);
+    if (firsts < 10 || laters < 10) fail("each outcome must occur at least ten times");
+  endtask
+
+  // One checked command at a time, timed from acceptance to completion.
+  // Strided and indexed accesses with four elements in a 32-byte block and
+  // one group in each row must move a group per cycle, and a remote strided
+  // load must send one request per 64-byte word. A store with two partial
+  // groups in one TCM row waits for the read-modify-write of the first in
+  // the same bank, which the architecture allows, so its time is printed
+  // but not held to the limit.
+  task automatic run_group_rate();
+    localparam int unsigned OVERHEAD = 24;
+    localparam int unsigned REMOTE_EXTRA = 16 + 15;
+    vmem_cmd_t c;
+    vmem_cmd_t commands[4];
+    report_t   expected[4];
+    int        start;
+    int        elapsed;
+    int        limit;
+    bit        timed;
+    string     note;
+    grant_pct = 100;
+    ready_pct = 100;
+
+    // Indices 0, 8, 4, 12, 32, 40, 36, 44, ... at EEW 16 in v16 to v19
+    for (int i = 0; i < 64; i++) begin
+      int index;
+      index = 32 * (i / 4) + 4 * ((i % 4 == 1) ? 2 : (i % 4 == 2) ? 1 : (i % 4));
+      for (int b = 0; b < 2; b++) begin
+        vrf[16+i/16][8*lane_byte(i, 2, b)+:8]       = 8'(index >> (8 * b));
+        model_vrf[16+i/16][8*lane_byte(i, 2, b)+:8] = 8'(index >> (8 * b));
+      end
+    end
+
+    for (int k = 0; k < 8; k++) begin
+      c          = '0;
+      c.id       = VID_W'(k % SB_DEPTH);
+      c.vm       = 1'b1;
+      c.range_ok = 1'b0;
+      c.vd       = VREG_W'(8);
+      timed      = 1'b1;
+      limit      = 0;
+      unique case (k)
+        0, 1, 2: begin
+          // vlse16 and vsse16 from the TCM
+          c.mode      = VM_STRIDED;
+          c.store     = (k != 0);
+          c.eew       = EW_16;
+          c.data_regs = 4'd8;
+          c.vl        = VL_W'(128);
+          c.stride    = (k == 2) ? 64'd8 : 64'd4;
+          c.base      = 64'(TCM_BASE) + 64'h3000;
+          timed       = (k != 1);
+          limit       = c.vl / 4 + OVERHEAD;
+        end
+        3, 4: begin
+          // vluxei16 and vsuxei16 of 32-bit elements from the TCM
+          c.mode      = VM_IDX_UNO;
+          c.store     = (k == 4);
+          c.sew       = EW_32;
+          c.eew       = EW_16;
+          c.data_regs = 4'd8;
+          c.idx_regs  = 4'd4;
+          c.vs2       = VREG_W'(16);
+          c.vl        = VL_W'(64);
+          c.base      = 64'(TCM_BASE) + 64'h5000;
+          limit       = c.vl / 4 + OVERHEAD;
+        end
+        7: begin
+          // vsse32 over the NA4 word, which must stop at element 5
+          c.mode      = VM_STRIDED;
+          c.store     = 1'b1;
+          c.eew       = EW_32;
+          c.data_regs = 4'd2;
+          c.vl        = VL_W'(16);
+          c.stride    = 64'd4;
+          c.base      = 64'h1000_4110;
+          timed       = 1'b0;
+        end
+        default: begin
+          // vlse64 and vsse64 at an 8-byte stride from DRAM
+          c.mode      = VM_STRIDED;
+          c.store     = (k == 6);
+          c.eew       = EW_64;
+          c.data_regs = 4'd8;
+          c.vl        = VL_W'(32);
+          c.stride    = 64'd8;
+          c.base      = 64'h8000_2000;
+          limit       = c.vl / 4 + OVERHEAD + REMOTE_EXTRA;
+        end
+      endcase
+      commands[0] = c;
+      expected[0] = model(c);
+      done_count  = 0;
+      requests    = 0;
+      reports.delete();
+      fork
+        send(c);
+        begin
+          @(posedge clk iff (vmem.cmd_valid && vmem.cmd_ready));
+          start = cycle;
+        end
+      join
+      wait_complete(1, $sformatf("group rate command %0d", k));
+      elapsed = cycle - start;
+      note    = timed ? "" : ", not timed";
+      $display(
+          "group rate: mode %0d store %0d stride %0d, %0d elements in %0d cycles, %0d remote requests%s",
+          c.mode, c.store, c.stride, c.vl, elapsed, requests, note);
+      if (timed && elapsed > limit) begin
+        fail($sformatf("command %0d took %0d cycles, limit %0d", k, elapsed, limit));
+      end
+      if ((k == 5 || k == 6) && requests != 4) begin
+        fail($sformatf("%0d remote requests for 256 bytes in four words", requests));
+      end
+      if (k == 7 && !(expected[0].fault && expected[0].vstart == 5)) begin
+        fail("the model does not stop the NA4 store at element 5");
+      end
+      compare_reports(commands, expected, 1, k);
+      compare_registers(commands, 1, k);
+    end
+    compare_memory();
+  endtask
+
   initial begin
     logic [63:0] data;
     errors          = 0;
@@ -877,6 +1138,9 @@ module tb_vlsu;
     outstanding     = 0;
     max_outstanding = 0;
     done_count      = 0;
+    requests        = 0;
+    firsts          = 0;
+    laters          = 0;
     grant_pct       = 70;
     ready_pct       = 70;
     tcm_busy_pct    = 0;
@@ -905,6 +1169,8 @@ module tb_vlsu;
     end
     pmp_cfg[0]    = 8'h99;
     pmp_addr[0]   = 54'h0400_101F;
+    pmp_cfg[1]    = 8'h91;
+    pmp_addr[1]   = 54'h0400_1049;
     cfg           = '0;
     cfg.valid     = 1'b1;
     cfg.bank_log2 = 3'd4;
@@ -948,6 +1214,12 @@ module tb_vlsu;
       end
       "vlsu_mask_tail": begin
         run_mask_tail();
+      end
+      "vlsu_late_err": begin
+        run_late_error();
+      end
+      "vlsu_group_rate": begin
+        run_group_rate();
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

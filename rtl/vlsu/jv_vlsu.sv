@@ -95,9 +95,10 @@ module jv_vlsu
   end
 
   // Remote requests this command may still send. Unit-stride counts its
-  // words and drops one per request sent. Every other access counts one per
-  // element and drops one per element issued, TCM elements included, so the
-  // count is an upper bound until the command has issued.
+  // words and drops one per request sent. Every other access starts at one
+  // per element and drops one per item issued, a group of up to four
+  // elements, TCM items included, so the count is an upper bound until the
+  // command has issued.
   assign start_byte = cmd.base + (64'(cmd.vstart) << elem_log2);
   assign end_byte   = cmd.base + (64'(evl) << elem_log2) - 64'd1;
 
@@ -130,8 +131,7 @@ module jv_vlsu
   logic                                    gen_start;
   logic                                    gen_ready;
   logic                                    gen_busy;
-  logic                                    issued;
-  slot_t                                   issued_slot;
+  logic      [N_SLOTS-1:0]                 issued;
   logic                                    returned;
   slot_t                                   returned_slot;
   logic                                    sent;
@@ -177,9 +177,11 @@ module jv_vlsu
       if (consumed && !slots_q[consumed_slot].row && remain_q[consumed_slot] != '0) begin
         remain_q[consumed_slot] <= remain_q[consumed_slot] - 1'b1;
       end
-      if (issued) begin
-        issued_q[issued_slot] <= 1'b1;
-        remain_q[issued_slot] <= '0;
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if (issued[s]) begin
+          issued_q[s] <= 1'b1;
+          remain_q[s] <= '0;
+        end
       end
       if (returned) begin
         returned_q[returned_slot] <= 1'b1;
@@ -272,9 +274,11 @@ module jv_vlsu
   logic              ret_valid;
   logic              ret_ready;
   ret_t              ret_entry;
+  logic              outst_valid;
   logic              outst_ready;
   outst_t            outst;
   logic              tcm_credit;
+  logic              tcm_read_issue;
   logic              tcm_accept;
   logic   [    31:0] mem_addr;
   logic              check_valid;
@@ -288,57 +292,58 @@ module jv_vlsu
   jv_vlsu_issue #(
       .N_PMP(N_PMP)
   ) u_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmds_i         (slots_q),
-      .alloc_i        (accept),
-      .alloc_slot_i   (alloc_ptr_q),
-      .pmp_cfg_i      (pmp_cfg_i),
-      .pmp_addr_i     (pmp_addr_i),
-      .priv_m_i       (priv_m_i),
-      .cfg_i          (cfg_i),
-      .item_valid_i   (item_valid),
-      .item_ready_o   (item_ready),
-      .item_i         (item),
-      .stop_o         (stop),
-      .chk_valid_o    (check_valid),
-      .chk_fault_o    (check_fault),
-      .chk_trim_o     (check_trim),
-      .chk_vstart_o   (check_vstart),
-      .chk_addr_o     (check_addr),
-      .chk_cause_o    (check_cause),
-      .chk_slot_o     (check_slot),
-      .sr_req_o       (sr_req),
-      .sr_id_o        (sr_id),
-      .sr_reg_o       (sr_reg),
-      .sr_gnt_i       (sr_gnt),
-      .sr_data_i      (vrf_st.rd_data),
-      .tcm_valid_o    (tcm.req_valid),
-      .tcm_ready_i    (tcm.req_ready),
-      .tcm_op_o       (tcm.req_op),
-      .tcm_addr_o     (tcm.req_addr),
-      .tcm_wdata_o    (tcm.req_wdata),
-      .tcm_wmask_o    (tcm.req_wmask),
-      .tcm_credit_i   (tcm_credit),
-      .mem_valid_o    (mem.req_valid),
-      .mem_ready_i    (mem.req_ready),
-      .mem_op_o       (mem.req_op),
-      .mem_size_o     (mem.req_size),
-      .mem_addr_o     (mem_addr),
-      .mem_wdata_o    (mem.req_wdata),
-      .mem_wmask_o    (mem.req_wmask),
-      .outst_ready_i  (outst_ready),
-      .outst_o        (outst),
-      .ret_valid_o    (ret_valid),
-      .ret_ready_i    (ret_ready),
-      .ret_o          (ret_entry),
-      .issued_o       (issued),
-      .issued_slot_o  (issued_slot),
-      .sent_o         (sent),
-      .sent_slot_o    (sent_slot),
-      .consumed_o     (consumed),
-      .consumed_slot_o(consumed_slot),
-      .busy_o         (issue_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmds_i          (slots_q),
+      .alloc_i         (accept),
+      .alloc_slot_i    (alloc_ptr_q),
+      .pmp_cfg_i       (pmp_cfg_i),
+      .pmp_addr_i      (pmp_addr_i),
+      .priv_m_i        (priv_m_i),
+      .cfg_i           (cfg_i),
+      .item_valid_i    (item_valid),
+      .item_ready_o    (item_ready),
+      .item_i          (item),
+      .stop_o          (stop),
+      .chk_valid_o     (check_valid),
+      .chk_fault_o     (check_fault),
+      .chk_trim_o      (check_trim),
+      .chk_vstart_o    (check_vstart),
+      .chk_addr_o      (check_addr),
+      .chk_cause_o     (check_cause),
+      .chk_slot_o      (check_slot),
+      .sr_req_o        (sr_req),
+      .sr_id_o         (sr_id),
+      .sr_reg_o        (sr_reg),
+      .sr_gnt_i        (sr_gnt),
+      .sr_data_i       (vrf_st.rd_data),
+      .tcm_valid_o     (tcm.req_valid),
+      .tcm_ready_i     (tcm.req_ready),
+      .tcm_op_o        (tcm.req_op),
+      .tcm_addr_o      (tcm.req_addr),
+      .tcm_wdata_o     (tcm.req_wdata),
+      .tcm_wmask_o     (tcm.req_wmask),
+      .tcm_credit_i    (tcm_credit),
+      .tcm_read_issue_o(tcm_read_issue),
+      .mem_valid_o     (mem.req_valid),
+      .mem_ready_i     (mem.req_ready),
+      .mem_op_o        (mem.req_op),
+      .mem_size_o      (mem.req_size),
+      .mem_addr_o      (mem_addr),
+      .mem_wdata_o     (mem.req_wdata),
+      .mem_wmask_o     (mem.req_wmask),
+      .outst_valid_o   (outst_valid),
+      .outst_ready_i   (outst_ready),
+      .outst_o         (outst),
+      .ret_valid_o     (ret_valid),
+      .ret_ready_i     (ret_ready),
+      .ret_o           (ret_entry),
+      .issued_o        (issued),
+      .sent_o          (sent),
+      .sent_slot_o     (sent_slot),
+      .consumed_o      (consumed),
+      .consumed_slot_o (consumed_slot),
+      .busy_o          (issue_busy)
   );
 
   // ==========================================================================
@@ -347,41 +352,106 @@ module jv_vlsu
   // A fault is held until its instruction retires, so that the elements
   // below it are in the VRF when the core traps and the id is released.
   // Passes and trims are reported at once. No younger checked command can
-  // arrive meanwhile, because the core holds it until the report.
-  logic             held_q;
-  slot_t            held_slot_q;
-  logic  [VL_W-1:0] held_vstart_q;
-  logic  [    63:0] held_addr_q;
-  logic  [     4:0] held_cause_q;
-  logic             held_release;
+  // arrive meanwhile, because the core holds it until the report. An error
+  // response consumed before the report turns it into a fault, or a trim for
+  // fault-only-first, at its element. One consumed later is a bus error.
+  logic                held_q;
+  slot_t               held_slot_q;
+  logic  [   VL_W-1:0] held_vstart_q;
+  logic  [       63:0] held_addr_q;
+  logic  [        4:0] held_cause_q;
+  logic                held_release;
+
+  logic                late_valid;
+  slot_t               late_slot;
+  logic  [   VL_W-1:0] late_elem;
+  logic  [       31:0] late_addr;
+  logic                late_q;
+  slot_t               late_slot_q;
+  logic  [   VL_W-1:0] late_elem_q;
+  logic  [       31:0] late_addr_q;
+  logic                late_stored;
+  logic                late_now;
+  logic  [   VL_W-1:0] report_late_elem;
+  logic  [       31:0] report_late_addr;
+  logic                report_late_trim;
+  logic  [N_SLOTS-1:0] reported_q;
+
+  logic                report_fault;
+  logic                report_trim;
+  logic  [   VL_W-1:0] report_vstart;
+  logic  [       63:0] report_addr;
+  logic  [        4:0] report_cause;
+
+  assign late_stored      = late_q && (late_slot_q == check_slot);
+  assign late_now         = late_stored || (late_valid && (late_slot == check_slot));
+  assign report_late_elem = late_stored ? late_elem_q : late_elem;
+  assign report_late_addr = late_stored ? late_addr_q : late_addr;
+  assign report_late_trim = slots_q[check_slot].ff && (report_late_elem != '0);
+
+  always_comb begin
+    if (late_now) begin
+      report_fault  = !report_late_trim;
+      report_trim   = report_late_trim;
+      report_vstart = report_late_elem;
+      report_addr   = {32'd0, report_late_addr};
+      report_cause  = CAUSE_LOAD_FAULT;
+    end else begin
+      report_fault  = check_fault;
+      report_trim   = check_trim;
+      report_vstart = check_vstart;
+      report_addr   = check_addr;
+      report_cause  = check_cause;
+    end
+  end
 
   assign held_release = held_q && retire && (head_ptr_q == held_slot_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
-    end else if (check_valid && check_fault) begin
-      held_q <= 1'b1;
-    end else if (held_release) begin
-      held_q <= 1'b0;
+      held_q     <= 1'b0;
+      late_q     <= 1'b0;
+      reported_q <= '0;
+    end else begin
+      if (check_valid && report_fault) begin
+        held_q <= 1'b1;
+      end else if (held_release) begin
+        held_q <= 1'b0;
+      end
+      if (check_valid && late_now) begin
+        late_q <= 1'b0;
+      end else if (late_valid && !late_q) begin
+        late_q <= 1'b1;
+      end
+      if (accept) begin
+        reported_q[alloc_ptr_q] <= 1'b0;
+      end
+      if (check_valid) begin
+        reported_q[check_slot] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (check_valid && check_fault) begin
+    if (check_valid && report_fault) begin
       held_slot_q   <= check_slot;
-      held_vstart_q <= check_vstart;
-      held_addr_q   <= check_addr;
-      held_cause_q  <= check_cause;
+      held_vstart_q <= report_vstart;
+      held_addr_q   <= report_addr;
+      held_cause_q  <= report_cause;
+    end
+    if (late_valid && !late_q) begin
+      late_slot_q <= late_slot;
+      late_elem_q <= late_elem;
+      late_addr_q <= late_addr;
     end
   end
 
-  assign vmem.chk_valid  = held_release || (check_valid && !check_fault);
+  assign vmem.chk_valid  = held_release || (check_valid && !report_fault);
   assign vmem.chk_fault  = held_release;
-  assign vmem.chk_trim   = !held_release && check_trim;
-  assign vmem.chk_vstart = held_release ? held_vstart_q : check_vstart;
-  assign vmem.chk_addr   = held_release ? held_addr_q : check_addr;
-  assign vmem.chk_cause  = held_release ? held_cause_q : check_cause;
+  assign vmem.chk_trim   = !held_release && report_trim;
+  assign vmem.chk_vstart = held_release ? held_vstart_q : report_vstart;
+  assign vmem.chk_addr   = held_release ? held_addr_q : report_addr;
+  assign vmem.chk_cause  = held_release ? held_cause_q : report_cause;
 
   // The return stage borrows the store data port to merge mask bits and
   // goes first, because it may hold the oldest instruction
@@ -401,41 +471,47 @@ module jv_vlsu
   logic lw_req;
 
   jv_vlsu_ret u_ret (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmds_i         (slots_q),
-      .ret_valid_i    (ret_valid),
-      .ret_ready_o    (ret_ready),
-      .ret_i          (ret_entry),
-      .tcm_accept_i   (tcm_accept),
-      .tcm_read_i     (tcm.req_op == TOP_READ),
-      .tcm_rsp_valid_i(tcm.rsp_valid),
-      .tcm_rsp_data_i (tcm.rsp_rdata),
-      .tcm_credit_o   (tcm_credit),
-      .outst_valid_i  (mem.req_valid && mem.req_ready),
-      .outst_ready_o  (outst_ready),
-      .outst_i        (outst),
-      .rsp_valid_i    (mem.rsp_valid),
-      .rsp_ready_o    (mem.rsp_ready),
-      .rsp_status_i   (mem.rsp_status),
-      .rsp_beat_i     (mem.rsp_beat),
-      .rsp_last_i     (mem.rsp_last),
-      .rsp_data_i     (mem.rsp_data),
-      .lw_req_o       (lw_req),
-      .lw_id_o        (vmem.lw_id),
-      .lw_reg_o       (vmem.lw_reg),
-      .lw_gnt_i       (vmem.lw_gnt),
-      .wr_data_o      (vrf_ld.wr_data),
-      .wr_be_o        (vrf_ld.wr_be),
-      .old_req_o      (old_req),
-      .old_reg_o      (old_reg),
-      .old_gnt_i      (vmem.sr_gnt && old_req),
-      .old_data_i     (vrf_st.rd_data),
-      .returned_o     (returned),
-      .returned_slot_o(returned_slot),
-      .bus_err_o      (vmem.bus_err),
-      .bus_err_addr_o (vmem.bus_err_addr),
-      .busy_o         (ret_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmds_i          (slots_q),
+      .ret_valid_i     (ret_valid),
+      .ret_ready_o     (ret_ready),
+      .ret_i           (ret_entry),
+      .tcm_accept_i    (tcm_accept),
+      .tcm_read_i      (tcm.req_op == TOP_READ),
+      .tcm_read_issue_i(tcm_read_issue),
+      .tcm_rsp_valid_i (tcm.rsp_valid),
+      .tcm_rsp_data_i  (tcm.rsp_rdata),
+      .tcm_credit_o    (tcm_credit),
+      .outst_valid_i   (outst_valid),
+      .outst_ready_o   (outst_ready),
+      .outst_i         (outst),
+      .rsp_valid_i     (mem.rsp_valid),
+      .rsp_ready_o     (mem.rsp_ready),
+      .rsp_status_i    (mem.rsp_status),
+      .rsp_beat_i      (mem.rsp_beat),
+      .rsp_last_i      (mem.rsp_last),
+      .rsp_data_i      (mem.rsp_data),
+      .lw_req_o        (lw_req),
+      .lw_id_o         (vmem.lw_id),
+      .lw_reg_o        (vmem.lw_reg),
+      .lw_gnt_i        (vmem.lw_gnt),
+      .wr_data_o       (vrf_ld.wr_data),
+      .wr_be_o         (vrf_ld.wr_be),
+      .old_req_o       (old_req),
+      .old_reg_o       (old_reg),
+      .old_gnt_i       (vmem.sr_gnt && old_req),
+      .old_data_i      (vrf_st.rd_data),
+      .returned_o      (returned),
+      .returned_slot_o (returned_slot),
+      .reported_i      (reported_q),
+      .late_valid_o    (late_valid),
+      .late_slot_o     (late_slot),
+      .late_elem_o     (late_elem),
+      .late_addr_o     (late_addr),
+      .bus_err_o       (vmem.bus_err),
+      .bus_err_addr_o  (vmem.bus_err_addr),
+      .busy_o          (ret_busy)
   );
 
   assign vmem.lw_req = lw_req;

@@ -40,8 +40,6 @@ module jv_vlsu_addr
   logic                        probe_segments;
   logic      [GROUP_IDX_W-1:0] chunk_q;
   logic      [           63:0] seg_q;
-  logic                        out_valid_q;
-  item_t                       out_q;
 
   // Each stage reads only some fields of the slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -49,6 +47,7 @@ module jv_vlsu_addr
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [       VLEN-1:0] mask;
   logic                        out_free;
+  logic                        out_ready;
   logic                        step;
   logic                        start;
   logic                        finish;
@@ -56,7 +55,7 @@ module jv_vlsu_addr
 
   assign cmd           = cmds_i[slot_q];
   assign mask          = masks_i[slot_q];
-  assign out_free      = !out_valid_q || item_ready_i;
+  assign out_free      = out_ready;
   assign group_log2    = 3'd5 - 3'(cmd.elem_log2);
 
   // The next command starts in the cycle the current one finishes
@@ -168,13 +167,110 @@ module jv_vlsu_addr
   assign elem_pos = elem_q[4:0] & 5'((32 >> cmd.elem_log2) - 1);
 
   // ==========================================================================
+  // Element groups
+  // ==========================================================================
+  // Without segments or the mask layout, the active elements from elem_q to
+  // the next multiple of four leave together while they stay in the 32-byte
+  // block of the first one and are aligned. The group then reads one index
+  // word and makes one item.
+  logic                  grouped;
+  logic [     1:0]       lane0;
+  logic [     2:0]       size_mask;
+  logic [     3:0]       active;
+  logic                  any_active;
+  logic [     1:0]       first_lane;
+  logic [    63:0]       first_addr;
+  logic [     3:0]       take;
+  logic [     3:0]       rest;
+  logic [     1:0]       next_lane;
+  logic [    63:0]       stride_times[5];
+  logic [     3:0][63:0] lane_addr;
+  logic [     3:0][63:0] lane_index;
+  logic [VL_W-1:0]       first_elem;
+
+  assign grouped   = !cmd.row && (cmd.nf == '0) && (cmd.layout != EW_1);
+  assign lane0     = elem_q[1:0];
+  assign size_mask = 3'((4'd1 << cmd.elem_log2) - 4'd1);
+
+  always_comb begin
+    stride_times[0] = '0;
+    stride_times[1] = cmd.stride;
+    stride_times[2] = cmd.stride << 1;
+    stride_times[3] = cmd.stride + (cmd.stride << 1);
+    stride_times[4] = cmd.stride << 2;
+  end
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      logic [63:0] shifted;
+      shifted = ix_data_i[64*k+:64] >> ({3'd0, index_slot} << (3 + cmd.idx_log2));
+      unique case (cmd.idx_log2)
+        2'd0:    lane_index[k] = {56'd0, shifted[7:0]};
+        2'd1:    lane_index[k] = {48'd0, shifted[15:0]};
+        2'd2:    lane_index[k] = {32'd0, shifted[31:0]};
+        default: lane_index[k] = shifted;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      logic [VL_W-1:0] e;
+      e = {elem_q[VL_W-1:2], 2'(k)};
+      active[k] = (2'(k) >= lane0) && (e < cmd.evl) && (e >= cmd.vstart) &&
+                  (cmd.vm || mask[e[7:0]]);
+      if (cmd.indexed) begin
+        lane_addr[k] = cmd.base + lane_index[k];
+      end else if (2'(k) >= lane0) begin
+        lane_addr[k] = seg_q + stride_times[3'(k)-3'(lane0)];
+      end else begin
+        lane_addr[k] = seg_q;
+      end
+    end
+  end
+
+  always_comb begin
+    logic run;
+    any_active = (active != '0);
+    first_lane = 2'd0;
+    for (int k = 3; k >= 0; k--) begin
+      if (active[k]) first_lane = 2'(k);
+    end
+    first_addr = lane_addr[first_lane];
+    run        = ((first_addr[2:0] & size_mask) == '0);
+    take       = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (active[k]) begin
+        if (2'(k) == first_lane) begin
+          take[k] = 1'b1;
+        end else if (2'(k) > first_lane) begin
+          if (run && (lane_addr[k][63:5] == first_addr[63:5]) &&
+              ((lane_addr[k][2:0] & size_mask) == '0)) begin
+            take[k] = 1'b1;
+          end else begin
+            run = 1'b0;
+          end
+        end
+      end
+    end
+    rest      = active & ~take;
+    next_lane = 2'd0;
+    for (int k = 3; k >= 0; k--) begin
+      if (rest[k]) next_lane = 2'(k);
+    end
+  end
+
+  assign first_elem = {elem_q[VL_W-1:2], first_lane};
+
+  // ==========================================================================
   // Step
   // ==========================================================================
   logic  emit;
   item_t item;
 
-  assign finish   = busy_q && out_free && (stop_i[slot_q] || (cmd.row ? chunk_done : elem_done));
-  assign ix_req_o = busy_q && out_free && !cmd.row && !finish && !elem_skip && need_index;
+  assign finish = busy_q && out_free && (stop_i[slot_q] || (cmd.row ? chunk_done : elem_done));
+  assign ix_req_o = busy_q && out_free && !cmd.row && !finish &&
+                    (grouped ? (any_active && cmd.indexed) : (!elem_skip && need_index));
 
   always_comb begin
     emit = 1'b0;
@@ -183,6 +279,13 @@ module jv_vlsu_addr
       if (cmd.row) begin
         emit = 1'b1;
         step = 1'b1;
+      end else if (grouped) begin
+        if (!any_active) begin
+          step = 1'b1;
+        end else if (!cmd.indexed || ix_gnt_i) begin
+          emit = 1'b1;
+          step = 1'b1;
+        end
       end else if (elem_skip) begin
         step = 1'b1;
       end else if (!need_index || ix_gnt_i) begin
@@ -205,37 +308,51 @@ module jv_vlsu_addr
       item.first   = (chunk_q == '0);
       item.phantom = chunk_phantom;
       item.be      = group_be;
+    end else if (grouped) begin
+      item.elem  = first_elem;
+      item.addr  = first_addr;
+      item.vreg  = cmd.vd + VREG_W'(first_elem >> group_log2);
+      item.pos   = first_elem[4:0] & 5'((32 >> cmd.elem_log2) - 1);
+      item.lanes = take;
+      for (int k = 0; k < 4; k++) item.offs[k] = lane_addr[k][4:0];
     end else begin
       item.addr  = elem_addr;
       item.vreg  = elem_vreg;
       item.pos   = elem_pos;
       item.probe = probe_q && !finish;
+      item.lanes = 4'b0001 << elem_q[1:0];
+      item.offs  = {4{elem_addr[4:0]}};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      busy_q      <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      if (start) begin
-        busy_q <= 1'b1;
-      end else if (finish) begin
-        busy_q <= 1'b0;
-      end
-      if (emit || finish) begin
-        out_valid_q <= 1'b1;
-      end else if (item_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
+      busy_q <= 1'b0;
+    end else if (start) begin
+      busy_q <= 1'b1;
+    end else if (finish) begin
+      busy_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (emit || finish) begin
-      out_q <= item;
-    end
-  end
+  // Two items are buffered, so that room for the next one is known from the
+  // count alone and the index request never waits on the issue stage
+  logic [1:0] out_count;
+
+  jv_fifo #(
+      .WIDTH($bits(item_t)),
+      .DEPTH(2)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(emit || finish),
+      .push_ready_o(out_ready),
+      .push_data_i (item),
+      .pop_valid_o (item_valid_o),
+      .pop_ready_i (item_ready_i),
+      .pop_data_o  (item_o),
+      .count_o     (out_count)
+  );
 
   // Strided accesses walk from element zero, because the start address for
   // vstart would need a multiply by the stride
@@ -258,6 +375,14 @@ module jv_vlsu_addr
     end else if (step) begin
       if (cmd.row) begin
         chunk_q <= chunk_q + 1'b1;
+      end else if (grouped) begin
+        if (any_active && rest != '0) begin
+          elem_q <= {elem_q[VL_W-1:2], next_lane};
+          seg_q  <= lane_addr[next_lane];
+        end else begin
+          elem_q <= {elem_q[VL_W-1:2] + 1'b1, 2'd0};
+          seg_q  <= seg_q + stride_times[3'd4-3'(lane0)];
+        end
       end else if (elem_skip) begin
         elem_q <= elem_q + 1'b1;
         seg_q  <= seg_q + cmd.stride;
@@ -282,7 +407,10 @@ module jv_vlsu_addr
     end
   end
 
-  assign item_valid_o = out_valid_q;
-  assign item_o       = out_q;
+  // The count is only needed by the FIFO itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_count;
+  assign unused_count = ^out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

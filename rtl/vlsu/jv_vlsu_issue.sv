@@ -49,6 +49,7 @@ module jv_vlsu_issue
     output logic            [              VLEN-1:0] tcm_wdata_o,
     output logic            [           GROUP_B-1:0] tcm_wmask_o,
     input  logic                                     tcm_credit_i,
+    output logic                                     tcm_read_issue_o,
 
     output logic                       mem_valid_o,
     input  logic                       mem_ready_i,
@@ -57,6 +58,7 @@ module jv_vlsu_issue
     output logic          [      31:0] mem_addr_o,
     output logic          [WORD_W-1:0] mem_wdata_o,
     output logic          [WORD_B-1:0] mem_wmask_o,
+    output logic                       outst_valid_o,
     input  logic                       outst_ready_i,
     output outst_t                     outst_o,
 
@@ -64,41 +66,65 @@ module jv_vlsu_issue
     input  logic ret_ready_i,
     output ret_t ret_o,
 
-    output logic  issued_o,
-    output slot_t issued_slot_o,
-    output logic  sent_o,
+    output logic [N_SLOTS-1:0] issued_o,
+    output logic sent_o,
     output slot_t sent_slot_o,
-    output logic  consumed_o,
+    output logic consumed_o,
     output slot_t consumed_slot_o,
-    output logic  busy_o
+    output logic busy_o
 );
 
   import jv_pkg::*;
 
   // ==========================================================================
-  // Check stage
+  // Window and PMP check
   // ==========================================================================
   // Each stage reads only some fields of the slot and configuration
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_cmd_t               acmd;
-  logic      [        2:0] a_size_mask;
-  logic      [       63:0] a_last;
-  logic                    a_misaligned;
-  logic                    a_high_zero;
-  logic                    a_in_tcm;
-  logic                    a_in_shared;
-  logic                    a_in_dram;
-  logic                    a_pmp_ok;
+  slot_cmd_t               pcmd;
+  logic      [        2:0] p_size_mask;
+  logic                    p_high_zero;
+  logic                    p_in_shared;
+  logic                    p_in_dram;
+  logic                    p_pmp_ok;
   logic      [       27:0] shared_limit;
   logic      [       30:0] dram_limit;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                    p_in_tcm;
+  logic                    p_misaligned;
   logic      [N_SLOTS-1:0] fault_q;
 
-  assign acmd         = cmds_i[item_i.slot];
-  assign a_size_mask  = 3'((4'd1 << acmd.elem_log2) - 4'd1);
-  assign a_last       = {item_i.addr[63:3], item_i.addr[2:0] | a_size_mask};
-  assign a_misaligned = (item_i.addr[2:0] & a_size_mask) != '0;
-  assign a_high_zero  = (item_i.addr[63:32] == '0);
+  // Every lane of a group has its own PMP check, because the check only
+  // sees the end granules of a range and an NA4 entry can sit inside a
+  // group. A group with a failing lane is split and its lanes leave one per
+  // cycle, so that the first faulting element is reported.
+  logic      [        3:0] p_left;
+  logic      [        3:0] p_use;
+  logic      [        1:0] p_first;
+  logic      [       63:0] p_addr;
+  logic                    p_multi;
+  logic                    p_split;
+  logic                    p_whole;
+  logic                    p_load;
+  logic      [        3:0] taken_q;
+  logic                    split_q;
+
+  assign pcmd        = cmds_i[item_i.slot];
+  assign p_size_mask = 3'((4'd1 << pcmd.elem_log2) - 4'd1);
+  assign p_left      = (item_i.kind == IT_ELEM) ? (item_i.lanes & ~taken_q) : 4'd0;
+
+  always_comb begin
+    p_first = 2'd0;
+    for (int k = 3; k >= 0; k--) begin
+      if (p_left[k]) p_first = 2'(k);
+    end
+    p_use = split_q ? (p_left & (4'b0001 << p_first)) : p_left;
+  end
+
+  assign p_multi      = (p_use & (p_use - 4'd1)) != '0;
+  assign p_addr       = (p_left != '0) ? {item_i.addr[63:5], item_i.offs[p_first]} : item_i.addr;
+  assign p_misaligned = (p_addr[2:0] & p_size_mask) != '0;
+  assign p_high_zero  = (p_addr[63:32] == '0);
 
   // Window limits as masks of the offset bits that must be zero
   always_comb begin
@@ -115,47 +141,119 @@ module jv_vlsu_issue
     end
   end
 
-  assign a_in_tcm = a_high_zero && (item_i.addr[31:16] == TCM_BASE[31:16]);
-  assign a_in_shared = a_high_zero && cfg_i.valid && (item_i.addr[31:28] == SMEM_BASE[31:28]) &&
-                       (cfg_i.bank_log2 <= 3'd4) && ((item_i.addr[27:0] & shared_limit) == '0);
-  assign a_in_dram   = a_high_zero && cfg_i.valid && cfg_i.dram_en && item_i.addr[31] &&
-                       ((item_i.addr[30:0] & dram_limit) == '0);
+  assign p_in_tcm = p_high_zero && (p_addr[31:16] == TCM_BASE[31:16]);
+  assign p_in_shared = p_high_zero && cfg_i.valid && (p_addr[31:28] == SMEM_BASE[31:28]) &&
+                       (cfg_i.bank_log2 <= 3'd4) && ((p_addr[27:0] & shared_limit) == '0);
+  assign p_in_dram   = p_high_zero && cfg_i.valid && cfg_i.dram_en && p_addr[31] &&
+                       ((p_addr[30:0] & dram_limit) == '0);
 
-  jv_pmp_check #(
-      .N_ENTRIES(N_PMP)
-  ) u_pmp (
-      .cfg_i   (pmp_cfg_i),
-      .addr_i  (pmp_addr_i),
-      .priv_m_i(priv_m_i),
-      .lo_i    (item_i.addr),
-      .hi_i    (a_last),
-      .need_r_i(!acmd.store),
-      .need_w_i(acmd.store),
-      .need_x_i(1'b0),
-      .ok_o    (a_pmp_ok)
-  );
+  logic [3:0] lane_pmp_ok;
 
-  logic  c_valid_q;
+  for (genvar k = 0; k < 4; k++) begin : g_lane_pmp
+    logic [63:0] lane_lo;
+    logic [63:0] lane_hi;
+
+    assign lane_lo = {item_i.addr[63:5], item_i.offs[k]};
+    assign lane_hi = {item_i.addr[63:5], item_i.offs[k][4:3], item_i.offs[k][2:0] | p_size_mask};
+
+    jv_pmp_check #(
+        .N_ENTRIES(N_PMP)
+    ) u_pmp (
+        .cfg_i   (pmp_cfg_i),
+        .addr_i  (pmp_addr_i),
+        .priv_m_i(priv_m_i),
+        .lo_i    (lane_lo),
+        .hi_i    (lane_hi),
+        .need_r_i(!pcmd.store),
+        .need_w_i(pcmd.store),
+        .need_x_i(1'b0),
+        .ok_o    (lane_pmp_ok[k])
+    );
+  end
+
+  // Chunks and ends are not checked here, so their result is not used
+  assign p_pmp_ok = (p_use == '0) ? lane_pmp_ok[0] : ((lane_pmp_ok | ~p_use) == 4'hF);
+
+  // The results are registered with the item, so that the PMP inputs reach
+  // no port and no grant request in the same cycle
+  logic  p_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t c_q;
+  item_t p_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  c_go;
-  logic  c_free;
-  logic  a_drop;
-  logic  a_fault;
-  logic  a_probe;
-  logic  a_pass;
-  logic  a_report_pass;
+  logic  p_misaligned_q;
+  logic  p_denied_q;
+  logic  p_in_tcm_q;
+  logic  p_take;
+  logic  p_free;
 
+  assign p_free       = !p_valid_q || p_take;
+  assign p_split      = p_multi && !p_pmp_ok;
+  assign p_whole      = (p_use == p_left);
+  assign p_load       = p_free && item_valid_i && !p_split;
+  assign item_ready_o = p_free && !p_split && p_whole;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+      taken_q   <= '0;
+      split_q   <= 1'b0;
+    end else begin
+      if (p_free) begin
+        p_valid_q <= p_load;
+      end
+      if (p_load && p_whole) begin
+        taken_q <= '0;
+        split_q <= 1'b0;
+      end else if (p_load) begin
+        taken_q <= taken_q | p_use;
+      end else if (p_free && item_valid_i && p_split) begin
+        split_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_load) begin
+      p_q       <= item_i;
+      p_q.addr  <= p_addr;
+      p_q.lanes <= p_use;
+      if (item_i.kind == IT_ELEM) begin
+        p_q.elem <= {item_i.elem[VL_W-1:2], p_first};
+      end
+      p_misaligned_q <= p_misaligned;
+      p_denied_q     <= !(p_in_tcm || p_in_shared || p_in_dram) || !p_pmp_ok;
+      p_in_tcm_q     <= p_in_tcm;
+    end
+  end
+
+  // ==========================================================================
+  // Fault decision
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cmd_t acmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      c_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t     c_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      c_go;
+  logic      c_free;
+  logic      a_drop;
+  logic      a_fault;
+  logic      a_probe;
+  logic      a_pass;
+  logic      a_report_pass;
+
+  assign acmd = cmds_i[p_q.slot];
   assign c_free = !c_valid_q || c_go;
-  assign a_drop = item_valid_i && (item_i.kind != IT_END) && fault_q[item_i.slot];
-  assign a_fault = item_valid_i && !a_drop && (item_i.kind == IT_ELEM) && acmd.check &&
-                   (a_misaligned || !(a_in_tcm || a_in_shared || a_in_dram) || !a_pmp_ok);
-  assign a_probe = item_valid_i && !a_drop && !a_fault && item_i.probe && (item_i.kind == IT_ELEM);
-  assign a_pass = item_valid_i && !a_drop && !a_fault && !a_probe && c_free;
-  assign a_report_pass = a_pass && (item_i.kind == IT_END) && acmd.check && !fault_q[item_i.slot];
+  assign a_drop = p_valid_q && (p_q.kind != IT_END) && fault_q[p_q.slot];
+  assign a_fault = p_valid_q && !a_drop && (p_q.kind == IT_ELEM) && acmd.check &&
+                   (p_misaligned_q || p_denied_q);
+  assign a_probe = p_valid_q && !a_drop && !a_fault && p_q.probe && (p_q.kind == IT_ELEM);
+  assign a_pass = p_valid_q && !a_drop && !a_fault && !a_probe && c_free;
+  assign a_report_pass = a_pass && (p_q.kind == IT_END) && acmd.check && !fault_q[p_q.slot];
+  assign p_take = a_drop || a_fault || a_probe || a_pass;
 
-  assign item_ready_o = a_drop || a_fault || a_probe || c_free;
   assign stop_o = fault_q;
 
   always_ff @(posedge clk_i) begin
@@ -167,7 +265,7 @@ module jv_vlsu_issue
         fault_q[alloc_slot_i] <= 1'b0;
       end
       if (a_fault) begin
-        fault_q[item_i.slot] <= 1'b1;
+        fault_q[p_q.slot] <= 1'b1;
       end
       chk_valid_o <= a_fault || a_report_pass;
     end
@@ -176,12 +274,12 @@ module jv_vlsu_issue
   // Fault-only-first trims vl at any element above zero
   always_ff @(posedge clk_i) begin
     if (a_fault || a_report_pass) begin
-      chk_fault_o  <= a_fault && !(acmd.ff && item_i.elem != '0);
-      chk_trim_o   <= a_fault && acmd.ff && item_i.elem != '0;
-      chk_vstart_o <= item_i.elem;
-      chk_addr_o   <= item_i.addr;
-      chk_slot_o   <= item_i.slot;
-      if (a_misaligned) begin
+      chk_fault_o  <= a_fault && !(acmd.ff && p_q.elem != '0);
+      chk_trim_o   <= a_fault && acmd.ff && p_q.elem != '0;
+      chk_vstart_o <= p_q.elem;
+      chk_addr_o   <= p_q.addr;
+      chk_slot_o   <= p_q.slot;
+      if (p_misaligned_q) begin
         chk_cause_o <= acmd.store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
       end else begin
         chk_cause_o <= acmd.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
@@ -201,9 +299,9 @@ module jv_vlsu_issue
 
   always_ff @(posedge clk_i) begin
     if (a_pass) begin
-      c_q <= item_i;
-      if (item_i.kind == IT_ELEM) begin
-        c_q.remote <= !a_in_tcm;
+      c_q <= p_q;
+      if (p_q.kind == IT_ELEM) begin
+        c_q.remote <= !p_in_tcm_q;
       end
     end
   end
@@ -215,12 +313,12 @@ module jv_vlsu_issue
   slot_cmd_t               icmd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    is_store;
-  logic      [       63:0] lane_word;
   logic      [        2:0] lane_byte;
-  logic      [       63:0] elem_value;
-  logic      [       63:0] elem_dword;
+  logic      [       63:0] mask_value;
   logic      [        7:0] elem_bytes;
-  logic      [ WORD_B-1:0] elem_mask;
+  logic      [   VLEN-1:0] elem_data;
+  logic      [GROUP_B-1:0] elem_mask;
+  logic                    c_multi;
   logic      [   VLEN-1:0] group_mem;
   logic      [GROUP_B-1:0] group_be;
   logic      [GROUP_B-1:0] prev_be;
@@ -233,31 +331,48 @@ module jv_vlsu_issue
   assign icmd       = cmds_i[c_q.slot];
   assign is_store   = icmd.store;
   assign offset     = icmd.base[4:0];
-  assign lane_word  = sr_data_i[64*c_q.pos[1:0]+:64];
   assign lane_byte  = 3'(c_q.pos[4:2] << icmd.elem_log2);
   assign elem_bytes = 8'((9'd1 << (4'd1 << icmd.elem_log2)) - 9'd1);
 
+  // A mask-layout element is one byte of mask bits spread over the lanes
   always_comb begin
-    logic [63:0] shifted;
-    shifted = lane_word >> {lane_byte, 3'd0};
-    elem_value = '0;
-    if (icmd.layout == EW_1) begin
-      for (int t = 0; t < 8; t++) begin
-        elem_value[t] = sr_data_i[64*(t%4)+2*c_q.pos+(t/4)];
-      end
-    end else begin
+    mask_value = '0;
+    for (int t = 0; t < 8; t++) begin
+      mask_value[t] = sr_data_i[64*(t%4)+2*c_q.pos+(t/4)];
+    end
+  end
+
+  // Elements of a group in their block. Lanes are placed in order, so a
+  // higher element wins where two share an address.
+  always_comb begin
+    elem_data = '0;
+    elem_mask = '0;
+    for (int k = 0; k < 4; k++) begin
+      logic [63:0] shifted;
+      logic [63:0] value;
+      shifted = sr_data_i[64*k+:64] >> {lane_byte, 3'd0};
       for (int b = 0; b < 8; b++) begin
-        elem_value[8*b+:8] = elem_bytes[b] ? shifted[8*b+:8] : 8'd0;
+        value[8*b+:8] = elem_bytes[b] ? shifted[8*b+:8] : 8'd0;
+      end
+      if (icmd.layout == EW_1) begin
+        value = mask_value;
+      end
+      if (c_q.lanes[k]) begin
+        for (int b = 0; b < 8; b++) begin
+          if (elem_bytes[b]) begin
+            elem_data[8*((32'(c_q.offs[k])+b)%GROUP_B)+:8] = value[8*b+:8];
+            elem_mask[(32'(c_q.offs[k])+b)%GROUP_B]        = 1'b1;
+          end
+        end
       end
     end
   end
 
-  assign elem_dword = elem_value << {c_q.addr[2:0], 3'd0};
-  assign elem_mask = WORD_B'(elem_bytes) << c_q.addr[5:0];
+  assign c_multi   = (c_q.lanes & (c_q.lanes - 4'd1)) != '0;
 
   assign group_mem = c_q.group ? lane_to_mem(sr_data_i, icmd.layout) : '0;
-  assign group_be = c_q.group ? c_q.be : '0;
-  assign prev_be = c_q.first ? '0 : prev_be_q;
+  assign group_be  = c_q.group ? c_q.be : '0;
+  assign prev_be   = c_q.first ? '0 : prev_be_q;
 
   // Chunk byte i holds register byte i - offset, the bytes below the offset
   // come from the register before
@@ -273,30 +388,16 @@ module jv_vlsu_issue
   // ==========================================================================
   // Issue stage
   // ==========================================================================
-  logic               is_chunk;
-  logic               quiet;
-  logic               c_end;
-  logic               c_remote;
-  logic               c_tcm;
-  logic               need_sr;
-  logic               need_ret;
-  logic               res_ok;
-  logic               same_word;
-  logic               merge;
-  logic               send;
-  logic               pend_free;
-  logic  [WORD_W-1:0] item_wdata;
-  logic  [WORD_B-1:0] item_wmask;
-
-  logic               pend_valid_q;
-  logic               offered_q;
-  slot_t              pend_slot_q;
-  logic               pend_store_q;
-  logic  [      31:0] pend_addr_q;
-  size_e              pend_size_q;
-  logic  [ USE_W-1:0] pend_uses_q;
-  logic  [WORD_W-1:0] pend_data_q;
-  logic  [WORD_B-1:0] pend_mask_q;
+  logic              is_chunk;
+  logic              quiet;
+  logic              c_end;
+  logic              c_remote;
+  logic              c_tcm;
+  logic              need_sr;
+  logic              need_ret;
+  logic              res_ok;
+  logic [WORD_W-1:0] item_wdata;
+  logic [WORD_B-1:0] item_wmask;
 
   assign is_chunk = (c_q.kind == IT_CHUNK);
   assign c_end = c_valid_q && (c_q.kind == IT_END);
@@ -317,90 +418,209 @@ module jv_vlsu_issue
       item_wdata = {chunk_data, chunk_data};
       item_wmask = c_q.addr[5] ? {chunk_mask, {GROUP_B{1'b0}}} : {{GROUP_B{1'b0}}, chunk_mask};
     end else begin
-      item_wdata = {8{elem_dword}};
-      item_wmask = elem_mask;
+      item_wdata = {elem_data, elem_data};
+      item_wmask = c_q.addr[5] ? {elem_mask, {GROUP_B{1'b0}}} : {{GROUP_B{1'b0}}, elem_mask};
     end
   end
 
-  // An offered request stays unchanged until taken
-  assign same_word = pend_valid_q && (pend_slot_q == c_q.slot) && (pend_addr_q[31:6] == c_q.addr[31:6]);
-  assign merge = c_remote && same_word && !offered_q && (pend_uses_q != '1);
-  assign mem_valid_o = pend_valid_q && outst_ready_i && !(merge && res_ok);
-  assign send = mem_valid_o && mem_ready_i;
-  assign pend_free = !pend_valid_q || send;
+  // ==========================================================================
+  // Request registers
+  // ==========================================================================
+  // Both ports are driven from registers only. Remote items gather in the
+  // merge register, which passes to the send register when the next item
+  // starts another word. A request enters a port register only when every
+  // older request has left the other one, so program order holds across
+  // the TCM and the network.
+  logic                     t_valid_q;
+  slot_t                    t_slot_q;
+  tcm_op_e                  t_op_q;
+  logic    [TCM_ADDR_W-1:0] t_addr_q;
+  logic    [      VLEN-1:0] t_wdata_q;
+  logic    [   GROUP_B-1:0] t_wmask_q;
+  logic                     t_accept;
+  logic                     t_free;
+
+  logic                     g_valid_q;
+  slot_t                    g_slot_q;
+  logic                     g_store_q;
+  logic                     g_check_q;
+  logic    [          31:0] g_addr_q;
+  size_e                    g_size_q;
+  logic    [     USE_W-1:0] g_uses_q;
+  logic    [    WORD_W-1:0] g_data_q;
+  logic    [    WORD_B-1:0] g_mask_q;
+  logic                     same_word;
+  logic                     can_merge;
+  logic                     g_move;
+  logic                     g_free;
+
+  logic                     m_valid_q;
+  slot_t                    m_slot_q;
+  logic                     m_store_q;
+  logic    [          31:0] m_addr_q;
+  size_e                    m_size_q;
+  logic    [    WORD_W-1:0] m_data_q;
+  logic    [    WORD_B-1:0] m_mask_q;
+  logic                     m_send;
+  logic                     m_free;
+  logic                     drained;
+
+  assign t_accept  = t_valid_q && tcm_ready_i;
+  assign t_free    = !t_valid_q || t_accept;
+  assign m_send    = m_valid_q && mem_ready_i;
+  assign m_free    = !m_valid_q || m_send;
+  assign same_word = g_valid_q && (g_slot_q == c_q.slot) && (g_addr_q[31:6] == c_q.addr[31:6]);
+  assign can_merge = c_remote && same_word && (g_uses_q != '1);
+  assign g_move    = g_valid_q && !(can_merge && res_ok) && m_free && t_free && outst_ready_i;
+  assign g_free    = !g_valid_q || g_move;
+  assign drained   = !g_valid_q && m_free && t_free;
 
   always_comb begin
-    c_go        = 1'b0;
-    tcm_valid_o = 1'b0;
+    c_go = 1'b0;
     if (c_valid_q && res_ok) begin
       if (c_end) begin
-        c_go = pend_free;
+        c_go = 1'b1;
       end else if (c_tcm) begin
-        tcm_valid_o = pend_free;
-        c_go        = pend_free && tcm_ready_i;
+        c_go = drained;
       end else if (c_remote) begin
-        c_go = merge || pend_free;
+        c_go = can_merge || g_free;
       end else begin
         c_go = 1'b1;
       end
     end
   end
 
-  assign tcm_op_o    = is_store ? TOP_WRITE : TOP_READ;
-  assign tcm_addr_o  = {c_q.addr[TCM_ADDR_W-1:5], 5'd0};
-  assign tcm_wdata_o = is_chunk ? chunk_data : {4{elem_dword}};
-  assign tcm_wmask_o = is_chunk ? chunk_mask : (c_q.addr[5] ? elem_mask[63:32] : elem_mask[31:0]);
+  // A command has issued once its end has passed and no port register
+  // holds one of its requests, so that the unsent flags clear only when
+  // every request is out
+  logic [N_SLOTS-1:0] end_pend_q;
 
-  // Pending remote request, merged with its neighbours in the same word
+  always_comb begin
+    for (int s = 0; s < N_SLOTS; s++) begin
+      issued_o[s] = end_pend_q[s] && !(g_valid_q && g_slot_q == slot_t'(s)) &&
+                    !(m_valid_q && !m_send && m_slot_q == slot_t'(s)) &&
+                    !(t_valid_q && !t_accept && t_slot_q == slot_t'(s));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pend_valid_q <= 1'b0;
-      offered_q    <= 1'b0;
+      end_pend_q <= '0;
     end else begin
-      offered_q <= mem_valid_o && !mem_ready_i;
-      if (c_go && c_remote && !merge) begin
-        pend_valid_q <= 1'b1;
-      end else if (send) begin
-        pend_valid_q <= 1'b0;
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if (c_go && c_end && c_q.slot == slot_t'(s)) begin
+          end_pend_q[s] <= 1'b1;
+        end else if (issued_o[s]) begin
+          end_pend_q[s] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // TCM request
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+    end else if (c_go && c_tcm) begin
+      t_valid_q <= 1'b1;
+    end else if (t_accept) begin
+      t_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_go && c_tcm) begin
+      t_slot_q <= c_q.slot;
+      t_op_q   <= is_store ? TOP_WRITE : TOP_READ;
+      t_addr_q <= {c_q.addr[TCM_ADDR_W-1:5], 5'd0};
+      if (is_store) begin
+        t_wdata_q <= is_chunk ? chunk_data : elem_data;
+        t_wmask_q <= is_chunk ? chunk_mask : elem_mask;
+      end
+    end
+  end
+
+  assign tcm_valid_o      = t_valid_q;
+  assign tcm_op_o         = t_op_q;
+  assign tcm_addr_o       = t_addr_q;
+  assign tcm_wdata_o      = t_wdata_q;
+  assign tcm_wmask_o      = t_wmask_q;
+  assign tcm_read_issue_o = c_go && c_tcm && !is_store;
+
+  // Merge register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      g_valid_q <= 1'b0;
+    end else if (c_go && c_remote && !can_merge) begin
+      g_valid_q <= 1'b1;
+    end else if (g_move) begin
+      g_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c_go && c_remote) begin
-      if (merge) begin
-        pend_size_q <= SZ_64;
-        pend_addr_q <= {pend_addr_q[31:6], 6'd0};
-        pend_uses_q <= pend_uses_q + 1'b1;
-        pend_mask_q <= pend_mask_q | item_wmask;
+      if (can_merge) begin
+        g_size_q <= SZ_64;
+        g_addr_q <= {g_addr_q[31:6], 6'd0};
+        g_uses_q <= g_uses_q + USE_W'(!is_store);
+        g_mask_q <= g_mask_q | item_wmask;
         for (int b = 0; b < WORD_B; b++) begin
           if (item_wmask[b]) begin
-            pend_data_q[8*b+:8] <= item_wdata[8*b+:8];
+            g_data_q[8*b+:8] <= item_wdata[8*b+:8];
           end
         end
       end else begin
-        pend_slot_q  <= c_q.slot;
-        pend_store_q <= is_store;
-        pend_addr_q  <= is_chunk ? {c_q.addr[31:6], 6'd0} : c_q.addr[31:0];
-        pend_size_q  <= is_chunk ? SZ_64 : size_e'({1'b0, icmd.elem_log2});
-        pend_uses_q  <= USE_W'(!is_store);
-        pend_data_q  <= item_wdata;
-        pend_mask_q  <= item_wmask;
+        g_slot_q  <= c_q.slot;
+        g_store_q <= is_store;
+        g_check_q <= icmd.check && !is_store;
+        g_addr_q  <= (is_chunk || c_multi) ? {c_q.addr[31:6], 6'd0} : c_q.addr[31:0];
+        g_size_q  <= (is_chunk || c_multi) ? SZ_64 : size_e'({1'b0, icmd.elem_log2});
+        g_uses_q  <= USE_W'(!is_store);
+        g_data_q  <= item_wdata;
+        g_mask_q  <= is_store ? item_wmask : '0;
       end
     end
   end
 
-  assign mem_op_o    = pend_store_q ? OP_WRITE : OP_READ;
-  assign mem_size_o  = pend_size_q;
-  assign mem_addr_o  = pend_addr_q;
-  assign mem_wdata_o = pend_data_q;
-  assign mem_wmask_o = pend_store_q ? pend_mask_q : '0;
+  // Send register
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else if (g_move) begin
+      m_valid_q <= 1'b1;
+    end else if (m_send) begin
+      m_valid_q <= 1'b0;
+    end
+  end
 
-  assign outst_o.store = pend_store_q;
-  assign outst_o.multi = !pend_store_q && (pend_size_q > SZ_16);
-  assign outst_o.chunk = pend_addr_q[5:4];
-  assign outst_o.uses  = pend_store_q ? '0 : pend_uses_q;
-  assign outst_o.addr  = {pend_addr_q[31:6], 6'd0};
+  always_ff @(posedge clk_i) begin
+    if (g_move) begin
+      m_slot_q  <= g_slot_q;
+      m_store_q <= g_store_q;
+      m_addr_q  <= g_addr_q;
+      m_size_q  <= g_size_q;
+      m_data_q  <= g_data_q;
+      m_mask_q  <= g_mask_q;
+    end
+  end
+
+  assign mem_valid_o = m_valid_q;
+  assign mem_op_o    = m_store_q ? OP_WRITE : OP_READ;
+  assign mem_size_o  = m_size_q;
+  assign mem_addr_o  = m_addr_q;
+  assign mem_wdata_o = m_data_q;
+  assign mem_wmask_o = m_mask_q;
+
+  // The response entry is queued when the request enters the send register,
+  // ahead of the send, so the queue stays in request order
+  assign outst_valid_o = g_move;
+  assign outst_o.store = g_store_q;
+  assign outst_o.check = g_check_q;
+  assign outst_o.multi = !g_store_q && (g_size_q > SZ_16);
+  assign outst_o.chunk = g_addr_q[5:4];
+  assign outst_o.uses  = g_store_q ? '0 : g_uses_q;
+  assign outst_o.addr  = {g_addr_q[31:6], 6'd0};
 
   // Store chunks keep the register they read for the next chunk
   always_ff @(posedge clk_i) begin
@@ -413,23 +633,21 @@ module jv_vlsu_issue
   // ==========================================================================
   // Return entries and progress
   // ==========================================================================
-  assign ret_valid_o     = c_go && !is_store;
-  assign ret_o.slot      = c_q.slot;
-  assign ret_o.kind      = c_q.kind;
-  assign ret_o.remote    = c_q.remote;
-  assign ret_o.phantom   = c_q.phantom;
-  assign ret_o.offset    = c_q.remote ? c_q.addr[5:0] : {1'b0, c_q.addr[4:0]};
-  assign ret_o.vreg      = c_q.vreg;
-  assign ret_o.pos       = c_q.pos;
-  assign ret_o.group     = c_q.group;
-  assign ret_o.be        = c_q.be;
-
-  assign issued_o        = c_go && c_end;
-  assign issued_slot_o   = c_q.slot;
-  assign sent_o          = send;
-  assign sent_slot_o     = pend_slot_q;
-  assign consumed_o      = c_go && (c_q.kind == IT_ELEM);
+  assign ret_valid_o = c_go && !is_store;
+  assign ret_o.slot = c_q.slot;
+  assign ret_o.kind = c_q.kind;
+  assign ret_o.remote = c_q.remote;
+  assign ret_o.phantom = c_q.phantom;
+  assign ret_o.offset = c_q.remote ? c_q.addr[5:0] : {1'b0, c_q.addr[4:0]};
+  assign ret_o.vreg = c_q.vreg;
+  assign ret_o.pos = c_q.pos;
+  assign ret_o.group = c_q.group;
+  assign ret_o.be = is_chunk ? c_q.be : GROUP_B'({c_q.elem[VL_W-1:2], c_q.lanes, c_q.offs});
+  assign sent_o = m_send;
+  assign sent_slot_o = m_slot_q;
+  assign consumed_o = c_go && (c_q.kind == IT_ELEM);
   assign consumed_slot_o = c_q.slot;
-  assign busy_o          = c_valid_q || pend_valid_q;
+  assign busy_o          = p_valid_q || c_valid_q || t_valid_q || g_valid_q || m_valid_q ||
+                           (end_pend_q != '0);
 
 endmodule

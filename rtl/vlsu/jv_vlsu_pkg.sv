@@ -15,8 +15,8 @@ package jv_vlsu_pkg;
   localparam int unsigned GROUP_IDX_W = 4;
   localparam int unsigned WORD_B = 64;
   localparam int unsigned WORD_W = 8 * WORD_B;
-  localparam int unsigned RET_DEPTH = 32;
-  localparam int unsigned TCM_DEPTH = 4;
+  localparam int unsigned RET_DEPTH = 36;
+  localparam int unsigned TCM_DEPTH = 5;
   localparam int unsigned USE_W = 7;
   localparam int unsigned ESTIMATE_W = 12;
   localparam int unsigned UNSENT_W = ESTIMATE_W + SLOT_W;
@@ -68,6 +68,10 @@ package jv_vlsu_pkg;
   // every field of a segment as a probe first, so that a fault in any field
   // stops the segment before its first field is written.
   //
+  // An element item carries up to four elements of one aligned group of four,
+  // all in the 32-byte block of addr. lanes marks them and offs holds their
+  // offsets in the block. addr and elem name the lowest of them.
+  //
   // A chunk is one 32-byte aligned block of a unit-stride stream. group is
   // set on a load chunk that completes register vreg and on a store chunk
   // that reads it. be then holds the byte enables of vreg in memory order.
@@ -84,6 +88,8 @@ package jv_vlsu_pkg;
     logic               remote;
     logic               probe;
     logic [GROUP_B-1:0] be;
+    logic [3:0]         lanes;
+    logic [3:0][4:0]    offs;
   } item_t;
 
   typedef struct packed {
@@ -98,9 +104,19 @@ package jv_vlsu_pkg;
     logic [GROUP_B-1:0] be;
   } ret_t;
 
+  // An element entry has no byte enables and keeps its group of four, lanes
+  // and offsets in that field instead
+  typedef struct packed {
+    logic [VL_W-3:0] quad;
+    logic [3:0]      lanes;
+    logic [3:0][4:0] offs;
+  } elem_info_t;
+
   // Remote request waiting for its response
+  // check marks a load of a checked command, whose errors are precise faults
   typedef struct packed {
     logic             store;
+    logic             check;
     logic             multi;
     logic [1:0]       chunk;
     logic [USE_W-1:0] uses;

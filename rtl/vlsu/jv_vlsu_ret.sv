@@ -17,6 +17,7 @@ module jv_vlsu_ret
 
     input  logic            tcm_accept_i,
     input  logic            tcm_read_i,
+    input  logic            tcm_read_issue_i,
     input  logic            tcm_rsp_valid_i,
     input  logic [VLEN-1:0] tcm_rsp_data_i,
     output logic            tcm_credit_o,
@@ -44,11 +45,16 @@ module jv_vlsu_ret
     input  logic              old_gnt_i,
     input  logic [  VLEN-1:0] old_data_i,
 
-    output logic         returned_o,
-    output slot_t        returned_slot_o,
-    output logic         bus_err_o,
-    output logic  [63:0] bus_err_addr_o,
-    output logic         busy_o
+    output logic                returned_o,
+    output slot_t               returned_slot_o,
+    input  logic  [N_SLOTS-1:0] reported_i,
+    output logic                late_valid_o,
+    output slot_t               late_slot_o,
+    output logic  [   VL_W-1:0] late_elem_o,
+    output logic  [       31:0] late_addr_o,
+    output logic                bus_err_o,
+    output logic  [       63:0] bus_err_addr_o,
+    output logic                busy_o
 );
 
   import jv_pkg::*;
@@ -101,12 +107,15 @@ module jv_vlsu_ret
       .count_o     (tcm_data_count)
   );
 
-  // Reads in flight plus rows held, so the data queue never overflows
+  // Reads from issue to the pop of their row, so the data queue never
+  // overflows. Counting from issue covers the request register in front of
+  // the TCM, which is why the queue holds five rows where the loop from
+  // acceptance to pop is four cycles.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       reads_q <= '0;
     end else begin
-      reads_q <= reads_q + (tcm_accept_i && tcm_read_i) - tcm_data_pop;
+      reads_q <= reads_q + tcm_read_issue_i - tcm_data_pop;
     end
   end
 
@@ -130,9 +139,11 @@ module jv_vlsu_ret
   logic   [ WORD_W-1:0] word_q;
   logic                 word_err_q;
   logic   [  USE_W-1:0] word_uses_q;
+  logic   [       31:6] word_addr_q;
   logic   [  USE_W-1:0] used_q;
   logic                 word_pop;
   logic                 word_free;
+  logic                 late_bus_err;
 
   jv_fifo #(
       .WIDTH(OUTST_W),
@@ -150,7 +161,10 @@ module jv_vlsu_ret
   );
 
   assign head      = outst_t'(head_bits);
-  assign word_free = !word_valid_q || word_pop;
+  // The word register must be empty before a last beat is taken, not
+  // emptying in the same cycle, so that the response ready does not depend
+  // on the load write grant
+  assign word_free = !word_valid_q;
   assign beat_slot = head.multi ? rsp_beat_i : head.chunk;
   assign rsp_err   = (rsp_status_i != ST_OK);
 
@@ -170,7 +184,8 @@ module jv_vlsu_ret
       word_valid_q  <= 1'b0;
       bus_err_o     <= 1'b0;
     end else begin
-      bus_err_o <= rsp_fire && rsp_last_i && (rsp_err || collect_err_q);
+      bus_err_o <= (rsp_fire && rsp_last_i && (rsp_err || collect_err_q) && !head.check) ||
+                   late_bus_err;
       if (rsp_fire) begin
         collect_err_q <= rsp_last_i ? 1'b0 : (collect_err_q || rsp_err);
       end
@@ -190,24 +205,29 @@ module jv_vlsu_ret
       word_q      <= collect_next;
       word_err_q  <= rsp_err || collect_err_q;
       word_uses_q <= head.uses;
+      word_addr_q <= head.addr[31:6];
     end
-    if (rsp_fire && rsp_last_i) begin
+    if (rsp_fire && rsp_last_i && !head.check) begin
       bus_err_addr_o <= {32'd0, head.addr};
+    end else if (late_bus_err) begin
+      bus_err_addr_o <= {32'd0, word_addr_q, 6'd0};
     end
   end
 
   // ==========================================================================
   // Return entries
   // ==========================================================================
-  logic      [RET_W-1:0] entry_bits;
-  logic                  entry_valid;
-  logic                  entry_pop;
-  ret_t                  entry;
+  logic       [              RET_W-1:0] entry_bits;
+  logic                                 entry_valid;
+  logic                                 entry_pop;
+  ret_t                                 entry;
+  elem_info_t                           info;
+  logic       [                    1:0] first_lane;
   // Only the layout fields of the slot are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_cmd_t             ecmd;
+  slot_cmd_t                            ecmd;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      5:0] ret_count;
+  logic       [$clog2(RET_DEPTH+1)-1:0] ret_count;
 
   jv_fifo #(
       .WIDTH(RET_W),
@@ -225,7 +245,15 @@ module jv_vlsu_ret
   );
 
   assign entry = ret_t'(entry_bits);
-  assign ecmd  = cmds_i[entry.slot];
+  assign info  = elem_info_t'(entry.be[$bits(elem_info_t)-1:0]);
+
+  always_comb begin
+    first_lane = 2'd0;
+    for (int k = 3; k >= 0; k--) begin
+      if (info.lanes[k]) first_lane = 2'(k);
+    end
+  end
+  assign ecmd = cmds_i[entry.slot];
 
   // ==========================================================================
   // Source data
@@ -265,11 +293,60 @@ module jv_vlsu_ret
   end
 
   // ==========================================================================
+  // Late errors of checked loads
+  // ==========================================================================
+  logic consume;
+
+  // An error on an element of a checked load that is consumed before the
+  // check report becomes a precise fault. That element and every later one
+  // of the command are left unwritten. After the report it is a bus error,
+  // raised once per word, and the element is written as zero.
+  logic [N_SLOTS-1:0] err_seen_q;
+  logic               elem_err;
+  logic               suppress;
+
+  assign elem_err = entry_valid && (entry.kind == IT_ELEM) && ecmd.check && source_err &&
+                    !reported_i[entry.slot];
+  assign suppress = (entry.kind == IT_ELEM) && ecmd.check && (err_seen_q[entry.slot] || elem_err);
+  assign late_bus_err = consume && (entry.kind == IT_ELEM) && ecmd.check && source_err &&
+                        reported_i[entry.slot] && !err_seen_q[entry.slot] && (used_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_seen_q <= '0;
+    end else begin
+      if (consume && elem_err) begin
+        err_seen_q[entry.slot] <= 1'b1;
+      end
+      if (returned_o) begin
+        err_seen_q[entry.slot] <= 1'b0;
+      end
+    end
+  end
+
+  assign late_valid_o = consume && elem_err && !err_seen_q[entry.slot];
+  assign late_slot_o  = entry.slot;
+  assign late_elem_o  = {info.quad, first_lane};
+  assign late_addr_o  = {word_addr_q[31:6], entry.offset};
+
+  // ==========================================================================
   // Element placement
   // ==========================================================================
-  logic [VLEN-1:0]    elem_data;
-  logic [VLEN-1:0]    elem_bits;
-  logic [GROUP_B-1:0] elem_be;
+  logic [   VLEN-1:0]       elem_data;
+  logic [   VLEN-1:0]       elem_bits;
+  logic [GROUP_B-1:0]       elem_be;
+
+  // Elements are aligned, so each lies in one doubleword of the block
+  logic [   VLEN-1:0]       block;
+  logic [        3:0][63:0] lane_value;
+
+  assign block = (entry.remote && entry.offset[5]) ? source[WORD_W-1:VLEN] : source[VLEN-1:0];
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      lane_value[k] = block[64*info.offs[k][4:3]+:64] >> {info.offs[k][2:0], 3'd0};
+    end
+  end
 
   always_comb begin
     logic [ 7:0] bytes;
@@ -290,11 +367,15 @@ module jv_vlsu_ret
         elem_be[8*l+32'(entry.pos[4:2])] = 1'b1;
       end
     end else begin
-      for (int b = 0; b < 8; b++) begin
-        masked[8*b+:8] = bytes[b] ? value[8*b+:8] : 8'd0;
+      for (int k = 0; k < 4; k++) begin
+        for (int b = 0; b < 8; b++) begin
+          masked[8*b+:8] = (bytes[b] && !source_err) ? lane_value[k][8*b+:8] : 8'd0;
+        end
+        if (info.lanes[k]) begin
+          elem_data[64*k+:64] = masked << {lane_byte, 3'd0};
+          elem_be[8*k+:8]     = bytes << lane_byte;
+        end
       end
-      elem_data[64*entry.pos[1:0]+:64] = masked << {lane_byte, 3'd0};
-      elem_be[8*entry.pos[1:0]+:8]     = bytes << lane_byte;
     end
   end
 
@@ -325,7 +406,6 @@ module jv_vlsu_ret
   logic [   VLEN-1:0] old_q;
   logic               flush;
   logic               write_group;
-  logic               consume;
 
   always_comb begin
     flush       = 1'b0;
@@ -401,7 +481,7 @@ module jv_vlsu_ret
     end else begin
       if (flush && lw_fire) begin
         wbuf_valid_q <= 1'b0;
-      end else if (consume && entry.kind == IT_ELEM) begin
+      end else if (consume && entry.kind == IT_ELEM && !suppress) begin
         wbuf_valid_q <= 1'b1;
       end
       if (word_pop) begin
@@ -413,7 +493,7 @@ module jv_vlsu_ret
   end
 
   always_ff @(posedge clk_i) begin
-    if (consume && entry.kind == IT_ELEM) begin
+    if (consume && entry.kind == IT_ELEM && !suppress) begin
       wbuf_reg_q  <= entry.vreg;
       wbuf_data_q <= (wbuf_valid_q ? wbuf_data_q : '0) | elem_data;
       wbuf_be_q   <= (wbuf_valid_q ? wbuf_be_q : '0) | elem_be;
