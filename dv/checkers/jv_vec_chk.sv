@@ -38,7 +38,17 @@ module jv_vec_chk
     input logic                alloc,
     input logic [   VID_W-1:0] alloc_id,
     input logic [SB_DEPTH-1:0] entry_valid,
-    input logic [SB_DEPTH-1:0] retire
+    input logic [SB_DEPTH-1:0] retire,
+
+    // Operand FIFO heads against the selected entries
+    input logic        arith_sel_valid,
+    input logic        arith_ops_valid,
+    input logic [31:0] arith_head_key,
+    input logic [31:0] arith_sel_key,
+    input logic        mem_sel_valid,
+    input logic        mem_ops_valid,
+    input logic [ 9:0] mem_head_key,
+    input logic [ 9:0] mem_sel_key
 );
 
   default clocking cb @(posedge clk_i);
@@ -147,6 +157,12 @@ module jv_vec_chk
     assert property (retire[e] |=> !entry_valid[e]);
   end
 
+  // The oldest unissued entry of each group owns the head of its FIFO
+  a_arith_ops_head :
+  assert property (arith_sel_valid |-> arith_ops_valid && (arith_head_key == arith_sel_key));
+  a_mem_ops_head :
+  assert property (mem_sel_valid |-> mem_ops_valid && (mem_head_key == mem_sel_key));
+
   // Every accepted instruction has completed when the unit reports idle
   a_idle_complete :
   assert property (disp_idle |-> accepted == finished);
@@ -187,5 +203,24 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .alloc(u_vseq.alloc),
     .alloc_id(u_vseq.alloc_id),
     .entry_valid(u_vseq.entry_valid),
-    .retire(u_vseq.u_sb.retire)
+    .retire(u_vseq.u_sb.retire),
+    .arith_sel_valid(u_vseq.arith_sel_valid),
+    .arith_ops_valid(u_vseq.u_arith_ops.count_q != '0),
+    .arith_head_key({
+      u_vseq.arith_head.cls, u_vseq.arith_head.src1, u_vseq.arith_head.src2, u_vseq.arith_head.dst
+    }),
+    .arith_sel_key({
+      u_vseq.entry[u_vseq.arith_sel].cls,
+      u_vseq.entry[u_vseq.arith_sel].src1,
+      u_vseq.entry[u_vseq.arith_sel].src2,
+      u_vseq.entry[u_vseq.arith_sel].dst
+    }),
+    .mem_sel_valid(u_vseq.mem_sel_valid),
+    .mem_ops_valid(u_vseq.u_mem_ops.count_q != '0),
+    .mem_head_key({u_vseq.mem_head.vd, u_vseq.mem_head.vs2}),
+    .mem_sel_key({
+      u_vseq.entry[u_vseq.mem_sel].cls == jv_vseq_pkg::CL_STORE ?
+          u_vseq.entry[u_vseq.mem_sel].srcd.base : u_vseq.entry[u_vseq.mem_sel].dst.base,
+      u_vseq.entry[u_vseq.mem_sel].src2.base
+    })
 );

@@ -140,6 +140,11 @@ module jv_core_vdecode (
     return overlap({1'b0, a}, a_log, {1'b0, b}, b_log);
   endfunction
 
+  function automatic logic overlap_count(logic [4:0] a, logic [4:0] a_regs, logic [4:0] b,
+                                         logic [4:0] b_regs);
+    return ({1'b0, a} < {1'b0, b} + {1'b0, b_regs}) && ({1'b0, b} < {1'b0, a} + {1'b0, a_regs});
+  endfunction
+
   function automatic logic overlap_mixed(logic [4:0] a, logic signed [4:0] a_log, logic [4:0] b,
                                          logic signed [4:0] b_log);
     if (b_log < 0) return overlap({1'b0, a}, a_log, {1'b0, b}, b_log);
@@ -435,6 +440,58 @@ module jv_core_vdecode (
   end
 
   // ==========================================================================
+  // Arithmetic source EEW rules
+  // ==========================================================================
+  // A register read at two EEWs is reserved. The mask counts as EEW 1, and
+  // an aligned group holds v0 only when its base is v0.
+  logic vs2_data;
+  logic vs1_data;
+  logic accumulate;
+  logic arith_eew_ok;
+
+  always_comb begin
+    vs2_data = 1'b0;
+    vs1_data = 1'b0;
+    unique case (check)
+      CHK_SSS, CHK_MSS, CHK_DSS, CHK_DDS, CHK_SDS, CHK_RED, CHK_WRED, CHK_SLIDEUP,
+      CHK_SLIDEDOWN, CHK_GATHER, CHK_GATHER16, CHK_CARRY, CHK_EXT: begin
+        vs2_data = 1'b1;
+        vs1_data = form_v;
+      end
+      CHK_MERGE: begin
+        vs2_data = !vm;
+        vs1_data = form_v;
+      end
+      default: ;
+    endcase
+  end
+
+  assign accumulate = (funct3 == F3_MVV || funct3 == F3_MVX) && (funct6[5:2] == 4'b1111);
+
+  always_comb begin
+    arith_eew_ok = vm || !((vs2_data && vs2 == 5'd0) || (vs1_data && vs1 == 5'd0));
+
+    unique case (check)
+      CHK_DDS, CHK_SDS: begin
+        if (form_v) arith_eew_ok &= !overlap({1'b0, vs1}, lmul, {1'b0, vs2}, wide);
+      end
+      CHK_WRED:     arith_eew_ok &= !overlap({1'b0, vs1}, 5'sd0, {1'b0, vs2}, lmul);
+      CHK_COMPRESS: arith_eew_ok &= !overlap({1'b0, vs1}, 5'sd0, {1'b0, vs2}, lmul);
+      CHK_GATHER16: begin
+        arith_eew_ok &= (vsew == 3'd1) || !overlap({1'b0, vs1}, gather_emul, {1'b0, vs2}, lmul);
+      end
+      // The wide accumulator of vwmacc is a source as well
+      CHK_DSS: begin
+        if (accumulate) begin
+          arith_eew_ok &= !overlap({1'b0, vs2}, lmul, {1'b0, vd}, wide);
+          if (form_v) arith_eew_ok &= !overlap({1'b0, vs1}, lmul, {1'b0, vd}, wide);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ==========================================================================
   // Memory rules
   // ==========================================================================
   logic              mem_store;
@@ -542,6 +599,22 @@ module jv_core_vdecode (
     end
   end
 
+  // Store data and index groups at two EEWs, or holding the mask
+  logic [4:0] store_regs;
+  logic       mem_eew_ok;
+
+  assign store_regs = 5'({1'b0, fields} * lmul_regs);
+
+  always_comb begin
+    mem_eew_ok = 1'b1;
+    if (!vm && mem_store && vd == 5'd0) mem_eew_ok = 1'b0;
+    if (!vm && mem_indexed && vs2 == 5'd0) mem_eew_ok = 1'b0;
+    if (mem_store && mem_indexed && ({1'b0, eew} != vsew) &&
+        overlap_count(vd, store_regs, vs2, group_regs(index_emul))) begin
+      mem_eew_ok = 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Unit-stride byte span
   // ==========================================================================
@@ -601,7 +674,7 @@ module jv_core_vdecode (
       vxres_o    = arith_xres;
       rd_we_o    = arith_xres;
       rs1_used_o = form_x;
-      illegal_o  = !arith_ok || !vstart_zero_i;
+      illegal_o  = !arith_ok || !arith_eew_ok || !vstart_zero_i;
     end else if (is_mem) begin
       vec_o      = 1'b1;
       vmem_o     = 1'b1;
@@ -610,7 +683,7 @@ module jv_core_vdecode (
       rs1_used_o = 1'b1;
       rs2_used_o = (mop == MOP_STRIDED);
       imm_o      = {52'd0, span_bytes - ((span_bytes == '0) ? 12'd0 : 12'd1)};
-      illegal_o  = !mem_ok;
+      illegal_o  = !mem_ok || !mem_eew_ok;
     end
 
     if (vector_o && (vs_off_i || (needs_vtype && !is_cfg && vill))) begin

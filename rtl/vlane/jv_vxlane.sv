@@ -55,6 +55,7 @@ module jv_vxlane
   logic     [CNT_W-1:0] a_regs_q;
   logic     [CNT_W-1:0] b_regs_q;
   logic                 d_load_q;
+  ew_e                  d_load_w_q;
 
   class_e               cmd_class;
   ew_e                  cmd_a_w;
@@ -63,6 +64,7 @@ module jv_vxlane
   logic     [CNT_W-1:0] cmd_a_regs;
   logic     [CNT_W-1:0] cmd_b_regs;
   logic                 cmd_d_load;
+  ew_e                  cmd_d_load_w;
 
   function automatic ew_e wider(ew_e w);
     case (w)
@@ -99,12 +101,14 @@ module jv_vxlane
       XOP_REDMAX: begin
         cmd_class  = CL_REDUCE;
         cmd_b_regs = 4'd1;
+        cmd_d_load = 1'b1;
       end
       XOP_WREDSUMU, XOP_WREDSUM: begin
         cmd_class  = CL_REDUCE;
         cmd_b_w    = wider(ctrl.cmd.sew);
         cmd_d_w    = wider(ctrl.cmd.sew);
         cmd_b_regs = 4'd1;
+        cmd_d_load = 1'b1;
       end
       XOP_MV_XS: begin
         cmd_class  = CL_SCALAR;
@@ -113,6 +117,7 @@ module jv_vxlane
       XOP_MV_SX: begin
         cmd_class  = CL_SCALAR;
         cmd_a_regs = '0;
+        cmd_d_load = 1'b1;
       end
       XOP_CPOP, XOP_FIRST: begin
         cmd_class  = CL_MASKSCAN;
@@ -140,6 +145,10 @@ module jv_vxlane
       end
     endcase
   end
+
+  // Element 0 writers rewrite the whole destination, so the old value is read
+  // in the layout the register holds now (from_w) and written back at d_w
+  assign cmd_d_load_w = (cmd_class == CL_MASKOUT) ? cmd_d_w : ctrl.cmd.from_w;
 
   // ==========================================================================
   // Operand buffers, memory byte order
@@ -367,7 +376,7 @@ module jv_vxlane
       load_w   = b_w_q;
     end else begin
       load_reg = cmd_q.vd;
-      load_w   = d_w_q;
+      load_w   = d_load_w_q;
     end
   end
 
@@ -404,6 +413,7 @@ module jv_vxlane
       a_regs_q      <= '0;
       b_regs_q      <= '0;
       d_load_q      <= 1'b0;
+      d_load_w_q    <= EW_8;
       idx_q         <= '0;
       end_q         <= '0;
       dst_q         <= '0;
@@ -429,6 +439,7 @@ module jv_vxlane
             a_regs_q      <= cmd_a_regs;
             b_regs_q      <= cmd_b_regs;
             d_load_q      <= cmd_d_load;
+            d_load_w_q    <= cmd_d_load_w;
             load_q        <= '0;
             copy_rd_q     <= '0;
             copy_wr_q     <= '0;
@@ -581,10 +592,14 @@ module jv_vxlane
   logic [ VLEN-1:0] final_mem;
   logic [VLENB-1:0] final_be;
   logic             scalar_write;
+  logic [     63:0] scalar_value;
+  logic [ VLEN-1:0] scalar_field;
 
   // Element 0 of vd from a reduction or vmv.s.x
   assign scalar_write = (cmd_q.op == XOP_MV_SX) ? (cmd_q.vstart < cmd_q.vl)
                       : (class_q == CL_REDUCE) && (cmd_q.vl != '0);
+  assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : acc_q;
+  assign scalar_field = VLEN'(truncate('1, d_w_q));
 
   always_comb begin
     final_write = 1'b0;
@@ -598,10 +613,8 @@ module jv_vxlane
         final_be    = '1;
       end else if (class_q == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
         final_write = scalar_write;
-        final_mem = {
-          {(VLEN - 64) {1'b0}}, (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : acc_q
-        };
-        final_be = VLENB'((64'd1 << (1 << int'(d_w_q))) - 1);
+        final_mem   = (d_buf_q & ~scalar_field) | (VLEN'(scalar_value) & scalar_field);
+        final_be    = '1;
       end else begin
         final_write = (o_be_q != '0);
       end

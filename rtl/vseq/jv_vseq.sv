@@ -19,10 +19,14 @@ module jv_vseq
   // Dispatch queue and layout tags
   // ==========================================================================
   logic                     alloc;
+  logic                     alloc_room;
   logic                     noop_check;
   logic                     alloc_post;
   logic      [   VID_W-1:0] alloc_id;
+  // The no-op and legality flags are used inside the queue only
+  /* verilator lint_off UNUSEDSIGNAL */
   vinstr_t                  alloc_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [ N_VREGS-1:0] alloc_relayout;
   logic                     rl_valid;
   relayout_t                rl_head;
@@ -51,6 +55,7 @@ module jv_vseq
       .disp_rs2_i      (disp.rs2),
       .disp_range_ok_i (disp.range_ok),
       .entry_busy_i    (entry_valid),
+      .alloc_room_i    (alloc_room),
       .alloc_o         (alloc),
       .alloc_id_o      (alloc_id),
       .alloc_instr_o   (alloc_instr),
@@ -69,9 +74,142 @@ module jv_vseq
   );
 
   // ==========================================================================
+  // Operands in program order
+  // ==========================================================================
+  // Arithmetic and cross-lane instructions issue in program order among
+  // themselves, as do memory instructions, so their operands wait in two
+  // FIFOs and the scoreboard keeps only what the hazard masks need
+  localparam int unsigned OP_DEPTH = 4;
+
+  ventry_t alloc_entry;
+  varith_t alloc_arith;
+  vmemop_t alloc_mem;
+  logic    alloc_is_mem;
+  logic    alloc_check;
+  logic    arith_room;
+  logic    mem_room;
+  varith_t arith_head;
+  vmemop_t mem_head;
+  logic    arith_pop;
+  logic    arith_fire;
+  logic    arith_fire_last;
+  logic    xl_fire;
+  logic    mem_fire;
+
+  assign alloc_is_mem = alloc_instr.cls inside {CL_LOAD, CL_STORE};
+  assign alloc_room   = alloc_is_mem ? mem_room : arith_room;
+  assign alloc_check  = alloc_is_mem && !alloc_instr.range_ok;
+
+  always_comb begin
+    alloc_entry.cls      = alloc_instr.cls;
+    alloc_entry.src1     = span_of(alloc_instr.src1);
+    alloc_entry.src2     = span_of(alloc_instr.src2);
+    alloc_entry.srcd     = span_of(alloc_instr.srcd);
+    alloc_entry.dst      = span_of(alloc_instr.dst);
+    alloc_entry.v0_rd    = alloc_instr.v0_rd;
+    alloc_entry.chain_wr = alloc_instr.chain_wr;
+    alloc_entry.sh1      = alloc_instr.sh1;
+    alloc_entry.sh2      = alloc_instr.sh2;
+    alloc_entry.shd      = alloc_instr.shd;
+  end
+
+  always_comb begin
+    alloc_arith.cls          = alloc_instr.cls;
+    alloc_arith.src1         = span_of(alloc_instr.src1);
+    alloc_arith.src2         = span_of(alloc_instr.src2);
+    alloc_arith.dst          = span_of(alloc_instr.dst);
+    alloc_arith.v0_rd        = alloc_instr.v0_rd;
+    alloc_arith.op           = alloc_instr.op;
+    alloc_arith.sew          = alloc_instr.sew;
+    alloc_arith.a_w          = alloc_instr.a_w;
+    alloc_arith.d_w          = alloc_instr.d_w;
+    alloc_arith.act_w        = alloc_instr.act_w;
+    alloc_arith.b_scalar     = alloc_instr.b_scalar;
+    alloc_arith.c_used       = alloc_instr.c_used;
+    alloc_arith.mask_operand = alloc_instr.mask_operand;
+    alloc_arith.vm           = alloc_instr.vm;
+    alloc_arith.narrow       = alloc_instr.narrow;
+    alloc_arith.mask_rmw     = alloc_instr.mask_rmw;
+    alloc_arith.lg_uops      = alloc_instr.lg_uops;
+    alloc_arith.sh1          = alloc_instr.sh1;
+    alloc_arith.sh2          = alloc_instr.sh2;
+    alloc_arith.shd          = alloc_instr.shd;
+    alloc_arith.vxrm         = alloc_instr.vxrm;
+    alloc_arith.xop          = alloc_instr.xop;
+    alloc_arith.xregs        = alloc_instr.xregs;
+    alloc_arith.vlmax        = alloc_instr.vlmax;
+    alloc_arith.vl           = alloc_instr.vl;
+    alloc_arith.vstart       = alloc_instr.vstart;
+    alloc_arith.scalar       = alloc_instr.scalar;
+    if (alloc_instr.dst_copy) begin
+      alloc_arith.from_w = alloc_instr.src2.lay;
+    end else if (alloc_instr.dst_whole) begin
+      alloc_arith.from_w = alloc_instr.dst_old;
+    end else begin
+      alloc_arith.from_w = alloc_instr.sew;
+    end
+  end
+
+  always_comb begin
+    alloc_mem.store     = alloc_instr.store;
+    alloc_mem.mode      = alloc_instr.mode;
+    alloc_mem.ff        = alloc_instr.ff;
+    alloc_mem.nf        = alloc_instr.nf;
+    alloc_mem.eew       = alloc_instr.eew;
+    alloc_mem.sew       = alloc_instr.sew;
+    alloc_mem.data_regs = alloc_instr.data_regs;
+    alloc_mem.idx_regs  = alloc_instr.idx_regs;
+    alloc_mem.vd        = alloc_instr.store ? alloc_instr.srcd.base : alloc_instr.dst.base;
+    alloc_mem.vs2       = alloc_instr.src2.base;
+    alloc_mem.vm        = alloc_instr.vm;
+    alloc_mem.v0_rd     = alloc_instr.v0_rd;
+    alloc_mem.vl        = alloc_instr.vl;
+    alloc_mem.vstart    = alloc_instr.vstart;
+    alloc_mem.base      = alloc_instr.scalar;
+    alloc_mem.stride    = alloc_instr.stride;
+    alloc_mem.range_ok  = alloc_instr.range_ok;
+    alloc_mem.pc        = alloc_instr.pc;
+  end
+
+  // The fill levels are not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  jv_fifo #(
+      .WIDTH($bits(varith_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_arith_ops (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc && !alloc_is_mem),
+      .push_ready_o(arith_room),
+      .push_data_i (alloc_arith),
+      .pop_valid_o (),
+      .pop_ready_i (arith_pop),
+      .pop_data_o  (arith_head),
+      .count_o     ()
+  );
+
+  jv_fifo #(
+      .WIDTH($bits(vmemop_t)),
+      .DEPTH(OP_DEPTH)
+  ) u_mem_ops (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc && alloc_is_mem),
+      .push_ready_o(mem_room),
+      .push_data_i (alloc_mem),
+      .pop_valid_o (),
+      .pop_ready_i (mem_fire),
+      .pop_data_o  (mem_head),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign arith_pop = (arith_fire && arith_fire_last) || xl_fire;
+
+  // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  vinstr_t                entry           [SB_DEPTH];
+  ventry_t                entry           [SB_DEPTH];
   logic    [   CNT_W-1:0] entry_issued    [SB_DEPTH];
   logic    [   CNT_W-1:0] entry_written   [SB_DEPTH];
   logic    [ N_VREGS-1:0] entry_rl        [SB_DEPTH];
@@ -85,14 +223,10 @@ module jv_vseq
   logic                   mem_sel_valid;
   logic    [   VID_W-1:0] mem_sel;
 
-  logic                   arith_fire;
   logic    [   VID_W-1:0] arith_fire_id;
-  logic                   arith_fire_last;
-  logic                   xl_fire;
   logic    [   VID_W-1:0] xl_id;
   logic                   xl_done;
   logic    [   VID_W-1:0] xl_done_id;
-  logic                   mem_fire;
   logic    [   VID_W-1:0] mem_id;
   logic                   lw_gnt;
   logic                   xl_idle;
@@ -102,7 +236,8 @@ module jv_vseq
       .rst_ni           (rst_ni),
       .alloc_i          (alloc),
       .alloc_id_i       (alloc_id),
-      .alloc_instr_i    (alloc_instr),
+      .alloc_entry_i    (alloc_entry),
+      .alloc_check_i    (alloc_check),
       .alloc_relayout_i (alloc_relayout),
       .alloc_post_i     (alloc_post),
       .arith_fire_i     (arith_fire),
@@ -149,7 +284,7 @@ module jv_vseq
   jv_vseq_arith u_arith (
       .sel_valid_i(arith_sel_valid),
       .sel_i      (arith_sel),
-      .instr_i    (entry[arith_sel]),
+      .op_i       (arith_head),
       .issued_i   (entry_issued[arith_sel]),
       .written_i  (entry_written[arith_sel]),
       .relayout_i (entry_rl[arith_sel]),
@@ -169,7 +304,8 @@ module jv_vseq
   jv_vseq_mem u_mem (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .entry_i          (entry),
+      .arith_op_i       (arith_head),
+      .mem_op_i         (mem_head),
       .entry_valid_i    (entry_valid),
       .entry_sent_i     (entry_sent),
       .entry_post_i     (entry_post),
@@ -219,7 +355,17 @@ module jv_vseq
     end
   end
 
-  assign disp.mem_done = (vmem.chk_valid && !vmem.chk_fault && !vmem.chk_trim) || noop_check;
+  // An empty access reports its check a cycle after allocation, which keeps
+  // the decoder off the path to the core. The core holds younger instructions
+  // until then, so it never meets a check result from the VLSU.
+  logic noop_check_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) noop_check_q <= 1'b0;
+    else noop_check_q <= noop_check;
+  end
+
+  assign disp.mem_done = (vmem.chk_valid && !vmem.chk_fault && !vmem.chk_trim) || noop_check_q;
   assign disp.mem_fault = vmem.chk_valid && vmem.chk_fault;
   assign disp.mem_fault_vstart = 64'(vmem.chk_vstart);
   assign disp.mem_fault_addr = vmem.chk_addr;

@@ -9,7 +9,10 @@ module jv_vseq_arith
     // Oldest unissued instruction of the arithmetic group
     input logic                  sel_valid_i,
     input logic    [  VID_W-1:0] sel_i,
-    input vinstr_t               instr_i,
+    // The cross-lane fields are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input varith_t               op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic    [  CNT_W-1:0] issued_i,
     input logic    [  CNT_W-1:0] written_i,
     input logic    [N_VREGS-1:0] relayout_i,
@@ -44,16 +47,16 @@ module jv_vseq_arith
   endfunction
 
   assign j      = issued_i;
-  assign uops   = CNT_W'(1) << instr_i.lg_uops;
+  assign uops   = CNT_W'(1) << op_i.lg_uops;
   assign last   = (j == uops - 1'b1);
-  assign a_reg  = instr_i.src2.base + VREG_W'(j >> instr_i.sh2);
-  assign b_reg  = instr_i.src1.base + VREG_W'(j >> instr_i.sh1);
-  assign d_reg  = instr_i.dst.base + VREG_W'(j >> instr_i.shd);
-  assign a_part = part_of(j, instr_i.sh2);
-  assign b_part = part_of(j, instr_i.sh1);
+  assign a_reg  = op_i.src2.base + VREG_W'(j >> op_i.sh2);
+  assign b_reg  = op_i.src1.base + VREG_W'(j >> op_i.sh1);
+  assign d_reg  = op_i.dst.base + VREG_W'(j >> op_i.shd);
+  assign a_part = part_of(j, op_i.sh2);
+  assign b_part = part_of(j, op_i.sh1);
 
   always_comb begin
-    unique case (instr_i.act_w)
+    unique case (op_i.act_w)
       EW_8:    elem0 = VL_W'(j) << 5;
       EW_16:   elem0 = VL_W'(j) << 4;
       EW_32:   elem0 = VL_W'(j) << 3;
@@ -69,18 +72,18 @@ module jv_vseq_arith
   logic write_ok;
   logic rmw_ok;
 
-  assign reads_ok = !(instr_i.src2.used && busy_w_i[a_reg]) &&
-                    !(instr_i.src1.used && !instr_i.b_scalar && busy_w_i[b_reg]) &&
-                    !(instr_i.c_used && busy_w_i[d_reg]) &&
-                    !(instr_i.v0_rd && busy_w_i[0]);
+  assign reads_ok = !(op_i.src2.used && busy_w_i[a_reg]) &&
+                    !(op_i.src1.used && !op_i.b_scalar && busy_w_i[b_reg]) &&
+                    !(op_i.c_used && busy_w_i[d_reg]) &&
+                    !(op_i.v0_rd && busy_w_i[0]);
   assign write_ok = !busy_w_i[d_reg] && !busy_r_i[d_reg];
 
   // Above SEW 8 the mask bits of neighbouring element groups share a byte,
   // and the lanes merge through c_reg read at issue. The next group waits
   // until the previous one has been written.
-  assign rmw_ok = !instr_i.mask_rmw || (written_i == issued_i);
+  assign rmw_ok = !op_i.mask_rmw || (written_i == issued_i);
 
-  assign uop_valid_o = sel_valid_i && (instr_i.cls == CL_ARITH) && (relayout_i == '0) &&
+  assign uop_valid_o = sel_valid_i && (op_i.cls == CL_ARITH) && (relayout_i == '0) &&
                        reads_ok && write_ok && rmw_ok;
 
   // ==========================================================================
@@ -90,26 +93,26 @@ module jv_vseq_arith
     uop_o              = '0;
     uop_o.id           = sel_i;
     uop_o.last         = last;
-    uop_o.op           = instr_i.op;
-    uop_o.sew          = instr_i.sew;
-    uop_o.a_w          = instr_i.a_w;
-    uop_o.d_w          = instr_i.d_w;
-    uop_o.b_scalar     = instr_i.b_scalar;
+    uop_o.op           = op_i.op;
+    uop_o.sew          = op_i.sew;
+    uop_o.a_w          = op_i.a_w;
+    uop_o.d_w          = op_i.d_w;
+    uop_o.b_scalar     = op_i.b_scalar;
     uop_o.a_reg        = a_reg;
     uop_o.b_reg        = b_reg;
     uop_o.c_reg        = d_reg;
     uop_o.d_reg        = d_reg;
     uop_o.a_part       = a_part;
     uop_o.b_part       = b_part;
-    uop_o.d_half       = instr_i.narrow && (instr_i.shd != 2'd0) && j[0];
-    uop_o.scalar       = instr_i.scalar;
+    uop_o.d_half       = op_i.narrow && (op_i.shd != 2'd0) && j[0];
+    uop_o.scalar       = op_i.scalar;
     uop_o.elem0        = elem0;
-    uop_o.act_w        = instr_i.act_w;
-    uop_o.vl           = instr_i.vl;
-    uop_o.vstart       = instr_i.vstart;
-    uop_o.vm           = instr_i.vm;
-    uop_o.mask_operand = instr_i.mask_operand;
-    uop_o.vxrm         = instr_i.vxrm;
+    uop_o.act_w        = op_i.act_w;
+    uop_o.vl           = op_i.vl;
+    uop_o.vstart       = op_i.vstart;
+    uop_o.vm           = op_i.vm;
+    uop_o.mask_operand = op_i.mask_operand;
+    uop_o.vxrm         = op_i.vxrm;
   end
 
   assign fire_o      = uop_valid_o && uop_ready_i;

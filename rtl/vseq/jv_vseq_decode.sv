@@ -6,15 +6,15 @@ module jv_vseq_decode
   import jv_vec_pkg::*;
   import jv_vseq_pkg::*;
 (
-    input logic [31:0] instr_i,
-    input logic [ 4:0] vtype_i,
-    input logic [63:0] vl_i,
-    input logic [63:0] vstart_i,
-    input logic [ 1:0] vxrm_i,
-    input logic [63:0] rs1_i,
-    input logic [63:0] rs2_i,
-    input logic [63:0] pc_i,
-    input logic        range_ok_i,
+    input logic [    31:0] instr_i,
+    input logic [     4:0] vtype_i,
+    input logic [VL_W-1:0] vl_i,
+    input logic [VL_W-1:0] vstart_i,
+    input logic [     1:0] vxrm_i,
+    input logic [    63:0] rs1_i,
+    input logic [    63:0] rs2_i,
+    input logic [    63:0] pc_i,
+    input logic            range_ok_i,
 
     output vinstr_t instr_o
 );
@@ -70,9 +70,8 @@ module jv_vseq_decode
   assign simm   = {{59{instr_i[19]}}, instr_i[19:15]};
   assign uimm   = {59'd0, instr_i[19:15]};
 
-  // vl and vstart never exceed VLMAX, which is at most 256
-  assign vl     = (vl_i > 64'(VLEN)) ? VL_W'(VLEN) : vl_i[VL_W-1:0];
-  assign vstart = (vstart_i > 64'(VLEN)) ? VL_W'(VLEN) : vstart_i[VL_W-1:0];
+  assign vl     = vl_i;
+  assign vstart = vstart_i;
 
   always_comb begin
     unique case (vtype_i[2:0])
@@ -677,6 +676,13 @@ module jv_vseq_decode
                                     XOP_WREDSUM, XOP_MSBF, XOP_MSIF, XOP_MSOF};
       d.noop = !(d.xop inside {XOP_MVNR, XOP_MV_XS, XOP_CPOP, XOP_FIRST}) && no_elems;
       if (d.xop == XOP_MVNR) d.dst_partial = 1'b0;
+
+      // The cross-lane unit reads the old vd and rewrites it whole, so an
+      // element-0 write needs no relayout of its destination
+      d.dst_whole = d.xop inside {XOP_MV_SX, XOP_REDSUM, XOP_REDAND, XOP_REDOR, XOP_REDXOR,
+                                  XOP_REDMINU, XOP_REDMIN, XOP_REDMAXU, XOP_REDMAX,
+                                  XOP_WREDSUMU, XOP_WREDSUM};
+      if (d.dst_whole) d.dst_partial = 1'b0;
     end
 
     if (!d.known) d.noop = 1'b1;

@@ -9,8 +9,9 @@ module jv_vseq_mem
     input logic clk_i,
     input logic rst_ni,
 
-    // Scoreboard
-    input vinstr_t                entry_i          [SB_DEPTH],
+    // Scoreboard and the oldest unissued operands of each group
+    input varith_t                arith_op_i,
+    input vmemop_t                mem_op_i,
     input logic    [SB_DEPTH-1:0] entry_valid_i,
     input logic    [SB_DEPTH-1:0] entry_sent_i,
     input logic    [SB_DEPTH-1:0] entry_post_i,
@@ -90,7 +91,7 @@ module jv_vseq_mem
   logic                  rl_ok;
   logic                  rl_free;
   logic                  xi_ok;
-  vinstr_t               xi;
+  varith_t               xi;
   logic    [N_VREGS-1:0] xi_src;
   logic    [N_VREGS-1:0] xi_dst;
 
@@ -100,7 +101,7 @@ module jv_vseq_mem
   assign rl_ok = rl_valid_i && rl_free &&
                  (!rl_head_i.post || (entry_valid_i[rl_head_i.id] && entry_sent_i[rl_head_i.id]));
 
-  assign xi = entry_i[arith_sel_i];
+  assign xi = arith_op_i;
   assign xi_src = (xi.src1.used ? group_mask(
       xi.src1.base, xi.src1.regs
   ) : '0) | (xi.src2.used ? group_mask(
@@ -132,7 +133,7 @@ module jv_vseq_mem
       vxl.cmd.id     = arith_sel_i;
       vxl.cmd.op     = xi.xop;
       vxl.cmd.sew    = xi.sew;
-      vxl.cmd.from_w = xi.dst_copy ? xi.src2.lay : xi.sew;
+      vxl.cmd.from_w = xi.from_w;
       vxl.cmd.regs   = xi.xregs;
       vxl.cmd.vd     = xi.dst.base;
       vxl.cmd.vs1    = xi.src1.base;
@@ -152,9 +153,9 @@ module jv_vseq_mem
   // ==========================================================================
   // Memory commands, program order
   // ==========================================================================
-  vinstr_t mi;
+  vmemop_t mi;
 
-  assign mi = entry_i[mem_sel_i];
+  assign mi = mem_op_i;
 
   always_comb begin
     vmem.cmd           = '0;
@@ -167,12 +168,12 @@ module jv_vseq_mem
     vmem.cmd.sew       = mi.sew;
     vmem.cmd.data_regs = mi.data_regs;
     vmem.cmd.idx_regs  = mi.idx_regs;
-    vmem.cmd.vd        = mi.store ? mi.srcd.base : mi.dst.base;
-    vmem.cmd.vs2       = mi.src2.base;
+    vmem.cmd.vd        = mi.vd;
+    vmem.cmd.vs2       = mi.vs2;
     vmem.cmd.vm        = mi.vm;
     vmem.cmd.vl        = mi.vl;
     vmem.cmd.vstart    = mi.vstart;
-    vmem.cmd.base      = mi.scalar;
+    vmem.cmd.base      = mi.base;
     vmem.cmd.stride    = mi.stride;
     vmem.cmd.range_ok  = mi.range_ok;
     vmem.cmd.pc        = mi.pc;

@@ -46,6 +46,8 @@ package jv_vseq_pkg;
     logic    v0_rd;
     logic    dst_partial;
     logic    dst_copy;
+    logic    dst_whole;
+    ew_e     dst_old;
     logic    chain_wr;
 
     // Lane micro-op template
@@ -89,6 +91,84 @@ package jv_vseq_pkg;
     logic [63:0]     pc;
   } vinstr_t;
 
+  // ==========================================================================
+  // Scoreboard entry and issue operands
+  // ==========================================================================
+  typedef struct packed {
+    logic              used;
+    logic [VREG_W-1:0] base;
+    logic [CNT_W-1:0]  regs;
+  } vspan_t;
+
+  // What the hazard masks need while the instruction is in flight
+  typedef struct packed {
+    vclass_e    cls;
+    vspan_t     src1;
+    vspan_t     src2;
+    vspan_t     srcd;
+    vspan_t     dst;
+    logic       v0_rd;
+    logic       chain_wr;
+    logic [1:0] sh1;
+    logic [1:0] sh2;
+    logic [1:0] shd;
+  } ventry_t;
+
+  // Arithmetic and cross-lane operands, kept in program order until issue.
+  // from_w is the layout the cross-lane unit reads its copy or old vd at.
+  typedef struct packed {
+    vclass_e          cls;
+    vspan_t           src1;
+    vspan_t           src2;
+    vspan_t           dst;
+    logic             v0_rd;
+    lop_e             op;
+    ew_e              sew;
+    ow_e              a_w;
+    ow_e              d_w;
+    ew_e              act_w;
+    logic             b_scalar;
+    logic             c_used;
+    logic             mask_operand;
+    logic             vm;
+    logic             narrow;
+    logic             mask_rmw;
+    logic [1:0]       lg_uops;
+    logic [1:0]       sh1;
+    logic [1:0]       sh2;
+    logic [1:0]       shd;
+    logic [1:0]       vxrm;
+    xop_e             xop;
+    ew_e              from_w;
+    logic [CNT_W-1:0] xregs;
+    logic [VL_W-1:0]  vlmax;
+    logic [VL_W-1:0]  vl;
+    logic [VL_W-1:0]  vstart;
+    logic [63:0]      scalar;
+  } varith_t;
+
+  // Memory command fields, kept in program order until the command is sent
+  typedef struct packed {
+    logic              store;
+    vmode_e            mode;
+    logic              ff;
+    logic [2:0]        nf;
+    ew_e               eew;
+    ew_e               sew;
+    logic [CNT_W-1:0]  data_regs;
+    logic [CNT_W-1:0]  idx_regs;
+    logic [VREG_W-1:0] vd;
+    logic [VREG_W-1:0] vs2;
+    logic              vm;
+    logic              v0_rd;
+    logic [VL_W-1:0]   vl;
+    logic [VL_W-1:0]   vstart;
+    logic [63:0]       base;
+    logic [63:0]       stride;
+    logic              range_ok;
+    logic [63:0]       pc;
+  } vmemop_t;
+
   // Relayout of one register on behalf of instruction id. A post relayout
   // runs once the instruction's command has been sent.
   typedef struct packed {
@@ -111,6 +191,17 @@ package jv_vseq_pkg;
     wide = {{N_VREGS{1'b0}}, run} << base;
     return wide[N_VREGS-1:0] | wide[2*N_VREGS-1:N_VREGS];
   endfunction
+
+  // The layout is left behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic vspan_t span_of(vgroup_t group);
+    vspan_t span;
+    span.used = group.used;
+    span.base = group.base;
+    span.regs = group.regs;
+    return span;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [CNT_W-1:0] min_regs(logic [CNT_W-1:0] a, logic [CNT_W-1:0] b);
     return (a < b) ? a : b;

@@ -24,6 +24,7 @@ module jv_vseq_queue
 
     // Scoreboard allocation, ids in dispatch order
     input  logic    [SB_DEPTH-1:0] entry_busy_i,
+    input  logic                   alloc_room_i,
     output logic                   alloc_o,
     output logic    [   VID_W-1:0] alloc_id_o,
     output vinstr_t                alloc_instr_o,
@@ -45,70 +46,90 @@ module jv_vseq_queue
 );
 
   // ==========================================================================
-  // Dispatch stage
+  // Dispatch buffer
   // ==========================================================================
-  logic               stage_valid_q;
-  logic [       31:0] stage_instr_q;
-  logic [       63:0] stage_pc_q;
-  logic [        4:0] stage_vtype_q;
-  logic [       63:0] stage_vl_q;
-  logic [       63:0] stage_vstart_q;
-  logic [        1:0] stage_vxrm_q;
-  logic [       63:0] stage_rs1_q;
-  logic [       63:0] stage_rs2_q;
-  logic               stage_range_ok_q;
-  logic [N_VREGS-1:0] stage_rl_q;
+  // Two entries, the head decoded in place. disp_ready_o is a flop set while
+  // an entry will be free next cycle, which keeps the decoder and the tag
+  // checks off the path back to the core.
+  localparam int unsigned BUF_DEPTH = 2;
 
-  logic               accept;
-  logic               advance;
-  logic [N_VREGS-1:0] rl_finished;
-  logic [  VID_W-1:0] alloc_id_q;
+  typedef struct packed {
+    logic [31:0]     instr;
+    logic [63:0]     pc;
+    logic [4:0]      vtype;
+    logic [VL_W-1:0] vl;
+    logic [VL_W-1:0] vstart;
+    logic [1:0]      vxrm;
+    logic [63:0]     rs1;
+    logic [63:0]     rs2;
+    logic            range_ok;
+  } dispatch_t;
+
+  dispatch_t               slot_q      [BUF_DEPTH];
+  dispatch_t               incoming;
+  logic      [        1:0] count_q;
+  logic      [        1:0] count_next;
+  logic                    ready_q;
+  logic                    stage_valid;
+
+  logic                    accept;
+  logic                    advance;
+  logic      [N_VREGS-1:0] rl_finished;
+  logic      [  VID_W-1:0] alloc_id_q;
+  logic      [N_VREGS-1:0] stage_rl_q;
+
+  // vl and vstart never exceed VLMAX, which is at most 256
+  assign incoming.instr    = disp_instr_i;
+  assign incoming.pc       = disp_pc_i;
+  assign incoming.vtype    = disp_vtype_i;
+  assign incoming.vl       = (disp_vl_i > 64'(VLEN)) ? VL_W'(VLEN) : disp_vl_i[VL_W-1:0];
+  assign incoming.vstart   = (disp_vstart_i > 64'(VLEN)) ? VL_W'(VLEN) : disp_vstart_i[VL_W-1:0];
+  assign incoming.vxrm     = disp_vxrm_i;
+  assign incoming.rs1      = disp_rs1_i;
+  assign incoming.rs2      = disp_rs2_i;
+  assign incoming.range_ok = disp_range_ok_i;
 
   // Ids are counted from the core's acceptances and handed back in program
   // order. An instruction is taken only when the id it will get has been
   // handed back, so no id is reused while an older instruction is in flight.
-  logic [  VID_W-1:0] head_id_q;
-  logic [    VID_W:0] held_q;
-  logic               release_id;
-  logic [    VID_W:0] held_after;
+  logic [VID_W-1:0] head_id_q;
+  logic [  VID_W:0] held_q;
+  logic             release_id;
+  logic [  VID_W:0] held_after;
+  logic [  VID_W:0] held_next;
 
-  assign release_id = (held_q != '0) && !entry_busy_i[head_id_q];
-  assign held_after = held_q - (VID_W + 1)'(release_id);
-  assign disp_ready_o = (!stage_valid_q || advance) &&
-                        ((held_q + (VID_W + 1)'(stage_valid_q)) < (VID_W + 1)'(SB_DEPTH));
-  assign accept = disp_valid_i && disp_ready_o;
+  assign release_id   = (held_q != '0) && !entry_busy_i[head_id_q];
+  assign held_after   = held_q - (VID_W + 1)'(release_id);
+  assign held_next    = held_after + (VID_W + 1)'(advance);
+  assign disp_ready_o = ready_q;
+  assign accept       = disp_valid_i && ready_q;
+  assign stage_valid  = (count_q != '0);
+  assign count_next   = count_q + 2'(accept) - 2'(advance);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       head_id_q <= '0;
       held_q    <= '0;
+      count_q   <= '0;
+      ready_q   <= 1'b0;
     end else begin
       if (release_id) head_id_q <= head_id_q + 1'b1;
-      held_q <= held_after + (VID_W + 1)'(advance);
+      held_q <= held_next;
+      count_q <= count_next;
+      ready_q <= (count_next < 2'(BUF_DEPTH)) &&
+                 ((held_next + (VID_W + 1)'(count_next)) < (VID_W + 1)'(SB_DEPTH));
     end
   end
 
+  // The flop ready lets nothing in while both entries are full
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-    end else if (accept) begin
-      stage_valid_q <= 1'b1;
-    end else if (advance) begin
-      stage_valid_q <= 1'b0;
+    if (advance && count_q == 2'd2) begin
+      slot_q[0] <= slot_q[1];
+    end else if (accept && (count_q == 2'd0 || (count_q == 2'd1 && advance))) begin
+      slot_q[0] <= incoming;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      stage_instr_q    <= disp_instr_i;
-      stage_pc_q       <= disp_pc_i;
-      stage_vtype_q    <= disp_vtype_i;
-      stage_vl_q       <= disp_vl_i;
-      stage_vstart_q   <= disp_vstart_i;
-      stage_vxrm_q     <= disp_vxrm_i;
-      stage_rs1_q      <= disp_rs1_i;
-      stage_rs2_q      <= disp_rs2_i;
-      stage_range_ok_q <= disp_range_ok_i;
+    if (accept && count_q == 2'd1 && !advance) begin
+      slot_q[1] <= incoming;
     end
   end
 
@@ -118,15 +139,15 @@ module jv_vseq_queue
   vinstr_t decoded;
 
   jv_vseq_decode u_decode (
-      .instr_i   (stage_instr_q),
-      .vtype_i   (stage_vtype_q),
-      .vl_i      (stage_vl_q),
-      .vstart_i  (stage_vstart_q),
-      .vxrm_i    (stage_vxrm_q),
-      .rs1_i     (stage_rs1_q),
-      .rs2_i     (stage_rs2_q),
-      .pc_i      (stage_pc_q),
-      .range_ok_i(stage_range_ok_q),
+      .instr_i   (slot_q[0].instr),
+      .vtype_i   (slot_q[0].vtype),
+      .vl_i      (slot_q[0].vl),
+      .vstart_i  (slot_q[0].vstart),
+      .vxrm_i    (slot_q[0].vxrm),
+      .rs1_i     (slot_q[0].rs1),
+      .rs2_i     (slot_q[0].rs2),
+      .pc_i      (slot_q[0].pc),
+      .range_ok_i(slot_q[0].range_ok),
       .instr_o   (decoded)
   );
 
@@ -182,7 +203,7 @@ module jv_vseq_queue
         want[r] = shaped.src2.lay;
       if (r == 0) v0_data_lay = want[r];
       if (r == 0 && shaped.v0_rd) want[r] = EW_1;
-      need[r] = stage_valid_q && !shaped.noop && (want[r] != tag_q[r]);
+      need[r] = stage_valid && !shaped.noop && (want[r] != tag_q[r]);
     end
   end
 
@@ -191,7 +212,7 @@ module jv_vseq_queue
   // to the mask layout first and back to the data layout after the command.
   logic v0_split;
 
-  assign v0_split = stage_valid_q && !shaped.noop && shaped.v0_rd &&
+  assign v0_split = stage_valid && !shaped.noop && shaped.v0_rd &&
                     (shaped.cls inside {CL_LOAD, CL_STORE}) &&
                     (in_group(
       shaped.srcd.used, shaped.srcd.base, shaped.srcd.regs, '0
@@ -220,7 +241,7 @@ module jv_vseq_queue
   logic      post_push;
   relayout_t rl_post;
 
-  assign rl_push        = stage_valid_q && entry_free && (need != '0) && !rl_full;
+  assign rl_push        = stage_valid && entry_free && (need != '0) && !rl_full;
   assign rl_new.post    = 1'b0;
   assign rl_new.id      = alloc_id_q;
   assign rl_new.vreg    = rl_reg;
@@ -286,10 +307,14 @@ module jv_vseq_queue
   assign alloc_check_o = advance && shaped.noop && (shaped.cls inside {CL_LOAD, CL_STORE}) &&
                          !shaped.range_ok;
 
-  assign advance = stage_valid_q && entry_free && (need == '0) && !(v0_split && rl_full);
+  assign advance = stage_valid && entry_free && alloc_room_i && (need == '0) &&
+                   !(v0_split && rl_full);
   assign alloc_o = advance;
   assign alloc_id_o = alloc_id_q;
-  assign alloc_instr_o = shaped.noop ? empty : shaped;
+  always_comb begin
+    alloc_instr_o         = shaped.noop ? empty : shaped;
+    alloc_instr_o.dst_old = tag_q[shaped.dst.base];
+  end
   assign alloc_relayout_o = stage_rl_q & ~rl_finished;
 
   // A relayout can complete before its instruction is allocated
@@ -329,8 +354,20 @@ module jv_vseq_queue
     end
   end
 
-  assign stage_load_o  = stage_valid_q && (decoded.cls == CL_LOAD);
-  assign stage_store_o = stage_valid_q && (decoded.cls == CL_STORE);
-  assign empty_o       = !stage_valid_q && !rl_valid_o;
+  // Only vector instructions are dispatched, so the opcode tells loads from
+  // stores in both entries
+  logic [BUF_DEPTH-1:0] slot_load;
+  logic [BUF_DEPTH-1:0] slot_store;
+
+  always_comb begin
+    for (int unsigned k = 0; k < BUF_DEPTH; k++) begin
+      slot_load[k]  = (2'(k) < count_q) && (slot_q[k].instr[6:0] == 7'b0000111);
+      slot_store[k] = (2'(k) < count_q) && (slot_q[k].instr[6:0] == 7'b0100111);
+    end
+  end
+
+  assign stage_load_o  = |slot_load;
+  assign stage_store_o = |slot_store;
+  assign empty_o       = !stage_valid && !rl_valid_o;
 
 endmodule
