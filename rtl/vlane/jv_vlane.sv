@@ -303,6 +303,11 @@ module jv_vlane
   // ==========================================================================
   logic [63:0] alu_result;
   logic [ 7:0] alu_flag;
+  logic [63:0] alu_sum;
+  logic [ 7:0] alu_carry;
+  logic [63:0] alu_shifted;
+  logic [ 7:0] round_half;
+  logic [ 7:0] round_sticky;
   logic [63:0] fxp_result;
   logic [ 7:0] fxp_sat;
   logic [63:0] mac_result;
@@ -313,29 +318,39 @@ module jv_vlane
   logic [63:0] div_result;
 
   jv_vlane_alu u_alu (
-      .op_i    (s1_uop_q.op),
-      .width_i (compute_w),
-      .a_w_i   (s1_uop_q.a_w),
-      .a_part_i(s1_uop_q.a_part),
-      .vm_i    (s1_uop_q.vm),
-      .a_i     (op_a),
-      .b_i     (op_b),
-      .a_raw_i (s1_a_q),
-      .v0_i    (v0_slots[7:0]),
-      .index_i (s1_uop_q.elem0 + VL_W'(lane_i)),
-      .result_o(alu_result),
-      .flag_o  (alu_flag)
+      .op_i          (s1_uop_q.op),
+      .width_i       (compute_w),
+      .a_w_i         (s1_uop_q.a_w),
+      .a_part_i      (s1_uop_q.a_part),
+      .vm_i          (s1_uop_q.vm),
+      .a_i           (op_a),
+      .b_i           (op_b),
+      .a_raw_i       (s1_a_q),
+      .v0_i          (v0_slots[7:0]),
+      .index_i       (s1_uop_q.elem0 + VL_W'(lane_i)),
+      .result_o      (alu_result),
+      .flag_o        (alu_flag),
+      .sum_o         (alu_sum),
+      .carry_o       (alu_carry),
+      .shifted_o     (alu_shifted),
+      .round_half_o  (round_half),
+      .round_sticky_o(round_sticky)
   );
 
   jv_vlane_fxp u_fxp (
-      .clk_i   (clk_i),
-      .op_i    (s1_uop_q.op),
-      .width_i (compute_w),
-      .vxrm_i  (s1_uop_q.vxrm),
-      .a_i     (op_a),
-      .b_i     (op_b),
-      .result_o(fxp_result),
-      .sat_o   (fxp_sat)
+      .clk_i         (clk_i),
+      .op_i          (s1_uop_q.op),
+      .width_i       (compute_w),
+      .vxrm_i        (s1_uop_q.vxrm),
+      .a_i           (op_a),
+      .b_i           (op_b),
+      .sum_i         (alu_sum),
+      .carry_i       (alu_carry),
+      .shifted_i     (alu_shifted),
+      .round_half_i  (round_half),
+      .round_sticky_i(round_sticky),
+      .result_o      (fxp_result),
+      .sat_o         (fxp_sat)
   );
 
   jv_vlane_mac u_mac (

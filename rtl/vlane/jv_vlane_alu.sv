@@ -18,7 +18,14 @@ module jv_vlane_alu
     input logic [VL_W-1:0] index_i,
 
     output logic [63:0] result_o,
-    output logic [ 7:0] flag_o
+    output logic [ 7:0] flag_o,
+
+    // Shared with the fixed-point unit
+    output logic [63:0] sum_o,
+    output logic [ 7:0] carry_o,
+    output logic [63:0] shifted_o,
+    output logic [ 7:0] round_half_o,
+    output logic [ 7:0] round_sticky_o
 );
 
   // ==========================================================================
@@ -36,7 +43,8 @@ module jv_vlane_alu
   always_comb begin
     subtract = op_i inside {LOP_SUB, LOP_WSUBU, LOP_RSUB, LOP_SBC, LOP_MSBC, LOP_MINU, LOP_MIN,
                             LOP_MAXU, LOP_MAX, LOP_MSEQ, LOP_MSNE, LOP_MSLTU, LOP_MSLT,
-                            LOP_MSLEU, LOP_MSLE, LOP_MSGTU, LOP_MSGT};
+                            LOP_MSLEU, LOP_MSLE, LOP_MSGTU, LOP_MSGT, LOP_SSUBU, LOP_SSUB,
+                            LOP_ASUBU, LOP_ASUB};
     reverse = op_i == LOP_RSUB;
     add_x = reverse ? b_i : a_i;
     add_y = reverse ? ~a_i : (subtract ? ~b_i : b_i);
@@ -52,6 +60,8 @@ module jv_vlane_alu
   assign add_out   = simd_add(add_x, add_y, carry_in, width_i);
   assign sum       = add_out[63:0];
   assign carry_out = add_out[71:64];
+  assign sum_o     = sum;
+  assign carry_o   = carry_out;
 
   // Per element relations of a and b
   logic [7:0] equal;
@@ -59,87 +69,180 @@ module jv_vlane_alu
   logic [7:0] less_s;
 
   always_comb begin
-    int unsigned bits;
-    case (width_i)
-      EW_8:    bits = 8;
-      EW_16:   bits = 16;
-      EW_32:   bits = 32;
-      default: bits = 64;
-    endcase
+    logic [7:0] byte_equal;
+    for (int i = 0; i < 8; i++) begin
+      byte_equal[i] = a_i[8*i+:8] == b_i[8*i+:8];
+    end
     equal  = '0;
     less_u = '0;
     less_s = '0;
-    for (int j = 0; j < 8; j++) begin
-      logic [ 5:0] top;
-      logic [63:0] diff;
-      top  = 6'(bits * (j + 1) - 1);
-      diff = ((a_i ^ b_i) >> (bits * j)) & ((64'd1 << bits) - 64'd1);
-      if (j < 64 / bits) begin
-        equal[j]  = diff == '0;
-        less_u[j] = !carry_out[j];
-        less_s[j] = (a_i[top] != b_i[top]) ? a_i[top] : sum[top];
+    case (width_i)
+      EW_8: begin
+        for (int j = 0; j < 8; j++) begin
+          equal[j]  = byte_equal[j];
+          less_u[j] = !carry_out[j];
+          less_s[j] = (a_i[8*j+7] != b_i[8*j+7]) ? a_i[8*j+7] : sum[8*j+7];
+        end
       end
-    end
+      EW_16: begin
+        for (int j = 0; j < 4; j++) begin
+          equal[j]  = &byte_equal[2*j+:2];
+          less_u[j] = !carry_out[j];
+          less_s[j] = (a_i[16*j+15] != b_i[16*j+15]) ? a_i[16*j+15] : sum[16*j+15];
+        end
+      end
+      EW_32: begin
+        for (int j = 0; j < 2; j++) begin
+          equal[j]  = &byte_equal[4*j+:4];
+          less_u[j] = !carry_out[j];
+          less_s[j] = (a_i[32*j+31] != b_i[32*j+31]) ? a_i[32*j+31] : sum[32*j+31];
+        end
+      end
+      default: begin
+        equal[0]  = &byte_equal;
+        less_u[0] = !carry_out[0];
+        less_s[0] = (a_i[63] != b_i[63]) ? a_i[63] : sum[63];
+      end
+    endcase
   end
 
   // ==========================================================================
   // Shifts
   // ==========================================================================
-  logic [63:0] shifted;
+  // One logarithmic right shifter serves every width. Left shifts reverse the
+  // word on the way in and out. Rounding of the fixed-point shifts needs the
+  // last bit shifted out (half) and the OR of the ones below it (sticky),
+  // which are collected stage by stage as the low bits drop out.
+  localparam int unsigned STAGES = 6;
+
+  logic        shift_left;
+  logic        shift_arith;
+  logic [63:0] shift_word  [STAGES+1];
+  logic [63:0] stage_keep  [  STAGES];
+  logic [ 5:0] byte_amount [       8];
+  logic [ 5:0] lane_amount [       8];
+  logic [ 7:0] byte_sign;
+  logic [63:0] fill;
+
+  assign shift_left  = op_i == LOP_SLL;
+  assign shift_arith = op_i inside {LOP_SRA, LOP_NSRA, LOP_SSRA, LOP_NCLIP};
+
+  function automatic logic [63:0] reverse64(logic [63:0] word);
+    logic [63:0] reversed;
+    for (int i = 0; i < 64; i++) begin
+      reversed[i] = word[63-i];
+    end
+    return reversed;
+  endfunction
+
+  // Amount and sign of the element that holds each byte
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      case (width_i)
+        EW_8: begin
+          byte_amount[k] = {3'd0, b_i[8*k+:3]};
+          byte_sign[k]   = a_i[8*k+7];
+        end
+        EW_16: begin
+          byte_amount[k] = {2'd0, b_i[16*(k/2)+:4]};
+          byte_sign[k]   = a_i[16*(k/2)+15];
+        end
+        EW_32: begin
+          byte_amount[k] = {1'd0, b_i[32*(k/4)+:5]};
+          byte_sign[k]   = a_i[32*(k/4)+31];
+        end
+        default: begin
+          byte_amount[k] = b_i[5:0];
+          byte_sign[k]   = a_i[63];
+        end
+      endcase
+    end
+    for (int k = 0; k < 8; k++) begin
+      lane_amount[k] = shift_left ? byte_amount[7-k] : byte_amount[k];
+      fill[8*k+:8]   = {8{shift_arith && byte_sign[k]}};
+    end
+  end
+
+  // Bits that stay inside their element at each stage
+  always_comb begin
+    for (int t = 0; t < STAGES; t++) begin
+      for (int i = 0; i < 64; i++) begin
+        case (width_i)
+          EW_8:    stage_keep[t][i] = (i % 8) + (1 << t) < 8;
+          EW_16:   stage_keep[t][i] = (i % 16) + (1 << t) < 16;
+          EW_32:   stage_keep[t][i] = (i % 32) + (1 << t) < 32;
+          default: stage_keep[t][i] = i + (1 << t) < 64;
+        endcase
+      end
+    end
+  end
 
   always_comb begin
-    shifted = '0;
+    shift_word[0] = shift_left ? reverse64(a_i) : a_i;
+    for (int t = 0; t < STAGES; t++) begin
+      for (int i = 0; i < 64; i++) begin
+        logic moved;
+        moved = (i + (1 << t) < 64) ? shift_word[t][(i+(1<<t))%64] : 1'b0;
+        if (lane_amount[i/8][t]) begin
+          shift_word[t+1][i] = stage_keep[t][i] ? moved : fill[i];
+        end else begin
+          shift_word[t+1][i] = shift_word[t][i];
+        end
+      end
+    end
+  end
+
+  assign shifted_o = shift_left ? reverse64(shift_word[STAGES]) : shift_word[STAGES];
+
+  // Bits shifted out, for rounding
+  always_comb begin
+    round_half_o   = '0;
+    round_sticky_o = '0;
     case (width_i)
       EW_8: begin
-        for (int j = 0; j < 8; j++) begin
-          shifted[8*j+:8] = shift_element8(a_i[8*j+:8], b_i[8*j+:3]);
+        for (int e = 0; e < 8; e++) begin
+          for (int t = 0; t < 3; t++) begin
+            if (byte_amount[e][t]) begin
+              round_sticky_o[e] = round_sticky_o[e] || round_half_o[e] ||
+                  ((t > 0) && |(shift_word[t][8*e+:8] & ((8'd1 << ((1 << t) - 1)) - 8'd1)));
+              round_half_o[e] = shift_word[t][8*e+(1<<t)-1];
+            end
+          end
         end
       end
       EW_16: begin
-        for (int j = 0; j < 4; j++) begin
-          shifted[16*j+:16] = shift_element16(a_i[16*j+:16], b_i[16*j+:4]);
+        for (int e = 0; e < 4; e++) begin
+          for (int t = 0; t < 4; t++) begin
+            if (byte_amount[2*e][t]) begin
+              round_sticky_o[e] = round_sticky_o[e] || round_half_o[e] ||
+                  ((t > 0) && |(shift_word[t][16*e+:16] & ((16'd1 << ((1 << t) - 1)) - 16'd1)));
+              round_half_o[e] = shift_word[t][16*e+(1<<t)-1];
+            end
+          end
         end
       end
       EW_32: begin
-        for (int j = 0; j < 2; j++) begin
-          shifted[32*j+:32] = shift_element32(a_i[32*j+:32], b_i[32*j+:5]);
+        for (int e = 0; e < 2; e++) begin
+          for (int t = 0; t < 5; t++) begin
+            if (byte_amount[4*e][t]) begin
+              round_sticky_o[e] = round_sticky_o[e] || round_half_o[e] ||
+                  ((t > 0) && |(shift_word[t][32*e+:32] & ((32'd1 << ((1 << t) - 1)) - 32'd1)));
+              round_half_o[e] = shift_word[t][32*e+(1<<t)-1];
+            end
+          end
         end
       end
-      default: shifted = shift_element64(a_i, b_i[5:0]);
+      default: begin
+        for (int t = 0; t < 6; t++) begin
+          if (byte_amount[0][t]) begin
+            round_sticky_o[0] = round_sticky_o[0] || round_half_o[0] ||
+                ((t > 0) && |(shift_word[t] & ((64'd1 << ((1 << t) - 1)) - 64'd1)));
+            round_half_o[0] = shift_word[t][(1<<t)-1];
+          end
+        end
+      end
     endcase
   end
-
-  function automatic logic [7:0] shift_element8(logic [7:0] value, logic [2:0] amount);
-    case (op_i)
-      LOP_SLL:           return value << amount;
-      LOP_SRA, LOP_NSRA: return 8'($signed(value) >>> amount);
-      default:           return value >> amount;
-    endcase
-  endfunction
-
-  function automatic logic [15:0] shift_element16(logic [15:0] value, logic [3:0] amount);
-    case (op_i)
-      LOP_SLL:           return value << amount;
-      LOP_SRA, LOP_NSRA: return 16'($signed(value) >>> amount);
-      default:           return value >> amount;
-    endcase
-  endfunction
-
-  function automatic logic [31:0] shift_element32(logic [31:0] value, logic [4:0] amount);
-    case (op_i)
-      LOP_SLL:           return value << amount;
-      LOP_SRA, LOP_NSRA: return 32'($signed(value) >>> amount);
-      default:           return value >> amount;
-    endcase
-  endfunction
-
-  function automatic logic [63:0] shift_element64(logic [63:0] value, logic [5:0] amount);
-    case (op_i)
-      LOP_SLL:           return value << amount;
-      LOP_SRA, LOP_NSRA: return 64'($signed(value) >>> amount);
-      default:           return value >> amount;
-    endcase
-  endfunction
 
   // ==========================================================================
   // Integer extension
@@ -238,7 +341,7 @@ module jv_vlane_alu
       LOP_MNOR: result_o = ~(a_i | b_i);
       LOP_MORN: result_o = a_i | ~b_i;
       LOP_MXNOR: result_o = ~(a_i ^ b_i);
-      LOP_SLL, LOP_SRL, LOP_SRA, LOP_NSRL, LOP_NSRA: result_o = shifted;
+      LOP_SLL, LOP_SRL, LOP_SRA, LOP_NSRL, LOP_NSRA: result_o = shifted_o;
       LOP_MERGE: result_o = (b_i & merge_b) | (a_i & ~merge_b);
       LOP_MVB: result_o = b_i;
       LOP_ZEXT, LOP_SEXT: result_o = extended;

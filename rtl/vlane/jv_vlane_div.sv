@@ -57,6 +57,8 @@ module jv_vlane_div
 
   assign is_signed = op_q inside {LOP_DIV, LOP_REM};
 
+  // The element in progress sits at the bottom of a_q and b_q, which move
+  // down by one element after each result.
   always_comb begin
     case (sew_q)
       EW_8:    last_element = 3'd7;
@@ -67,8 +69,8 @@ module jv_vlane_div
     bits         = 7'd8 << sew_q[1:0];
     top          = 6'(bits - 7'd1);
     mask         = (bits == 7'd64) ? '1 : ((64'd1 << bits) - 64'd1);
-    dividend     = (a_q >> (bits * element_q)) & mask;
-    divisor      = (b_q >> (bits * element_q)) & mask;
+    dividend     = a_q & mask;
+    divisor      = b_q & mask;
     dividend_neg = is_signed && dividend[top];
     divisor_neg  = is_signed && divisor[top];
   end
@@ -84,6 +86,15 @@ module jv_vlane_div
   logic [63:0] answer;
 
   assign trial = {remainder_q, quotient_q[63]} - {1'b0, divisor_q};
+
+  function automatic logic [63:0] align_top(logic [63:0] value, ew_e w);
+    case (w)
+      EW_8:    return {value[7:0], 56'd0};
+      EW_16:   return {value[15:0], 48'd0};
+      EW_32:   return {value[31:0], 32'd0};
+      default: return value;
+    endcase
+  endfunction
 
   always_comb begin
     quotient  = quotient_neg_q ? (~quotient_q + 64'd1) : quotient_q;
@@ -121,7 +132,7 @@ module jv_vlane_div
       end
       DIV_LOAD: begin
         count_q         <= bits;
-        quotient_q      <= (dividend_neg ? (~dividend + 64'd1) : dividend) << (7'd64 - bits);
+        quotient_q      <= align_top(dividend_neg ? (~dividend + 64'd1) : dividend, sew_q);
         remainder_q     <= '0;
         divisor_q       <= divisor_neg ? ((~divisor + 64'd1) & mask) : divisor;
         quotient_neg_q  <= dividend_neg != divisor_neg;
@@ -140,8 +151,24 @@ module jv_vlane_div
         end
       end
       default: begin
-        result_q  <= (result_q & ~(mask << (bits * element_q))) |
-                     ((answer & mask) << (bits * element_q));
+        case (sew_q)
+          EW_8: begin
+            a_q      <= a_q >> 8;
+            b_q      <= b_q >> 8;
+            result_q <= {answer[7:0], result_q[63:8]};
+          end
+          EW_16: begin
+            a_q      <= a_q >> 16;
+            b_q      <= b_q >> 16;
+            result_q <= {answer[15:0], result_q[63:16]};
+          end
+          EW_32: begin
+            a_q      <= a_q >> 32;
+            b_q      <= b_q >> 32;
+            result_q <= {answer[31:0], result_q[63:32]};
+          end
+          default: result_q <= answer;
+        endcase
         element_q <= element_q + 3'd1;
       end
     endcase

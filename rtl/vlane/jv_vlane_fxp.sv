@@ -15,6 +15,13 @@ module jv_vlane_fxp
     input logic [63:0] a_i,
     input logic [63:0] b_i,
 
+    // ALU adder and shifter on the same operands
+    input logic [63:0] sum_i,
+    input logic [ 7:0] carry_i,
+    input logic [63:0] shifted_i,
+    input logic [ 7:0] round_half_i,
+    input logic [ 7:0] round_sticky_i,
+
     // Second stage, one cycle later
     output logic [63:0] result_o,
     output logic [ 7:0] sat_o
@@ -24,9 +31,9 @@ module jv_vlane_fxp
   // Element step before rounding
   // ==========================================================================
   // Returns {saturated, round increment, value}. Values sit in the low bits.
-  function automatic logic [65:0] element(lop_e op, logic [1:0] vxrm, logic [63:0] a,
-                                          logic [63:0] b, logic [63:0] sum, logic carry,
-                                          int unsigned bits);
+  function automatic logic [65:0] element(
+      lop_e op, logic [1:0] vxrm, logic [63:0] a, logic [63:0] b, logic [63:0] sum, logic carry,
+      logic [63:0] shifted, logic half, logic sticky, int unsigned bits);
     logic [63:0] mask;
     logic [63:0] max_s;
     logic [63:0] min_s;
@@ -35,25 +42,21 @@ module jv_vlane_fxp
     logic        sign_s;
     logic        top;
     logic        over;
-    logic [63:0] wide_a;
-    logic [ 5:0] amount;
     logic [63:0] value;
     logic        increment;
     logic        sat;
 
-    mask      = (64'd1 << bits) - 64'd1;
+    mask      = (bits == 64) ? '1 : ((64'd1 << bits) - 64'd1);
     max_s     = mask >> 1;
     min_s     = mask & ~max_s;
     sign_a    = a[bits-1];
     sign_b    = b[bits-1];
     sign_s    = sum[bits-1];
-    amount    = b[5:0] & 6'(bits - 1);
     value     = sum & mask;
     increment = 1'b0;
     sat       = 1'b0;
     top       = 1'b0;
     over      = 1'b0;
-    wide_a    = a & mask;
 
     case (op)
       LOP_SADDU: begin
@@ -77,16 +80,11 @@ module jv_vlane_fxp
           default:   top = sign_a ^ !sign_b ^ carry;
         endcase
         value     = ((sum & mask) >> 1) | (top ? (64'd1 << (bits - 1)) : '0);
-        increment = round_bit(vxrm, sum & mask, 6'd1);
+        increment = round_increment(vxrm, sum[0], 1'b0, sum[1]);
       end
       default: begin
-        if (op inside {LOP_SSRA, LOP_NCLIP}) begin
-          wide_a = sign_a ? (a | ~mask) : wide_a;
-          value  = 64'($signed(wide_a) >>> amount) & mask;
-        end else begin
-          value = (wide_a >> amount) & mask;
-        end
-        increment = round_bit(vxrm, wide_a, amount);
+        value     = shifted & mask;
+        increment = round_increment(vxrm, half, sticky, shifted[0]);
       end
     endcase
     return {sat, increment, value};
@@ -95,14 +93,9 @@ module jv_vlane_fxp
   // ==========================================================================
   // First stage
   // ==========================================================================
-  logic        subtract;
-  logic [71:0] add_out;
   logic [63:0] value;
   logic [ 7:0] increment;
   logic [ 7:0] sat;
-
-  assign subtract = op_i inside {LOP_SSUBU, LOP_SSUB, LOP_ASUBU, LOP_ASUB};
-  assign add_out  = simd_add(a_i, subtract ? ~b_i : b_i, {8{subtract}}, width_i);
 
   always_comb begin
     logic [65:0] step;
@@ -112,8 +105,18 @@ module jv_vlane_fxp
     case (width_i)
       EW_8: begin
         for (int j = 0; j < 8; j++) begin
-          step = element(op_i, vxrm_i, 64'(a_i[8*j+:8]), 64'(b_i[8*j+:8]), 64'(add_out[8*j+:8]),
-                         add_out[64+j], 8);
+          step = element(
+            op_i,
+            vxrm_i,
+            64'(a_i[8*j+:8]),
+            64'(b_i[8*j+:8]),
+            64'(sum_i[8*j+:8]),
+            carry_i[j],
+            64'(shifted_i[8*j+:8]),
+            round_half_i[j],
+            round_sticky_i[j],
+            8
+          );
           value[8*j+:8] = step[7:0];
           increment[j] = step[64];
           sat[j] = step[65];
@@ -126,8 +129,11 @@ module jv_vlane_fxp
             vxrm_i,
             64'(a_i[16*j+:16]),
             64'(b_i[16*j+:16]),
-            64'(add_out[16*j+:16]),
-            add_out[64+j],
+            64'(sum_i[16*j+:16]),
+            carry_i[j],
+            64'(shifted_i[16*j+:16]),
+            round_half_i[j],
+            round_sticky_i[j],
             16
           );
           value[16*j+:16] = step[15:0];
@@ -142,8 +148,11 @@ module jv_vlane_fxp
             vxrm_i,
             64'(a_i[32*j+:32]),
             64'(b_i[32*j+:32]),
-            64'(add_out[32*j+:32]),
-            add_out[64+j],
+            64'(sum_i[32*j+:32]),
+            carry_i[j],
+            64'(shifted_i[32*j+:32]),
+            round_half_i[j],
+            round_sticky_i[j],
             32
           );
           value[32*j+:32] = step[31:0];
@@ -152,10 +161,21 @@ module jv_vlane_fxp
         end
       end
       default: begin
-        step         = element(op_i, vxrm_i, a_i, b_i, add_out[63:0], add_out[64], 64);
-        value        = step[63:0];
+        step = element(
+          op_i,
+          vxrm_i,
+          a_i,
+          b_i,
+          sum_i,
+          carry_i[0],
+          shifted_i,
+          round_half_i[0],
+          round_sticky_i[0],
+          64
+        );
+        value = step[63:0];
         increment[0] = step[64];
-        sat[0]       = step[65];
+        sat[0] = step[65];
       end
     endcase
   end

@@ -140,70 +140,103 @@ package jv_vlane_pkg;
   // One 73-bit add serves every element width. A gap bit sits below each
   // byte: 1 and 0 carry across it, two equal bits stop the carry and inject
   // the next element's carry-in. Returns the carry-outs above the sum.
+  // Element bounds come from a case on the width with constant loops, because
+  // an index divided by a variable byte count elaborates into dividers.
   function automatic logic [71:0] simd_add(logic [63:0] x, logic [63:0] y, logic [7:0] carry_in,
                                            ew_e w);
-    int unsigned        bytes;
-    logic        [73:0] x_gap;
-    logic        [73:0] y_gap;
-    logic        [73:0] total;
-    logic        [63:0] sum;
-    logic        [ 7:0] carry_out;
+    logic [ 7:0] last_byte;
+    logic [ 7:0] byte_carry_in;
+    logic [73:0] x_gap;
+    logic [73:0] y_gap;
+    logic [73:0] total;
+    logic [63:0] sum;
+    logic [ 7:0] byte_carry_out;
+    logic [ 7:0] carry_out;
+
+    // Element bounds
     case (w)
-      EW_8:    bytes = 1;
-      EW_16:   bytes = 2;
-      EW_32:   bytes = 4;
-      default: bytes = 8;
+      EW_8: begin
+        last_byte     = 8'hff;
+        byte_carry_in = carry_in;
+      end
+      EW_16: begin
+        last_byte = 8'haa;
+        for (int i = 0; i < 8; i++) begin
+          byte_carry_in[i] = carry_in[i/2];
+        end
+      end
+      EW_32: begin
+        last_byte = 8'h88;
+        for (int i = 0; i < 8; i++) begin
+          byte_carry_in[i] = carry_in[i/4];
+        end
+      end
+      default: begin
+        last_byte     = 8'h80;
+        byte_carry_in = {8{carry_in[0]}};
+      end
     endcase
+
+    // Gapped add
     x_gap    = '0;
     y_gap    = '0;
-    x_gap[0] = carry_in[0];
-    y_gap[0] = carry_in[0];
+    x_gap[0] = byte_carry_in[0];
+    y_gap[0] = byte_carry_in[0];
     for (int i = 0; i < 8; i++) begin
       x_gap[1+9*i+:8] = x[8*i+:8];
       y_gap[1+9*i+:8] = y[8*i+:8];
       if (i < 7) begin
-        if ((i + 1) % bytes == 0) begin
-          x_gap[9+9*i] = carry_in[(i+1)/bytes];
-          y_gap[9+9*i] = carry_in[(i+1)/bytes];
-        end else begin
-          x_gap[9+9*i] = 1'b1;
-          y_gap[9+9*i] = 1'b0;
+        x_gap[9+9*i] = last_byte[i] ? byte_carry_in[i+1] : 1'b1;
+        y_gap[9+9*i] = last_byte[i] ? byte_carry_in[i+1] : 1'b0;
+      end
+    end
+    total = x_gap + y_gap;
+    for (int i = 0; i < 8; i++) begin
+      sum[8*i+:8]       = total[1+9*i+:8];
+      byte_carry_out[i] = total[9+9*i];
+    end
+
+    // Carry-outs
+    carry_out = '0;
+    case (w)
+      EW_8: carry_out = byte_carry_out;
+      EW_16: begin
+        for (int j = 0; j < 4; j++) begin
+          carry_out[j] = byte_carry_out[2*j+1];
         end
       end
-    end
-    total     = x_gap + y_gap;
-    carry_out = '0;
-    for (int i = 0; i < 8; i++) begin
-      sum[8*i+:8] = total[1+9*i+:8];
-      if ((i + 1) % bytes == 0) begin
-        carry_out[i/bytes] = total[9+9*i];
+      EW_32: begin
+        for (int j = 0; j < 2; j++) begin
+          carry_out[j] = byte_carry_out[4*j+3];
+        end
       end
-    end
+      default: carry_out[0] = byte_carry_out[7];
+    endcase
     return {carry_out, sum};
   endfunction
 
   // ==========================================================================
   // Fixed-point rounding
   // ==========================================================================
-  // Increment for value >> shift under vxrm (rnu, rne, rdn, rod)
-  function automatic logic round_bit(logic [1:0] vxrm, logic [63:0] value, logic [5:0] shift);
-    logic [63:0] below;
-    logic        half;
-    logic        sticky;
-    logic        kept;
-    if (shift == '0) begin
-      return 1'b0;
-    end
-    below  = (64'd1 << (shift - 6'd1)) - 64'd1;
-    half   = value[shift-6'd1];
-    sticky = |(value & below);
-    kept   = value[shift];
+  // Increment under vxrm (rnu, rne, rdn, rod) from the last bit shifted out,
+  // the OR of the bits below it and the lowest bit kept
+  function automatic logic round_increment(logic [1:0] vxrm, logic half, logic sticky, logic kept);
     case (vxrm)
       2'd0:    return half;
       2'd1:    return half && (sticky || kept);
       2'd2:    return 1'b0;
       default: return !kept && (half || sticky);
     endcase
+  endfunction
+
+  // Increment for value >> shift under vxrm
+  function automatic logic round_bit(logic [1:0] vxrm, logic [63:0] value, logic [5:0] shift);
+    logic [63:0] below;
+    if (shift == '0) begin
+      return 1'b0;
+    end
+    below = (64'd1 << (shift - 6'd1)) - 64'd1;
+    return round_increment(vxrm, value[shift-6'd1], |(value & below), value[shift]);
   endfunction
 
 endpackage
