@@ -345,13 +345,27 @@ module jv_vec_trace
     if (events != 0) $fclose(events);
   end
 
+  // A tile reset abandons the instructions in flight and restarts the
+  // sequencer's ids at zero. The register contents are treated as unknown
+  // afterwards, because the layout tags restart and a write may have been cut.
+  function automatic void restart();
+    if (fd != 0 && emitted < dispatched) begin
+      $fwrite(fd, "# reset, %0d instructions abandoned\n", dispatched - emitted);
+    end
+    for (int i = 0; i < SB_DEPTH; i++) rec[i].valid = 1'b0;
+    for (int unsigned r = 0; r < reg_count; r++) arch_ok[r] = '0;
+    dispatched = 0;
+    emitted    = 0;
+    uop_queue.delete();
+    uop_v0.delete();
+    chk_ids.delete();
+    xl_busy = 1'b0;
+  endfunction
+
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      uop_queue.delete();
-      uop_v0.delete();
-      chk_ids.delete();
-      xl_busy = 1'b0;
+      restart();
     end else begin
       int id;
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# top_vec_v0_two_layouts.S : v0 as mask and as data in one access
+# top_vec_v0_two_layouts.S : v0 as mask and data in neighbouring accesses
 # ============================================================================
 # spike-harts: 0
 # march: zve64x
@@ -31,18 +31,22 @@
   bnez  a6, 1b
 .endm
 
-# Masked unit-stride and strided stores of v0 under its own mask
+# v0 stored as data, then used as the mask of the next store. One instruction
+# never reads v0 as both, because RVV 1.0 reserves that encoding.
 .macro store_cfg sew
   li    t0, 32
   vsetvli t1, t0, e8, m1, tu, mu
   vle8.v v0, (s1)
   vcfg  \sew, m1
   clear DST_TCM, 256
-  vse\sew\().v v0, (s2), v0.t
+  vse\sew\().v v0, (s2)
+  vse\sew\().v v9, (s2), v0.t
   readback DST_TCM, 256
   clear DST_TCM, 256
   li    t2, 2 * (\sew / 8)
-  vsse\sew\().v v0, (s2), t2, v0.t
+  vsse\sew\().v v0, (s2), t2
+  addi  t3, s2, \sew / 8
+  vsse\sew\().v v9, (t3), t2, v0.t
   readback DST_TCM, 256
 .endm
 
@@ -63,12 +67,16 @@ main:
     store_cfg \sew
   .endr
 
-  # Indexed load with v0 as byte offsets and as the mask
+  # Indexed loads, v0 as byte offsets and then as the mask
   li    t0, 32
   vsetvli t1, t0, e8, m1, tu, mu
   vle8.v v0, (s1)
   vmv.v.i v16, 0
-  vluxei8.v v16, (s1), v0, v0.t
+  vluxei8.v v16, (s1), v0
+  vdump v16, 1
+  vmv.v.v v1, v0
+  vmv.v.i v16, 0
+  vluxei8.v v16, (s1), v1, v0.t
   vdump v16, 1
 
   # The tag of v0 follows the data layout afterwards
@@ -76,7 +84,7 @@ main:
   vsetvli t1, t0, e16, m1, tu, mu
   vle8.v v0, (s1)
   clear DST_TCM, 256
-  vse16.v v0, (s2), v0.t
+  vse16.v v0, (s2)
   vadd.vi v20, v0, 1
   vdump v20, 1
   vmseq.vi v21, v20, 0, v0.t

@@ -24,10 +24,10 @@ main:
   vload_operands
   li    s0, 0x00016000
   li    s1, 0x10008000
-  li    a1, 0x5c9b4fac608ff075
-  li    a2, 0x0000000000000009
-  li    a3, 0x4ef83454719cb7f5
-  li    a4, 0x4a75b612f15351a3
+  li    a1, 0xcc17e0a51b056332
+  li    a2, 0x0000000000000018
+  li    a3, 0x769cdc5cabd0ad0d
+  li    a4, 0xe459ced6a92d692c
   li    t0, 256
   vsetvli t1, t0, e8, m8, tu, mu
   addi  t1, s0, 0
@@ -128,1248 +128,1244 @@ main:
   vse8.v v8, (t1)
   li a0, 24
   vsetvli t0, a0, e8, m2, tu, mu
-  addi t1, s1, 960
-  vid.v v20
-  vsll.vi v20, v20, 0
-  vid.v v20
-  vsll.vi v20, v20, 0
-  vsuxei8.v v10, (t1), v20, v0.t
-  readback_block s1
-  vmsne.vx v25, v6, a2, v0.t
-  vmsle.vv v1, v10, v28, v0.t
-  vasubu.vx v26, v30, a2, v0.t
-  vsat_read
-  vdump v26, 2
-  vrsub.vx v8, v10, a3, v0.t
-  vasubu.vx v12, v18, a1, v0.t
-  vsat_read
-  vmnand.mm v6, v23, v28
-  vmacc.vv v28, v10, v20, v0.t
-  li a0, 1
-  vsetvli t0, a0, e16, mf4, tu, mu
-  vdivu.vv v25, v14, v28
-  vdump v25, 1
-  vmseq.vv v9, v18, v30
-  vdump v9, 1
-  vnclipu.wv v16, v8, v12, v0.t
-  vsat_read
-  vdump v16, 1
-  vxor.vx v28, v13, a4
-  li a0, 37
-  vsetvli t0, a0, e32, m4, ta, ma
-  li a0, 32
-  vsetvli t0, a0, e32, m4, ta, ma
-  vadd.vv v20, v20, v24, v0.t
-  vdump v20, 4
-  vmxnor.mm v12, v20, v23
-  vdump v12, 1
-  vsrl.vx v24, v4, a4, v0.t
-  vaadd.vx v12, v8, a3, v0.t
-  vsat_read
-  vdump v12, 4
-  addi t1, s0, 544
-  vid.v v8
-  vrsub.vi v8, v8, 15
-  vand.vi v8, v8, 15
-  vsll.vi v8, v8, 2
-  vluxei32.v v12, (t1), v8
-  vdump v12, 4
-  vssub.vv v12, v24, v28
-  vsat_read
-  vdump v12, 4
-  vmsne.vv v9, v20, v16
-  vdump v9, 1
-  addi t1, s0, 168
-  vsseg2e32.v v20, (t1)
-  readback_block s0
-  vaaddu.vx v20, v28, a3, v0.t
-  vsat_read
-  vor.vv v16, v8, v8, v0.t
-  li a0, 5
-  vsetvli t0, a0, e8, m2, ta, mu
-  addi t1, s1, 400
-  vid.v v16
-  vsll.vi v16, v16, 0
-  vsoxei8.v v4, (t1), v16, v0.t
-  readback_block s1
-  vslide1down.vx v20, v6, a1, v0.t
-  vdump v20, 2
-  addi t1, s0, 976
-  addi t1, t1, 1024
-  li t2, 3
-  vsse8.v v12, (t1), t2
-  readback_block s0
-  csrwi vxrm, 2
-  vsadd.vv v8, v4, v18
-  vsat_read
-  vdump v8, 2
-  vnclipu.wv v2, v16, v30
-  vsat_read
-  vdump v2, 2
-  vredsum.vs v28, v2, v2
-  vdump v28, 1
-  vwsub.wv v4, v16, v8
-  vdump v4, 4
-  vaaddu.vv v22, v14, v20, v0.t
-  vsat_read
-  vdump v22, 2
-  vrsub.vx v2, v24, a1
-  vdump v2, 2
-  vwmulsu.vv v24, v30, v18, v0.t
-  vdump v24, 4
-  vmsne.vv v11, v26, v24, v0.t
-  vdump v11, 1
-  vrem.vv v20, v4, v26
-  li a0, 4
-  vsetvli t0, a0, e16, m2, tu, ma
-  vcpop.m a5, v11, v0.t
-  vrsub.vi v26, v14, -10, v0.t
-  vdump v26, 2
-  vsub.vv v28, v28, v4, v0.t
-  li a0, 4
-  vsetvli t0, a0, e64, m1, tu, mu
-  vsaddu.vi v4, v30, -5
-  vsat_read
-  vdump v4, 1
-  vmadd.vv v8, v20, v15, v0.t
-  vssrl.vx v31, v3, a2, v0.t
-  vsat_read
-  vmv.x.s a5, v22
-  vmv.s.x v31, a2
-  addi t1, s0, 984
-  vle64.v v6, (t1), v0.t
-  addi t1, s0, 640
-  vid.v v31
-  vrsub.vi v31, v31, 15
-  vand.vi v31, v31, 15
-  vsll.vi v31, v31, 3
-  vid.v v31
-  vsll.vi v31, v31, 3
-  vsuxei64.v v9, (t1), v31, v0.t
-  readback_block s0
-  vmslt.vv v9, v19, v20, v0.t
-  vnmsac.vv v19, v8, v12
-  vdump v19, 1
-  vmand.mm v23, v20, v7
-  vdump v23, 1
-  vslideup.vx v13, v28, a2, v0.t
-  addi t1, s0, 488
-  vid.v v29
-  vrsub.vi v29, v29, 15
-  vand.vi v29, v29, 15
-  vsll.vi v29, v29, 3
-  vluxei64.v v31, (t1), v29
-  vdump v31, 1
-  vrgather.vv v2, v28, v30
-  csrwi vxrm, 2
-  vsadd.vx v14, v3, a1, v0.t
-  vsat_read
-  vdump v14, 1
-  vrgather.vx v1, v11, a2, v0.t
-  vdump v1, 1
-  vsra.vi v7, v21, 25
-  vsub.vx v9, v3, a4, v0.t
-  vdump v9, 1
-  li a0, 24
-  vsetvli t0, a0, e16, m2, ta, mu
-  vslidedown.vi v24, v12, 31, v0.t
-  vdump v24, 2
-  vdiv.vx v24, v20, a2
-  vdump v24, 2
-  addi t1, s1, 288
-  vle16.v v4, (t1), v0.t
-  vmsne.vv v10, v14, v20, v0.t
-  vsrl.vi v6, v26, 22
-  vdump v6, 2
-  vasub.vv v28, v6, v2, v0.t
-  vsat_read
-  li a0, 3
-  vsetvli t0, a0, e32, m1, tu, mu
-  vdivu.vv v4, v22, v4
-  vmandn.mm v13, v27, v24
-  addi t1, s0, 512
-  addi t1, t1, 1024
-  li t2, -4
-  vsse32.v v19, (t1), t2, v0.t
-  readback_block s0
-  vand.vx v26, v15, a3, v0.t
-  li a0, 32
-  vsetvli t0, a0, e64, m8, tu, mu
-  vxor.vv v24, v8, v16, v0.t
-  vdump v24, 8
-  vredmax.vs v2, v8, v27
-  li a0, 8
-  vsetvli t0, a0, e16, mf2, tu, mu
-  vasub.vx v8, v17, a3, v0.t
-  vsat_read
-  vmsbf.m v26, v3
-  vsadd.vx v26, v7, a2, v0.t
-  vsat_read
-  vdump v26, 1
-  vwredsumu.vs v3, v14, v28, v0.t
-  vdump v3, 1
-  vmxnor.mm v18, v28, v14
-  vdump v18, 1
-  vwsub.vx v26, v23, a3, v0.t
-  vwaddu.vx v12, v22, a3, v0.t
-  vdump v12, 2
-  vwmul.vv v8, v6, v7
-  vminu.vx v20, v6, a1
-  vdump v20, 1
-  vsaddu.vv v2, v23, v23, v0.t
-  vsat_read
-  vdump v2, 1
-  addi t1, s0, 384
-  vse16.v v8, (t1)
-  readback_block s0
-  vsadd.vi v4, v12, 2, v0.t
-  vsat_read
-  li a0, 251
-  vsetvli t0, a0, e8, m8, tu, ma
-  vmseq.vv v0, v16, v24
-  vminu.vv v8, v24, v8
-  vdump v8, 8
-  vnmsub.vv v24, v8, v16, v0.t
-  li a0, 3
-  vsetvli t0, a0, e8, mf4, tu, ma
-  vmadd.vx v14, a4, v4
-  addi t1, s1, 736
-  vl8re8.v v16, (t1)
-  vdump v16, 8
-  vnmsac.vv v25, v16, v23
-  vcompress.vm v23, v30, v0
-  vor.vv v6, v23, v25
-  vcpop.m a5, v11
-  vwsubu.wv v30, v2, v24
-  vdump v30, 2
-  vredand.vs v4, v30, v11, v0.t
-  vdump v4, 1
-  vmseq.vx v2, v8, a1
-  vdump v2, 1
-  li a0, 69
-  vsetvli t0, a0, e8, m2, ta, mu
-  vmseq.vv v0, v2, v30
-  vdump v0, 1
-  addi t1, s0, 216
-  csrwi vstart, 3
-  vse8.v v4, (t1), v0.t
-  readback_block s0
-  vredmax.vs v23, v28, v12
-  vdump v23, 1
-  li a0, 8
-  vsetvli t0, a0, e32, m1, tu, ma
-  vremu.vv v21, v3, v11
-  vcpop.m a5, v14
-  vasubu.vx v2, v11, a2, v0.t
-  vsat_read
-  vdump v2, 1
-  addi t1, s0, 856
-  csrwi vstart, 2
-  vle32.v v28, (t1)
-  li a0, 16
-  vsetvli t0, a0, e32, m2, ta, mu
-  vmulhu.vv v4, v2, v24
-  vand.vx v24, v8, a1, v0.t
-  vdump v24, 2
-  vmulh.vv v26, v10, v6, v0.t
-  vdump v26, 2
-  vmacc.vx v16, a3, v26
-  vdump v16, 2
-  li a0, 8
-  vsetvli t0, a0, e32, m2, ta, mu
-  vwmacc.vv v12, v10, v30
-  vmax.vx v2, v2, a3
-  vdump v2, 2
-  vnmsac.vx v10, a1, v14, v0.t
-  vdump v10, 2
-  vmacc.vv v26, v14, v16
-  vdump v26, 2
-  vmsgtu.vx v29, v22, a3
-  vrem.vx v6, v2, a4, v0.t
-  vcompress.vm v30, v28, v0
-  vdump v30, 2
-  vmsltu.vv v3, v10, v6
-  vdump v3, 1
-  vdiv.vv v10, v16, v10
-  vasub.vx v28, v8, a1, v0.t
-  vsat_read
-  vnclipu.wv v6, v16, v10, v0.t
-  vsat_read
-  vdump v6, 2
-  vwsubu.vv v28, v22, v16, v0.t
-  vsaddu.vx v2, v10, a4, v0.t
-  vsat_read
-  vdump v2, 2
-  vasub.vv v14, v30, v4
-  vsat_read
-  vadd.vi v22, v28, 2
-  vdump v22, 2
-  li a0, 8
-  vsetvli t0, a0, e32, m1, tu, mu
-  vwmaccu.vx v6, a4, v5, v0.t
-  vand.vi v2, v6, 3
-  vxor.vv v5, v2, v17
-  vdump v5, 1
-  vsub.vx v13, v6, a2
-  vdump v13, 1
-  vrsub.vi v12, v31, -4
-  li a0, 8
-  vsetvli t0, a0, e32, m2, ta, mu
-  vrgather.vx v18, v12, a2, v0.t
-  vwsub.vx v20, v10, a2, v0.t
-  addi t1, s0, 408
-  addi t1, t1, 1024
-  li t2, -8
-  vsse32.v v10, (t1), t2
-  readback_block s0
-  vmsltu.vx v24, v2, a1
-  li a0, 32
-  vsetvli t0, a0, e64, m8, ta, ma
-  vaadd.vx v24, v24, a3, v0.t
-  vsat_read
-  vredmin.vs v30, v24, v12, v0.t
-  vdiv.vx v8, v8, a3
-  vdump v8, 8
-  li a0, 3
-  vsetvli t0, a0, e32, m1, tu, ma
-  li a0, 4
-  vsetvli t0, a0, e8, mf4, ta, mu
-  vmulh.vv v13, v13, v7
-  vdump v13, 1
-  vwmaccsu.vv v4, v26, v16, v0.t
-  vsmul.vx v12, v30, a2, v0.t
-  vsat_read
-  vdump v12, 1
-  vsadd.vx v20, v1, a3
-  vsat_read
-  vdump v20, 1
-  vnclip.wi v11, v30, 13, v0.t
-  vsat_read
-  vdump v11, 1
-  vmsleu.vx v13, v17, a2
-  vdump v13, 1
-  vmul.vx v29, v3, a4
-  vdump v29, 1
-  li a0, 3
-  vsetvli t0, a0, e32, m2, tu, ma
-  vmsle.vv v16, v22, v10
-  vsrl.vx v2, v12, a1, v0.t
-  addi t1, s0, 800
-  vs1r.v v2, (t1)
-  readback_block s0
-  vmslt.vv v19, v2, v20
-  addi t1, s1, 464
-  vl2re32.v v20, (t1)
-  vdump v20, 2
-  vremu.vx v30, v20, a3, v0.t
-  addi t1, s0, 632
-  vle32.v v16, (t1)
-  vdump v16, 2
-  addi t1, s0, 240
-  vle32.v v28, (t1), v0.t
-  vasub.vv v26, v2, v12
-  vsat_read
-  vdump v26, 2
-  vaadd.vx v6, v10, a1
-  vsat_read
-  vdump v6, 2
-  vasub.vv v20, v6, v8, v0.t
-  vsat_read
-  vmadd.vx v26, a3, v18, v0.t
-  vdump v26, 2
-  vadd.vx v18, v28, a2, v0.t
-  vssrl.vx v16, v8, a4, v0.t
-  vsat_read
-  vand.vi v14, v12, 4
-  vdump v14, 2
-  vand.vi v10, v16, 12, v0.t
-  vdump v10, 2
-  vmsleu.vx v7, v28, a3, v0.t
-  addi t1, s1, 712
-  vle32.v v30, (t1), v0.t
-  vdump v30, 2
-  vnsra.wi v14, v8, 7, v0.t
-  vssrl.vv v24, v16, v6, v0.t
-  vsat_read
-  vasub.vv v24, v2, v20
-  vsat_read
-  vdump v24, 2
-  vnclipu.wx v18, v4, a3, v0.t
-  vsat_read
-  vdump v18, 2
-  vsadd.vx v10, v4, a2, v0.t
-  vsat_read
-  vdump v10, 2
-  vcpop.m a5, v19
-  vnmsac.vx v10, a1, v26
-  vnmsac.vx v16, a2, v12
-  vdump v16, 2
-  vwmaccus.vx v20, a4, v6, v0.t
-  vssra.vv v10, v18, v10
-  vsat_read
-  vdump v10, 2
-  vssubu.vv v2, v8, v26, v0.t
-  vsat_read
-  vdump v2, 2
-  vmsle.vv v12, v20, v26
-  vdump v12, 1
-  vssrl.vi v10, v6, 10, v0.t
-  vsat_read
-  vdump v10, 2
-  vmsgtu.vx v0, v30, a4
-  vmsbf.m v1, v9, v0.t
-  vssrl.vx v2, v2, a1
-  vsat_read
-  vsmul.vv v26, v18, v16, v0.t
-  vsat_read
-  vdump v26, 2
-  addi t1, s1, 800
-  vid.v v4
-  vrsub.vi v4, v4, 15
-  vand.vi v4, v4, 15
-  vsll.vi v4, v4, 2
-  vsoxei32.v v8, (t1), v4
-  readback_block s1
-  vremu.vv v2, v14, v2, v0.t
-  vmulhsu.vx v26, v20, a4, v0.t
-  vmulh.vv v16, v18, v18
-  vdump v16, 2
-  vxor.vx v18, v6, a3
-  vdump v18, 2
-  vadd.vx v26, v8, a1
-  vdump v26, 2
-  vadd.vx v24, v18, a1, v0.t
-  vremu.vx v16, v16, a3
-  vdump v16, 2
-  vmsltu.vx v9, v4, a2
-  vdump v9, 1
-  vfirst.m a5, v28
-  vasubu.vx v16, v30, a4, v0.t
-  vsat_read
-  vdump v16, 2
-  vmsleu.vx v12, v2, a2, v0.t
-  vdump v12, 1
-  vmseq.vx v14, v24, a2
-  vmax.vv v14, v8, v14
-  addi t1, s1, 696
-  vle32ff.v v10, (t1), v0.t
-  csrr a5, vl
-  vdump v10, 2
-  vmax.vx v24, v28, a4, v0.t
-  vadd.vi v30, v8, 10
-  vssrl.vi v16, v14, 12, v0.t
-  vsat_read
-  vdump v16, 2
-  vmsltu.vx v1, v24, a4
-  addi t1, s0, 600
-  vid.v v20
-  vsll.vi v20, v20, 2
-  vluxei32.v v4, (t1), v20, v0.t
-  vor.vx v24, v28, a3, v0.t
-  vmax.vx v18, v2, a4
-  vrem.vv v4, v8, v30
-  vaadd.vv v24, v30, v4
-  vsat_read
-  vssub.vx v18, v22, a1, v0.t
-  vsat_read
-  vdump v18, 2
-  vdiv.vx v12, v8, zero
-  vdump v12, 2
-  vmacc.vx v18, a2, v30, v0.t
-  vasubu.vx v22, v4, a3
-  vsat_read
-  vdump v22, 2
-  vmax.vv v20, v4, v2, v0.t
-  vnmsac.vx v2, a1, v4, v0.t
-  vnclip.wv v20, v4, v20
-  vsat_read
-  vasubu.vv v28, v16, v10, v0.t
+  li a0, 21
+  vsetvli t0, a0, e32, m2, ta, ma
+  csrwi vxrm, 3
+  vsmul.vv v28, v6, v8
   vsat_read
   vdump v28, 2
-  vssrl.vi v12, v24, 31, v0.t
+  vmerge.vim v30, v2, 14, v0
+  addi t1, s1, 272
+  csrwi vstart, 2
+  vle32.v v14, (t1)
+  vdump v14, 2
+  vnclipu.wx v26, v12, a4, v0.t
   vsat_read
+  li a0, 37
+  vsetvli t0, a0, e64, m8, ta, mu
+  vslidedown.vi v24, v8, 30
+  vmadc.vxm v31, v8, a4, v0
+  vxor.vi v24, v8, -1, v0.t
+  csrwi vxrm, 1
+  vssrl.vx v8, v8, a3, v0.t
+  vsat_read
+  vdump v8, 8
+  vand.vv v16, v16, v16, v0.t
+  vdump v16, 8
+  csrwi vxrm, 2
+  vssrl.vx v24, v24, a2, v0.t
+  vsat_read
+  vdump v24, 8
+  vdivu.vx v16, v24, zero, v0.t
+  vdump v16, 8
+  vmsle.vv v1, v24, v8, v0.t
+  vmsleu.vx v1, v16, a4
+  vdump v1, 1
+  vmsleu.vx v3, v8, a3, v0.t
+  vxor.vi v8, v24, -2
+  vrem.vx v16, v8, a1
+  vmv.v.i v16, 5
+  li a0, 8
+  vsetvli t0, a0, e32, m1, tu, mu
+  vssubu.vx v27, v27, a1, v0.t
+  vsat_read
+  vwmulu.vv v18, v28, v30, v0.t
+  vdump v18, 2
+  csrwi vxrm, 3
+  vssub.vv v30, v14, v5
+  vsat_read
+  addi t1, s1, 136
+  vl4re32.v v4, (t1)
+  vdump v4, 4
+  addi t1, s0, 880
+  vid.v v20
+  vrsub.vi v20, v20, 15
+  vand.vi v20, v20, 15
+  vsll.vi v20, v20, 2
+  vluxei32.v v2, (t1), v20
+  vdump v2, 1
+  vssrl.vi v22, v1, 7, v0.t
+  vsat_read
+  vdump v22, 1
+  vmerge.vvm v28, v18, v16, v0
+  vdump v28, 1
+  li a0, 6
+  vsetvli t0, a0, e8, mf2, tu, mu
+  vwadd.vv v20, v30, v13, v0.t
+  vwmaccu.vv v16, v27, v11
+  vdump v16, 2
+  vwsubu.vv v2, v30, v25, v0.t
+  vdump v2, 2
+  vaadd.vx v13, v19, a4
+  vsat_read
+  vdump v13, 1
+  vadd.vv v24, v13, v26
+  vdump v24, 1
+  vmsgtu.vx v13, v26, a1
+  vdump v13, 1
+  vnclip.wx v11, v24, a1
+  vsat_read
+  vslide1down.vx v27, v3, a2, v0.t
+  li a0, 4
+  vsetvli t0, a0, e16, m2, tu, ma
+  vslidedown.vi v12, v24, 30
   vdump v12, 2
-  vrsub.vi v10, v6, -5
-  li a0, 16
+  addi t1, s0, 768
+  vle16.v v18, (t1)
+  vsadd.vi v28, v4, 2, v0.t
+  vsat_read
+  vrsub.vi v26, v20, -10
+  vmin.vv v12, v28, v20
+  vmsif.m v9, v20, v0.t
+  li a0, 6
+  vsetvli t0, a0, e32, m8, tu, ma
+  addi t1, s0, 816
+  csrwi vstart, 1
+  vse32.v v16, (t1)
+  readback_block s0
+  vand.vi v24, v16, -8, v0.t
+  vdump v24, 8
+  vmulhsu.vx v24, v24, a3, v0.t
+  vmslt.vv v0, v16, v8
+  vdump v0, 1
+  vmsle.vv v16, v8, v24
+  vdump v16, 1
+  vmsgtu.vx v24, v16, a1
+  vdump v24, 1
+  vmulh.vx v8, v24, a3
+  addi t1, s0, 520
+  vle32.v v8, (t1)
+  csrwi vxrm, 2
+  vsadd.vx v16, v8, a1, v0.t
+  vsat_read
+  vdump v16, 8
+  vredmaxu.vs v1, v16, v1, v0.t
+  vdump v1, 1
+  vmadd.vv v24, v16, v24, v0.t
+  vdump v24, 8
+  vrem.vx v24, v16, a3
+  vrgather.vv v16, v24, v24, v0.t
+  vdump v16, 8
+  li a0, 4
   vsetvli t0, a0, e16, m1, tu, ma
-  addi t1, s0, 920
-  addi t1, t1, 1024
-  li t2, -2
-  vsse16.v v13, (t1), t2, v0.t
-  readback_block s0
-  vredand.vs v22, v15, v14
-  vmaxu.vv v3, v7, v27
-  vadd.vx v7, v2, a1
-  vdump v7, 1
-  vwaddu.vx v20, v10, a1
-  vasub.vx v23, v28, a4
+  vslide1up.vx v25, v19, a3
+  vfirst.m a5, v4, v0.t
+  vmsne.vx v16, v21, a2
+  vnsrl.wx v13, v24, a3
+  vsll.vi v17, v9, 25, v0.t
+  vdump v17, 1
+  addi t1, s0, 224
+  csrwi vstart, 1
+  vle16.v v12, (t1), v0.t
+  vslidedown.vi v26, v19, 12
+  vslide1up.vx v28, v13, a4
+  vnsra.wx v21, v6, a3
+  vwmulu.vv v14, v29, v13, v0.t
+  vmv.x.s a5, v29
+  vmv.s.x v28, a1
+  vredxor.vs v4, v1, v25, v0.t
+  vdump v4, 1
+  vfirst.m a5, v7
+  vor.vv v10, v31, v22
+  vfirst.m a5, v1
+  vnclipu.wx v11, v30, a2
   vsat_read
-  addi t1, s1, 336
-  vsseg6e16.v v11, (t1), v0.t
-  readback_block s1
-  addi t1, s0, 704
-  vs2r.v v10, (t1)
-  readback_block s0
-  vaaddu.vx v6, v30, a4
+  vredxor.vs v26, v11, v7, v0.t
+  vmul.vv v11, v4, v26
+  vssrl.vv v16, v23, v3, v0.t
   vsat_read
-  vmsgt.vx v26, v1, a3
-  vwmaccu.vx v18, a3, v26
-  vsra.vx v16, v26, a2
-  vrgather.vv v18, v31, v31
-  li a0, 16
-  vsetvli t0, a0, e64, m4, ta, ma
-  vmnor.mm v27, v17, v22
+  vdump v16, 1
+  vwaddu.vx v26, v23, a3, v0.t
+  vwmulsu.vv v12, v22, v15
+  vadd.vv v15, v18, v7
+  vdump v15, 1
+  csrwi vxrm, 1
+  vssubu.vx v6, v21, a4
+  vsat_read
+  vdump v6, 1
+  vmin.vv v15, v11, v14
+  vdump v15, 1
+  vssub.vx v1, v30, a4
+  vsat_read
+  vdump v1, 1
+  vfirst.m a5, v30, v0.t
+  vsbc.vvm v27, v31, v15, v0
   vdump v27, 1
-  vrsub.vx v4, v28, a3
-  vmsleu.vv v25, v16, v12
-  vdump v25, 1
-  addi t1, s0, 968
-  vse64.v v12, (t1)
-  readback_block s0
-  vssra.vx v8, v28, a1
-  vsat_read
-  vnmsac.vx v12, a3, v8, v0.t
-  vadd.vx v16, v24, a4, v0.t
-  addi t1, s0, 248
-  vle64ff.v v12, (t1)
+  addi t1, s1, 888
+  vse16.v v11, (t1)
+  readback_block s1
+  vmseq.vv v2, v1, v5
+  vdump v2, 1
+  vmulhsu.vx v17, v29, a4, v0.t
+  li a0, 3
+  vsetvli t0, a0, e64, m8, ta, mu
+  vsext.vf8 v24, v8, v0.t
+  addi t1, s1, 728
+  vle64ff.v v8, (t1)
   csrr a5, vl
-  readback_block s0
-  vmadd.vx v28, a4, v28, v0.t
-  viota.m v16, v14
-  vdump v16, 4
-  vmxor.mm v29, v14, v24
-  vasubu.vx v20, v8, a3
+  vdump v8, 8
+  vasub.vv v8, v16, v24, v0.t
   vsat_read
+  vrsub.vx v8, v24, a1
+  vdump v8, 8
+  vmsle.vv v23, v24, v8
+  vmsbc.vv v4, v8, v8
+  vdump v4, 1
+  addi t1, s0, 288
+  vle64.v v8, (t1)
+  vdump v8, 8
+  vrem.vv v8, v8, v24, v0.t
+  csrwi vxrm, 0
+  vssra.vi v8, v16, 1
+  vsat_read
+  vdump v8, 8
+  li a0, 2
+  vsetvli t0, a0, e16, mf4, tu, mu
+  vfirst.m a5, v22, v0.t
+  addi t1, s1, 416
+  csrwi vstart, 1
+  vle16.v v27, (t1)
+  vdump v27, 1
+  vwredsumu.vs v11, v3, v31, v0.t
+  vdump v11, 1
+  vmand.mm v20, v17, v7
+  vdump v20, 1
+  vwmulu.vv v4, v11, v9
+  vredmaxu.vs v30, v15, v23, v0.t
+  li a0, 53
+  vsetvli t0, a0, e16, m8, tu, ma
+  vmerge.vim v16, v8, 2, v0
+  vmxnor.mm v2, v7, v24
+  vdump v2, 1
+  csrwi vxrm, 3
+  vaaddu.vx v24, v8, a4, v0.t
+  vsat_read
+  vdump v24, 8
+  vand.vi v24, v16, 11, v0.t
+  vdump v24, 8
+  vmaxu.vx v24, v24, a1, v0.t
+  vdump v24, 8
+  li a0, 256
+  vsetvli t0, a0, e8, m8, tu, mu
+  vssub.vx v8, v8, a3, v0.t
+  vsat_read
+  vmax.vx v8, v8, a1, v0.t
+  addi t1, s1, 1016
+  vle8.v v16, (t1), v0.t
+  vsmul.vv v8, v16, v8
+  vsat_read
+  vredor.vs v17, v16, v25, v0.t
+  vdump v17, 1
+  vxor.vx v16, v24, a4, v0.t
+  vdump v16, 8
+  vfirst.m a5, v6
+  addi t1, s1, 920
+  vle8.v v16, (t1), v0.t
+  vor.vv v16, v8, v24, v0.t
+  addi t1, s1, 232
+  vl8re8.v v8, (t1)
+  vdump v8, 8
+  vrem.vx v24, v16, a3
+  li a0, 15
+  vsetvli t0, a0, e64, m4, ta, mu
+  vmor.mm v31, v27, v13
+  vdump v31, 1
+  vadd.vx v12, v12, a2, v0.t
+  vdump v12, 4
+  vssub.vv v4, v16, v8
+  vsat_read
+  addi t1, s0, 984
+  vle64.v v12, (t1), v0.t
+  vdump v12, 4
+  vmsle.vv v16, v4, v12
+  vdump v16, 1
+  vmv.v.v v4, v16
+  vmacc.vx v8, a1, v24
+  vssubu.vx v4, v16, a1
+  vsat_read
+  vdump v4, 4
+  vsadd.vv v16, v12, v20, v0.t
+  vsat_read
+  vsext.vf2 v20, v8, v0.t
   vdump v20, 4
-  addi t1, s0, 392
+  vredmax.vs v24, v20, v28, v0.t
+  vdump v24, 1
+  vasub.vv v16, v8, v20, v0.t
+  vsat_read
+  addi t1, s0, 408
   addi t1, t1, 1024
   li t2, -16
-  vlse64.v v8, (t1), t2, v0.t
-  vslide1up.vx v24, v20, a4, v0.t
-  vredmaxu.vs v3, v16, v7
-  vdump v3, 1
-  vrgather.vv v12, v20, v16, v0.t
-  vfirst.m a5, v13
-  vmsleu.vx v14, v20, a2, v0.t
+  vsse64.v v12, (t1), t2
+  readback_block s0
+  vmsltu.vx v28, v4, a1
+  vid.v v28, v0.t
+  vdump v28, 4
+  vssra.vx v16, v12, a4, v0.t
+  vsat_read
+  vmsltu.vv v12, v24, v20, v0.t
+  vdump v12, 1
+  vmaxu.vx v20, v8, a4
+  vsll.vv v16, v12, v20, v0.t
+  vdump v16, 4
+  csrwi vxrm, 3
+  vaaddu.vx v20, v28, a2
+  vsat_read
+  vdump v20, 4
+  vmadd.vx v20, a4, v16, v0.t
+  vdump v20, 4
+  vaadd.vv v12, v16, v16, v0.t
+  vsat_read
+  vdump v12, 4
+  vmul.vv v12, v4, v20
+  vdump v12, 4
+  vsra.vi v8, v4, 23, v0.t
+  addi t1, s0, 240
+  vl8re64.v v8, (t1)
+  vdump v8, 8
+  vminu.vv v12, v12, v20
+  vor.vx v4, v28, a2
+  vdump v4, 4
+  vand.vx v8, v20, a3, v0.t
+  vdump v8, 4
+  vmadc.vx v15, v24, a4
+  vmorn.mm v4, v27, v22
+  vmadd.vx v12, a1, v8
+  csrwi vxrm, 3
+  vsadd.vi v8, v20, 9, v0.t
+  vsat_read
+  vdump v8, 4
+  vsll.vi v20, v8, 8, v0.t
+  vssra.vi v20, v12, 13, v0.t
+  vsat_read
+  vdump v20, 4
+  vminu.vx v12, v24, a1
+  vminu.vv v20, v16, v28, v0.t
+  vsaddu.vx v8, v16, a4
+  vsat_read
+  vdump v8, 4
+  vnmsac.vx v12, a2, v4
+  vdump v12, 4
+  vmacc.vv v8, v16, v8, v0.t
+  vnmsub.vx v28, a2, v20, v0.t
+  vdump v28, 4
+  vadd.vx v28, v20, a2, v0.t
+  vdump v28, 4
+  li a0, 8
+  vsetvli t0, a0, e64, m8, ta, ma
+  vsadd.vx v24, v16, a2, v0.t
+  vsat_read
+  vdump v24, 8
+  csrwi vxrm, 3
+  vssrl.vx v16, v16, a4
+  vsat_read
+  addi t1, s0, 616
+  vle64.v v24, (t1), v0.t
+  vmerge.vxm v16, v24, a4, v0
+  vdump v16, 8
+  vmsle.vx v20, v8, a2, v0.t
+  vdump v20, 1
+  vredmax.vs v18, v8, v13
+  vmsne.vv v0, v16, v8
+  vdump v0, 1
+  vcompress.vm v16, v8, v0
+  vasub.vx v16, v16, a2, v0.t
+  vsat_read
+  vdump v16, 8
+  vmv.v.i v24, 7
+  vdump v24, 8
+  vmsle.vx v19, v24, a1, v0.t
+  vdump v19, 1
+  vrgather.vx v16, v8, a2
+  vdump v16, 8
+  addi t1, s0, 272
+  csrwi vstart, 2
+  vse64.v v8, (t1), v0.t
+  readback_block s0
+  vredmaxu.vs v19, v24, v22, v0.t
+  vdump v19, 1
+  csrwi vxrm, 3
+  vsaddu.vi v24, v16, -16
+  vsat_read
+  vxor.vi v24, v8, -14, v0.t
+  vmsle.vv v2, v16, v8
+  vdump v2, 1
+  vxor.vi v16, v24, -8
+  vdump v16, 8
+  vsrl.vv v24, v8, v8
+  vssra.vv v16, v24, v24
+  vsat_read
+  vdump v16, 8
+  vslideup.vx v8, v16, a2, v0.t
+  vssub.vx v16, v8, a3
+  vsat_read
+  vdump v16, 8
+  vmacc.vv v8, v8, v16, v0.t
+  vdump v8, 8
+  vssra.vv v24, v8, v24
+  vsat_read
+  vdump v24, 8
+  vmsgtu.vx v24, v8, a2, v0.t
+  vmaxu.vx v16, v8, a2
+  vdump v16, 8
+  vsub.vx v24, v8, a1, v0.t
+  vdump v24, 8
+  vadd.vv v8, v24, v16
+  vdump v8, 8
+  vmax.vv v24, v24, v16
+  vaaddu.vx v16, v16, a1, v0.t
+  vsat_read
+  vsra.vv v24, v8, v8
+  vdump v24, 8
+  vredor.vs v17, v24, v5
+  vsadd.vx v24, v8, a1, v0.t
+  vsat_read
+  vaadd.vv v16, v16, v16, v0.t
+  vsat_read
+  vdump v16, 8
+  vredminu.vs v26, v16, v16
+  vdump v26, 1
+  vmxor.mm v24, v16, v31
+  vmslt.vv v0, v24, v8
+  vdump v0, 1
+  vand.vx v8, v24, a3, v0.t
+  vdump v8, 8
+  addi t1, s1, 800
+  vle64ff.v v24, (t1), v0.t
+  csrr a5, vl
+  readback_block s1
+  csrwi vxrm, 3
+  vssra.vi v8, v8, 6, v0.t
+  vsat_read
+  vdump v8, 8
+  vssra.vx v24, v24, a1
+  vsat_read
+  vmacc.vv v24, v8, v24
+  vdump v24, 8
+  vmsle.vv v31, v16, v8
+  vxor.vi v16, v24, -15
+  vsadd.vv v24, v16, v8
+  vsat_read
+  vmul.vv v8, v16, v8, v0.t
+  addi t1, s0, 608
+  vle64ff.v v24, (t1)
+  csrr a5, vl
+  readback_block s0
+  li a0, 19
+  vsetvli t0, a0, e8, m4, tu, ma
+  vsra.vi v8, v8, 27
+  vdump v8, 4
+  vnclipu.wi v12, v16, 28
+  vsat_read
+  vdump v12, 4
+  vrgather.vx v20, v4, a2
+  vdump v20, 4
+  vmax.vv v20, v4, v4, v0.t
+  vnmsac.vx v4, a1, v4, v0.t
+  vmsltu.vx v19, v4, a4, v0.t
+  vdump v19, 1
+  addi t1, s1, 400
+  csrwi vstart, 2
+  vse8.v v28, (t1), v0.t
+  readback_block s1
+  vwmaccus.vx v24, a4, v12, v0.t
+  vxor.vv v4, v24, v12
+  vdump v4, 4
+  addi t1, s0, 736
+  vsseg2e8.v v8, (t1), v0.t
+  readback_block s0
+  addi t1, s0, 920
+  addi t1, t1, 1024
+  li t2, -1
+  vsse8.v v16, (t1), t2, v0.t
+  readback_block s0
+  addi t1, s1, 160
+  vle8ff.v v24, (t1)
+  csrr a5, vl
+  vsub.vv v4, v8, v28, v0.t
+  vsub.vx v8, v4, a2
+  vdump v8, 4
+  vwadd.wv v24, v8, v4
+  vwsub.wv v24, v8, v20, v0.t
+  addi t1, s1, 680
+  vid.v v20
+  vsll.vi v20, v20, 0
+  vloxei8.v v4, (t1), v20, v0.t
+  vdump v4, 4
+  vaaddu.vv v28, v28, v8, v0.t
+  vsat_read
+  vmseq.vx v14, v16, a3
   vdump v14, 1
-  vmxor.mm v13, v21, v27
-  vssub.vv v20, v12, v16
+  vsra.vi v24, v16, 31, v0.t
+  vwredsumu.vs v26, v28, v27, v0.t
+  vaaddu.vx v8, v8, a1
   vsat_read
-  li a0, 4
-  vsetvli t0, a0, e8, mf8, ta, ma
-  vor.vv v17, v5, v9, v0.t
-  vdump v17, 1
-  vnmsub.vv v22, v19, v28, v0.t
-  vdump v22, 1
-  vnclip.wx v30, v16, a1, v0.t
+  vfirst.m a5, v15, v0.t
+  vmnor.mm v27, v17, v22
+  vdump v27, 1
+  vwmul.vx v8, v20, a3, v0.t
+  vnsra.wi v8, v16, 23
+  vdump v8, 4
+  vminu.vx v4, v16, a3
+  vmul.vv v24, v20, v24
+  vssub.vx v20, v12, a4
   vsat_read
-  vdump v30, 1
-  vrem.vx v21, v29, a4
+  vdump v20, 4
+  vcompress.vm v4, v16, v0
+  li a0, 3
+  vsetvli t0, a0, e64, m2, ta, ma
+  vsra.vv v6, v26, v26, v0.t
+  vdump v6, 2
+  vslidedown.vi v28, v14, 2, v0.t
+  li a0, 2
+  vsetvli t0, a0, e32, mf2, tu, mu
+  vcompress.vm v18, v12, v0
+  vdump v18, 1
+  vaadd.vv v20, v6, v8
+  vsat_read
+  vwmaccu.vx v8, a4, v5, v0.t
+  vmerge.vim v13, v25, 8, v0
+  vdump v13, 1
+  addi t1, s1, 768
+  vs8r.v v8, (t1)
+  readback_block s1
+  viota.m v30, v3, v0.t
+  addi t1, s0, 432
+  vle32ff.v v7, (t1)
+  csrr a5, vl
+  vssub.vv v19, v9, v15
+  vsat_read
+  vsext.vf2 v31, v1, v0.t
+  vdump v31, 1
+  vaaddu.vv v24, v17, v5, v0.t
+  vsat_read
+  vslide1up.vx v18, v9, a1, v0.t
+  vdump v18, 1
+  vsaddu.vx v19, v22, a1, v0.t
+  vsat_read
+  vdump v19, 1
+  addi t1, s1, 944
+  vle32ff.v v21, (t1)
+  csrr a5, vl
   vdump v21, 1
   vmacc.vx v25, a2, v24, v0.t
   vdump v25, 1
-  vmseq.vx v24, v8, a1, v0.t
-  vrsub.vi v7, v20, -4, v0.t
-  vdump v7, 1
-  vredand.vs v13, v6, v17, v0.t
-  vdump v13, 1
-  vwredsumu.vs v25, v14, v8
-  vdiv.vv v27, v28, v7
-  vminu.vv v16, v17, v22
-  vdump v16, 1
-  vwmulsu.vv v14, v31, v24, v0.t
-  vssubu.vv v3, v21, v6, v0.t
-  vsat_read
+  vfirst.m a5, v19, v0.t
+  vsll.vv v3, v19, v1
   vdump v3, 1
-  vwredsumu.vs v4, v29, v28, v0.t
-  vnsrl.wx v1, v14, a2
-  vdump v1, 1
-  li a0, 2
-  vsetvli t0, a0, e64, m1, tu, mu
-  vadd.vx v28, v29, a4
-  csrwi vxrm, 3
-  vsadd.vv v28, v24, v6
-  vsat_read
-  vdump v28, 1
-  addi t1, s1, 216
-  csrwi vstart, 2
-  vse64.v v16, (t1)
-  readback_block s1
-  vminu.vv v12, v11, v2, v0.t
-  vdump v12, 1
-  addi t1, s1, 856
-  vle64.v v21, (t1), v0.t
-  vdump v21, 1
-  vssub.vv v28, v18, v12, v0.t
-  vsat_read
-  vdiv.vv v24, v21, v13
-  vmul.vv v22, v17, v31
-  li a0, 37
-  vsetvli t0, a0, e32, m4, tu, ma
-  vwmulu.vx v24, v12, a1
-  vdump v24, 8
-  li a0, 13
-  vsetvli t0, a0, e16, m2, ta, ma
-  vnclipu.wv v10, v28, v4, v0.t
-  vsat_read
-  vdump v10, 2
-  vwmaccus.vx v4, a2, v12
-  vrgather.vv v26, v8, v16
-  vmslt.vx v30, v10, a1
-  vdump v30, 1
-  vasubu.vx v14, v20, a1
-  vsat_read
-  vsadd.vi v28, v14, -5, v0.t
-  vsat_read
-  vdump v28, 2
-  vnclipu.wi v30, v24, 19, v0.t
-  vsat_read
-  vmsle.vv v18, v20, v10
-  addi t1, s1, 656
-  vse16.v v2, (t1), v0.t
-  readback_block s1
-  vadd.vx v22, v14, a3, v0.t
-  addi t1, s0, 888
-  vle16ff.v v22, (t1)
-  csrr a5, vl
-  readback_block s0
-  vmin.vv v28, v4, v8, v0.t
-  vdump v28, 2
-  vredmin.vs v14, v2, v8
-  vdump v14, 1
-  addi t1, s0, 640
+  addi t1, s0, 176
   addi t1, t1, 1024
-  li t2, -4
-  vlse16.v v14, (t1), t2, v0.t
-  vdump v14, 2
-  vssubu.vx v4, v30, a2, v0.t
-  vsat_read
-  vdump v4, 2
-  addi t1, s0, 592
-  vlseg4e16.v v4, (t1), v0.t
-  vdump v4, 1
-  vdump v5, 1
-  vdump v6, 1
-  vdump v7, 1
-  vdump v8, 1
-  vdump v9, 1
-  vdump v10, 1
-  vdump v11, 1
-  vor.vi v4, v28, 0, v0.t
-  vmulh.vx v6, v22, a2
-  vdump v6, 2
-  li a0, 12
-  vsetvli t0, a0, e8, m2, tu, mu
-  vredmin.vs v10, v30, v2, v0.t
-  vsadd.vi v20, v16, -4, v0.t
-  vsat_read
-  vwmaccsu.vx v20, a4, v16
-  vmand.mm v11, v22, v5
-  vremu.vx v30, v8, a2, v0.t
-  li a0, 12
-  vsetvli t0, a0, e16, m1, ta, ma
-  addi t1, s0, 248
-  vle16ff.v v26, (t1), v0.t
-  csrr a5, vl
-  readback_block s0
-  vnsra.wi v4, v26, 31, v0.t
-  vdump v4, 1
-  vsadd.vv v7, v10, v13, v0.t
-  vsat_read
-  vdump v7, 1
-  vnsra.wi v26, v6, 15, v0.t
-  vdump v26, 1
-  csrwi vxrm, 2
-  vssub.vx v31, v2, a3
-  vsat_read
-  csrwi vxrm, 1
-  vssubu.vv v8, v24, v3, v0.t
-  vsat_read
-  vdump v8, 1
-  vasub.vx v23, v31, a3, v0.t
-  vsat_read
+  li t2, -8
+  vlse32.v v12, (t1), t2, v0.t
+  vwmulsu.vx v30, v4, a2, v0.t
+  vdump v30, 2
+  vminu.vx v3, v18, a4
+  vdump v3, 1
+  vslide1up.vx v30, v3, a2
+  vdump v30, 1
+  vwmul.vv v14, v31, v24
+  addi t1, s0, 480
+  vle32.v v6, (t1)
+  addi t1, s1, 864
+  vid.v v31
+  vrsub.vi v31, v31, 15
+  vand.vi v31, v31, 15
+  vsll.vi v31, v31, 2
+  vloxei32.v v23, (t1), v31, v0.t
   vdump v23, 1
+  vwadd.wv v4, v24, v19
+  vdump v4, 2
+  vsll.vx v26, v28, a4
+  vdump v26, 1
+  vmulhu.vv v14, v28, v24, v0.t
+  vdump v14, 1
+  vsext.vf4 v29, v8, v0.t
+  vdump v29, 1
+  addi t1, s0, 120
+  vl1re32.v v31, (t1)
+  vdump v31, 1
+  csrwi vxrm, 2
+  vaaddu.vx v2, v3, a1, v0.t
+  vsat_read
+  vssrl.vi v9, v11, 4, v0.t
+  vsat_read
+  vssubu.vv v24, v21, v13
+  vsat_read
+  vdump v24, 1
+  vnsrl.wi v15, v4, 15
+  vdump v15, 1
+  vredminu.vs v15, v13, v31
+  vdump v15, 1
+  vslide1down.vx v19, v22, a4
+  vdump v19, 1
+  vmv.x.s a5, v19
+  vmv.s.x v27, a3
+  vnclipu.wv v10, v26, v3, v0.t
+  vsat_read
+  vdump v10, 1
+  vwmaccu.vx v4, a4, v10, v0.t
+  vmacc.vx v15, a3, v10
+  vdump v15, 1
+  li a0, 4
+  vsetvli t0, a0, e8, mf4, ta, ma
+  addi t1, s1, 8
+  vse8.v v26, (t1), v0.t
+  readback_block s1
+  vmv.v.i v4, -5
+  vdump v4, 1
+  vrgather.vx v31, v12, a2
+  vdump v31, 1
+  vmnor.mm v21, v27, v19
+  vmul.vx v23, v23, a1
+  vdump v23, 1
+  vsmul.vx v16, v3, a1, v0.t
+  vsat_read
+  vdump v16, 1
+  vmadc.vvm v9, v18, v5, v0
+  vdump v9, 1
+  addi t1, s0, 656
+  vse8.v v28, (t1), v0.t
+  readback_block s0
+  vwsubu.vv v18, v2, v14
+  vrgather.vx v6, v13, a2
+  addi t1, s1, 360
+  vl8re8.v v8, (t1)
+  vdump v8, 8
+  vsadd.vv v6, v12, v8, v0.t
+  vsat_read
+  vmnand.mm v17, v10, v17
+  vdump v17, 1
+  addi t1, s0, 408
+  vl2re8.v v6, (t1)
+  vdump v6, 2
+  vid.v v28
+  addi t1, s0, 480
+  vl1re8.v v22, (t1)
+  vdump v22, 1
+  addi t1, s1, 568
+  vse8.v v23, (t1), v0.t
+  readback_block s1
+  vmax.vx v15, v29, a4, v0.t
+  li a0, 11
+  vsetvli t0, a0, e8, mf2, ta, mu
+  vmsgt.vx v7, v10, a1, v0.t
+  vslideup.vx v23, v11, a2, v0.t
+  vdump v23, 1
+  vmslt.vv v9, v1, v31, v0.t
+  vid.v v13
+  addi t1, s1, 472
+  vle8.v v29, (t1)
+  vdump v29, 1
+  vid.v v6
+  vdump v6, 1
+  vremu.vv v11, v10, v7
+  vand.vi v14, v3, 12
+  vdump v14, 1
+  vsaddu.vv v14, v23, v31, v0.t
+  vsat_read
+  vmsle.vv v9, v10, v23, v0.t
+  vdump v9, 1
+  vadd.vv v7, v20, v29, v0.t
+  vdump v7, 1
+  vmadc.vxm v8, v31, a3, v0
+  vdump v8, 1
   vmseq.vx v29, v18, a4, v0.t
   vdump v29, 1
   vsadd.vv v31, v11, v25, v0.t
   vsat_read
   vdump v31, 1
-  vsaddu.vx v12, v20, a2
-  vsat_read
-  vdump v12, 1
+  vwadd.vx v12, v22, a1, v0.t
+  vdump v12, 2
   addi t1, s1, 600
-  vle16.v v16, (t1)
+  vle8.v v16, (t1)
   vdump v16, 1
   vremu.vv v8, v31, v21
   vdump v8, 1
-  vnsrl.wi v23, v4, 27, v0.t
-  addi t1, s1, 928
-  vle16ff.v v23, (t1)
-  csrr a5, vl
-  readback_block s1
-  addi t1, s1, 504
-  vse16.v v17, (t1)
-  readback_block s1
+  vmslt.vv v0, v3, v22
+  vdump v0, 1
+  vmsle.vv v25, v24, v13, v0.t
+  vsll.vv v17, v14, v17
+  vdump v17, 1
   addi t1, s1, 816
   vid.v v10
   vrsub.vi v10, v10, 15
   vand.vi v10, v10, 15
-  vsll.vi v10, v10, 1
-  vluxei16.v v3, (t1), v10
+  vsll.vi v10, v10, 0
+  vluxei8.v v3, (t1), v10
   vdump v3, 1
-  vxor.vi v15, v3, 11
+  vsrl.vi v15, v3, 6, v0.t
   vdump v15, 1
-  vmandn.mm v12, v27, v4
-  vredmax.vs v19, v21, v7, v0.t
-  vdump v19, 1
-  vmacc.vv v18, v19, v11, v0.t
+  vslide1up.vx v28, v12, a2
+  vmv.x.s a5, v21
+  vmv.s.x v28, a3
+  vrgather.vx v20, v11, a2, v0.t
   vnclipu.wx v26, v24, a2, v0.t
   vsat_read
-  csrwi vxrm, 0
-  vasub.vx v12, v15, a4, v0.t
-  vsat_read
-  vmsltu.vv v10, v15, v12, v0.t
-  vdump v10, 1
-  addi t1, s0, 760
-  vle16.v v3, (t1), v0.t
-  vmslt.vx v0, v23, a3
-  vwmul.vx v30, v24, a4, v0.t
-  vmulhsu.vx v25, v16, a2
-  vmaxu.vx v23, v9, a2, v0.t
-  vaaddu.vx v13, v23, a1, v0.t
-  vsat_read
-  vdump v13, 1
-  vnmsub.vv v13, v1, v29, v0.t
-  vmxnor.mm v23, v2, v27
-  addi t1, s1, 240
-  vle16.v v11, (t1)
-  vmsne.vx v8, v12, a4, v0.t
-  vdump v8, 1
-  vsrl.vx v30, v18, a1
+  vwaddu.wv v12, v2, v18
+  vwsub.vv v28, v20, v17, v0.t
+  vmaxu.vv v30, v4, v2
   vdump v30, 1
-  vasubu.vv v28, v21, v11, v0.t
+  vnclipu.wv v25, v20, v26, v0.t
   vsat_read
-  vdump v28, 1
-  vmslt.vx v17, v27, a3
-  vmaxu.vv v19, v21, v12
-  vsrl.vi v3, v25, 7
-  vmadd.vx v20, a3, v16, v0.t
+  vwsub.vx v30, v24, a2, v0.t
+  vnsra.wi v8, v22, 8
+  vdiv.vv v25, v15, v10, v0.t
+  vwsub.vv v14, v25, v17
+  vdump v14, 2
+  vmerge.vxm v31, v24, a4, v0
+  vslidedown.vi v2, v23, 30, v0.t
+  vwmulu.vx v2, v22, a3, v0.t
+  vslidedown.vi v12, v18, 16, v0.t
+  csrwi vxrm, 0
+  vsmul.vx v18, v21, a3, v0.t
+  vsat_read
+  vaaddu.vv v20, v24, v5, v0.t
+  vsat_read
   vdump v20, 1
-  vcompress.vm v29, v30, v0
-  vdump v29, 1
-  li a0, 133
-  vsetvli t0, a0, e16, m8, ta, ma
-  vnmsac.vx v8, a1, v16
-  vdump v8, 8
-  vmaxu.vv v24, v24, v16, v0.t
-  vsmul.vv v16, v24, v24, v0.t
+  vnclipu.wi v19, v28, 22
   vsat_read
-  vrgather.vv v16, v24, v24
-  vdump v16, 8
-  vaadd.vx v8, v8, a3
-  vsat_read
-  vxor.vi v16, v24, 15
-  vdump v16, 8
-  vnmsub.vx v24, a2, v16, v0.t
-  vslideup.vx v16, v8, a2, v0.t
-  vsra.vx v8, v24, a3
-  addi t1, s0, 496
-  vle16.v v8, (t1)
-  addi t1, s0, 688
-  vle16.v v8, (t1)
-  vdump v8, 8
-  addi t1, s0, 152
-  vle16.v v16, (t1)
-  vdump v16, 8
-  vmulh.vx v24, v24, a1
-  vdump v24, 8
-  vsll.vi v16, v8, 28, v0.t
-  vdump v16, 8
-  vcompress.vm v16, v24, v0
-  vdump v16, 8
-  vadd.vv v8, v24, v16, v0.t
-  vmulhu.vx v8, v16, a2, v0.t
-  vdump v8, 8
-  vmsgt.vx v18, v8, a2
-  vdump v18, 1
-  vsub.vx v24, v8, a4, v0.t
-  vdump v24, 8
-  csrwi vxrm, 1
-  vaadd.vv v16, v24, v8
-  vsat_read
-  vmulh.vv v24, v24, v16
-  vmnand.mm v30, v28, v19
-  vdump v30, 1
-  vdivu.vx v8, v16, a2, v0.t
-  csrwi vxrm, 0
-  vssrl.vx v24, v16, a1, v0.t
-  vsat_read
-  vdump v24, 8
-  addi t1, s0, 552
+  vdump v19, 1
+  addi t1, s0, 168
   addi t1, t1, 1024
-  li t2, -6
-  vsse16.v v8, (t1), t2
+  li t2, 3
+  vsse8.v v17, (t1), t2, v0.t
   readback_block s0
-  vmulh.vx v8, v24, a1, v0.t
-  vdump v8, 8
-  li a0, 13
-  vsetvli t0, a0, e32, m1, ta, ma
-  vwmaccu.vx v30, a4, v6
-  vdump v30, 2
-  vmv.x.s a5, v17
-  vmv.s.x v19, a3
+  vnsra.wi v22, v4, 26, v0.t
+  vdump v22, 1
+  vredmaxu.vs v30, v28, v29
+  addi t1, s1, 408
+  vid.v v26
+  vrsub.vi v26, v26, 15
+  vand.vi v26, v26, 15
+  vsll.vi v26, v26, 0
+  vid.v v26
+  vsll.vi v26, v26, 0
+  vsuxei8.v v7, (t1), v26
+  readback_block s1
+  addi t1, s1, 952
+  vse8.v v11, (t1)
+  readback_block s1
+  vremu.vv v11, v18, v12, v0.t
+  li a0, 2
+  vsetvli t0, a0, e64, m2, ta, ma
+  csrwi vxrm, 0
+  vsaddu.vv v20, v30, v10
+  vsat_read
+  vaaddu.vv v10, v26, v20, v0.t
+  vsat_read
+  vmsgt.vx v30, v18, a1, v0.t
+  vdump v30, 1
+  vmadd.vx v22, a2, v14, v0.t
+  vrgather.vv v8, v30, v6
+  vzext.vf4 v6, v4, v0.t
+  vdump v6, 2
+  addi t1, s1, 496
+  vse64.v v26, (t1)
+  readback_block s1
+  vmsle.vv v18, v28, v20
+  vdump v18, 1
+  vmaxu.vv v28, v30, v22, v0.t
+  vsub.vv v8, v2, v6, v0.t
+  vmxnor.mm v1, v13, v15
+  vdump v1, 1
+  vmsif.m v23, v12, v0.t
+  vdump v23, 1
+  vredmin.vs v17, v26, v28, v0.t
+  vand.vi v16, v20, -15, v0.t
+  vdump v16, 2
+  addi t1, s0, 280
+  vlseg4e64.v v16, (t1)
+  vdump v16, 1
+  vdump v17, 1
+  vdump v18, 1
+  vdump v19, 1
+  vdump v20, 1
+  vdump v21, 1
+  vdump v22, 1
+  vdump v23, 1
+  vadc.vxm v24, v20, a3, v0
+  addi t1, s0, 408
+  vlseg3e64.v v18, (t1)
+  vdump v18, 1
+  vdump v19, 1
+  vdump v20, 1
+  vdump v21, 1
+  vdump v22, 1
+  vdump v23, 1
+  vand.vv v8, v10, v16, v0.t
+  vdump v8, 2
+  csrwi vxrm, 1
+  vaadd.vv v16, v18, v8
+  vsat_read
+  vmadd.vx v30, a2, v18
+  vslide1up.vx v28, v30, a1, v0.t
+  vdump v28, 2
+  vsaddu.vv v6, v16, v12, v0.t
+  vsat_read
+  vaaddu.vv v28, v26, v20
+  vsat_read
+  vdump v28, 2
+  vminu.vv v14, v26, v30
+  vor.vv v10, v4, v20
+  vdump v10, 2
+  vadc.vxm v2, v4, a3, v0
+  vredmax.vs v8, v24, v9, v0.t
+  vnmsub.vv v28, v6, v18, v0.t
+  vdump v28, 2
+  vmv.x.s a5, v4
+  vmv.s.x v20, a3
   addi t1, s0, 408
   csrwi vstart, 1
-  vle32.v v8, (t1)
-  vdump v8, 1
+  vle64.v v8, (t1)
+  vdump v8, 2
   vdivu.vv v10, v10, v8, v0.t
   addi t1, s1, 920
-  vl8re32.v v24, (t1)
+  vl8re64.v v24, (t1)
   vdump v24, 8
-  vmulhu.vv v25, v23, v22, v0.t
-  vdump v25, 1
-  vwredsumu.vs v15, v29, v29
-  vsaddu.vx v28, v7, a2
-  vsat_read
-  vxor.vi v28, v27, 5, v0.t
-  vdump v28, 1
-  vsmul.vv v12, v17, v9, v0.t
-  vsat_read
-  vdump v12, 1
-  li a0, 14
-  vsetvli t0, a0, e16, m2, ta, ma
-  vasub.vx v6, v2, a4
-  vsat_read
-  vdump v6, 2
-  addi t1, s0, 600
-  addi t1, t1, 1024
-  li t2, -4
-  vlse16.v v4, (t1), t2
-  vdump v4, 2
-  vxor.vi v30, v6, 7, v0.t
-  vdump v30, 2
-  vsra.vx v28, v24, a3
-  vdump v28, 2
-  vaaddu.vv v18, v20, v16
-  vsat_read
-  vmv.x.s a5, v28
-  vmv.s.x v6, a4
-  vdiv.vx v8, v4, a3
-  csrwi vxrm, 2
-  vssrl.vx v10, v30, a1, v0.t
-  vsat_read
-  vwredsumu.vs v31, v28, v18, v0.t
-  vmsltu.vv v26, v30, v24, v0.t
-  vmadd.vv v8, v18, v16
-  vdump v8, 2
-  vmnand.mm v15, v3, v24
-  vdump v15, 1
-  vslide1down.vx v12, v8, a1
-  vdump v12, 2
-  vminu.vv v12, v16, v4
-  addi t1, s1, 400
-  vid.v v26
-  vsll.vi v26, v26, 1
-  vsoxei16.v v10, (t1), v26, v0.t
+  vmacc.vv v26, v22, v24, v0.t
+  vdump v26, 2
+  addi t1, s1, 440
+  vse64.v v30, (t1)
   readback_block s1
-  vmandn.mm v8, v18, v30
-  vredminu.vs v25, v6, v4, v0.t
-  vdump v25, 1
-  vnsra.wx v30, v4, a1
-  vsll.vx v28, v16, a1
-  vasubu.vv v2, v26, v6, v0.t
+  vmand.mm v11, v7, v28
+  vsaddu.vv v26, v20, v8
   vsat_read
-  vsrl.vv v24, v10, v10, v0.t
-  vwsub.wv v20, v24, v30
-  vdump v20, 4
+  li a0, 10
+  vsetvli t0, a0, e64, m4, tu, ma
+  vid.v v8
+  vdump v8, 4
+  vnmsub.vx v16, a3, v12, v0.t
+  vdump v16, 4
+  vredor.vs v12, v24, v11
+  vdump v12, 1
+  vslidedown.vi v12, v28, 28
+  vslide1up.vx v4, v20, a2, v0.t
+  vdump v4, 4
+  addi t1, s1, 736
+  vlseg2e64.v v4, (t1), v0.t
+  vdump v4, 1
+  vdump v5, 1
+  vdump v6, 1
+  vdump v7, 1
+  vdump v8, 1
+  vdump v9, 1
+  vdump v10, 1
+  vdump v11, 1
+  vnmsac.vx v28, a3, v24
+  vdump v28, 4
+  vminu.vx v20, v20, a1
+  vid.v v24, v0.t
+  vssub.vx v8, v4, a1, v0.t
+  vsat_read
+  vdump v8, 4
+  vmv.v.x v24, a1
+  vand.vi v12, v28, -11
+  vxor.vi v4, v20, 2, v0.t
+  vdump v4, 4
+  vssub.vx v4, v8, a1
+  vsat_read
+  vdump v4, 4
+  vcompress.vm v4, v16, v0
+  vsra.vv v24, v24, v8, v0.t
+  vmseq.vv v0, v4, v12
+  vdump v0, 1
+  vmadd.vv v12, v8, v28
+  vdump v12, 4
+  vmsle.vv v2, v24, v28
+  vdump v2, 1
+  li a0, 4
+  vsetvli t0, a0, e32, m2, tu, mu
+  vnsrl.wv v10, v28, v14
+  vdump v10, 2
+  vslidedown.vi v2, v26, 28, v0.t
+  vmsltu.vx v8, v28, a4, v0.t
+  vmaxu.vv v18, v28, v2, v0.t
+  vdump v18, 2
+  vremu.vx v26, v16, a4
+  vdump v26, 2
   vssra.vx v16, v18, a1, v0.t
   vsat_read
   vaaddu.vx v6, v16, a3, v0.t
   vsat_read
   vdump v6, 2
-  vsrl.vi v8, v12, 9
-  vmaxu.vv v22, v26, v4
-  addi t1, s0, 104
-  vle16.v v22, (t1)
-  vsll.vi v22, v20, 16
-  vslide1down.vx v6, v4, a4, v0.t
-  vdump v6, 2
-  li a0, 4
-  vsetvli t0, a0, e32, m1, tu, mu
-  li a0, 9
-  vsetvli t0, a0, e8, mf8, ta, mu
-  vfirst.m a5, v29
-  vsadd.vx v16, v2, a1
+  vand.vi v8, v12, -15, v0.t
+  vsll.vv v22, v26, v4, v0.t
+  vdump v22, 2
+  vxor.vv v16, v22, v18
+  li a0, 37
+  vsetvli t0, a0, e32, m4, tu, ma
+  vnsrl.wx v28, v8, a2, v0.t
+  vdump v28, 4
+  vmsbc.vvm v29, v24, v16, v0
+  addi t1, s0, 240
+  addi t1, t1, 1024
+  li t2, 4
+  vlse32.v v4, (t1), t2
+  vwsub.vv v16, v24, v4
+  vdump v16, 8
+  csrwi vxrm, 3
+  vssubu.vv v12, v24, v24, v0.t
   vsat_read
-  addi t1, s0, 160
-  vle8ff.v v3, (t1), v0.t
-  csrr a5, vl
-  vaadd.vx v18, v27, a1
+  vaadd.vx v20, v28, a1
+  vsat_read
+  vdump v20, 4
+  vrsub.vx v16, v4, a3
+  li a0, 2
+  vsetvli t0, a0, e16, mf4, ta, mu
+  vsmul.vx v18, v9, a3
   vsat_read
   vdump v18, 1
-  vminu.vx v15, v4, a3
-  vdump v15, 1
-  addi t1, s1, 568
-  vlseg8e8.v v24, (t1), v0.t
-  vdump v24, 1
+  vnmsac.vv v1, v14, v4, v0.t
+  vdump v1, 1
+  vdivu.vv v7, v14, v29, v0.t
+  vdump v7, 1
+  vxor.vv v25, v19, v29, v0.t
   vdump v25, 1
-  vdump v26, 1
-  vdump v27, 1
+  vadd.vv v4, v12, v22, v0.t
+  vdump v4, 1
+  vslide1down.vx v7, v6, a4
+  vadd.vi v22, v3, -14
+  vdump v22, 1
+  vslidedown.vi v16, v22, 17
+  vdump v16, 1
+  vmulhsu.vv v10, v16, v22, v0.t
+  vor.vx v28, v23, a4, v0.t
   vdump v28, 1
-  vdump v29, 1
-  vdump v30, 1
-  vdump v31, 1
-  vmulhsu.vv v11, v3, v15
-  vdump v11, 1
-  vmacc.vx v9, a4, v1
-  vdump v9, 1
-  vwmaccu.vv v26, v21, v4, v0.t
-  vnclipu.wv v24, v12, v5
-  vsat_read
-  li a0, 4
-  vsetvli t0, a0, e8, mf8, ta, mu
-  vsra.vi v2, v11, 28
-  vslide1up.vx v17, v9, a3, v0.t
-  addi t1, s0, 168
-  vle8ff.v v5, (t1), v0.t
-  csrr a5, vl
-  addi t1, s1, 840
-  addi t1, t1, 1024
-  li t2, 0
-  vlse8.v v4, (t1), t2, v0.t
-  vmsne.vv v22, v12, v9, v0.t
-  vmaxu.vv v12, v18, v17
+  addi t1, s1, 752
+  vl4re16.v v12, (t1)
+  vdump v12, 4
+  vmsltu.vv v7, v8, v13, v0.t
+  vnsra.wv v12, v6, v2, v0.t
   vdump v12, 1
-  vsll.vi v3, v14, 15, v0.t
-  vdump v3, 1
-  vssubu.vx v5, v27, a1
+  addi t1, s1, 888
+  vid.v v13
+  vsll.vi v13, v13, 1
+  vsoxei16.v v20, (t1), v13, v0.t
+  readback_block s1
+  addi t1, s0, 576
+  vid.v v1
+  vsll.vi v1, v1, 1
+  vluxei16.v v30, (t1), v1, v0.t
+  vdump v30, 1
+  vadd.vi v19, v14, 13
+  vdump v19, 1
+  vnsra.wi v24, v12, 7, v0.t
+  vredminu.vs v27, v30, v8
+  vdiv.vv v12, v4, v1, v0.t
+  vmulhsu.vx v20, v25, a2, v0.t
+  vdump v20, 1
+  addi t1, s1, 568
+  vse16.v v3, (t1)
+  readback_block s1
+  vxor.vv v19, v17, v5, v0.t
+  vmul.vx v14, v2, a2
+  vdump v14, 1
+  vnclipu.wv v5, v22, v28
   vsat_read
   vdump v5, 1
-  vmseq.vv v23, v1, v24, v0.t
-  vdump v23, 1
-  csrwi vxrm, 1
-  vssubu.vx v30, v23, a4, v0.t
-  vsat_read
-  vnmsac.vx v18, a4, v11
-  vnsra.wx v7, v10, a4
-  vdump v7, 1
-  vminu.vv v30, v13, v25
-  vmadd.vv v31, v6, v24, v0.t
-  vmin.vx v8, v30, a1
-  vdump v8, 1
-  vwaddu.vx v8, v10, a2
-  vdump v8, 2
-  vwmacc.vv v22, v28, v5, v0.t
-  vdump v22, 2
-  vrsub.vi v16, v3, 4
-  vdump v16, 1
-  li a0, 21
-  vsetvli t0, a0, e64, m4, tu, ma
-  vremu.vv v24, v16, v12, v0.t
-  vmnand.mm v31, v4, v5
-  vmul.vx v24, v24, a2
-  vdump v24, 4
-  li a0, 133
-  vsetvli t0, a0, e8, m4, ta, ma
-  viota.m v28, v15, v0.t
-  vwmaccu.vv v24, v4, v12
-  vmslt.vv v26, v4, v28, v0.t
-  addi t1, s0, 600
-  vse8.v v4, (t1)
-  readback_block s0
-  addi t1, s1, 624
-  vle8.v v20, (t1), v0.t
-  vwmaccsu.vv v16, v4, v28
-  vdump v16, 8
-  addi t1, s0, 696
-  vl4re8.v v28, (t1)
-  vdump v28, 4
-  vredand.vs v18, v12, v14, v0.t
-  vaadd.vv v20, v20, v4, v0.t
-  vsat_read
-  vdump v20, 4
-  vwadd.wv v8, v16, v20, v0.t
-  vadd.vv v16, v4, v16
-  vdump v16, 4
-  vand.vx v12, v12, a1
-  vdump v12, 4
-  vmacc.vv v16, v24, v24, v0.t
-  vdump v16, 4
-  vadd.vv v8, v12, v8
-  vdump v8, 4
-  vsll.vx v20, v16, a3
-  vdump v20, 4
-  vmadd.vx v16, a1, v16, v0.t
-  vdump v16, 4
-  vnclipu.wv v24, v8, v4, v0.t
-  vsat_read
-  vremu.vx v16, v4, a3
-  vredmin.vs v10, v28, v26
-  vdump v10, 1
-  vadd.vi v16, v28, 0
-  vrgather.vv v12, v16, v20, v0.t
-  vdump v12, 4
-  vmslt.vv v15, v28, v16
-  vdump v15, 1
-  vredxor.vs v17, v24, v8
-  vdump v17, 1
-  addi t1, s1, 568
-  vle8ff.v v28, (t1)
-  csrr a5, vl
-  vdump v28, 4
-  vmax.vx v28, v24, a2, v0.t
-  vdump v28, 4
-  vslidedown.vi v16, v12, 14, v0.t
-  addi t1, s1, 560
-  vse8.v v8, (t1), v0.t
-  readback_block s1
-  li a0, 8
-  vsetvli t0, a0, e16, mf2, ta, ma
-  addi t1, s0, 720
+  vmseq.vv v18, v3, v21
+  vdump v18, 1
+  vadc.vim v25, v21, 2, v0
+  vdump v25, 1
+  vrgather.vx v27, v11, a2, v0.t
+  vcompress.vm v4, v31, v0
+  vand.vi v30, v7, -3
+  vdump v30, 1
   vid.v v9
-  vsll.vi v9, v9, 1
-  vluxei16.v v5, (t1), v9
-  vssubu.vv v24, v9, v6, v0.t
-  vsat_read
-  vssub.vv v11, v27, v26, v0.t
-  vsat_read
-  vdump v11, 1
-  vsadd.vi v28, v10, -15, v0.t
-  vsat_read
-  vremu.vx v15, v13, a2, v0.t
-  addi t1, s1, 896
-  vid.v v11
-  vrsub.vi v11, v11, 15
-  vand.vi v11, v11, 15
-  vsll.vi v11, v11, 1
-  vloxei16.v v8, (t1), v11
-  vssra.vv v16, v28, v12
-  vsat_read
-  li a0, 5
-  vsetvli t0, a0, e16, m2, tu, ma
-  vmin.vx v8, v20, a3
-  vdump v8, 2
-  li a0, 8
-  vsetvli t0, a0, e32, m1, ta, mu
-  vnsra.wv v10, v4, v13
-  vmin.vx v1, v20, a1, v0.t
-  vmaxu.vx v5, v19, a2, v0.t
-  vxor.vi v22, v24, -3
-  vdump v22, 1
-  vnclip.wv v14, v26, v24, v0.t
-  vsat_read
-  vdump v14, 1
-  vsll.vv v12, v5, v4, v0.t
+  vmxnor.mm v12, v14, v22
   vdump v12, 1
-  vsmul.vv v2, v23, v20
+  vaaddu.vx v24, v28, a3, v0.t
   vsat_read
-  vdump v2, 1
-  vand.vx v29, v19, a4, v0.t
-  vdivu.vv v27, v8, v7
-  vwmaccsu.vx v10, a1, v26
-  vor.vi v11, v11, -7
-  vdump v11, 1
-  vor.vi v12, v1, -14, v0.t
-  vdump v12, 1
-  vnclip.wv v6, v26, v7
+  addi t1, s0, 216
+  vle16.v v14, (t1)
+  vsmul.vv v26, v30, v16
   vsat_read
-  vdump v6, 1
-  vrsub.vx v13, v3, a2, v0.t
+  vmacc.vx v19, a1, v22, v0.t
+  addi t1, s1, 1016
+  vle16ff.v v17, (t1), v0.t
+  csrr a5, vl
   addi t1, s1, 192
-  addi t1, t1, 1024
-  li t2, -4
-  vlse32.v v1, (t1), t2
-  vdump v1, 1
-  addi t1, s0, 592
-  vl2re32.v v4, (t1)
-  vdump v4, 2
-  li a0, 1
-  vsetvli t0, a0, e8, mf8, tu, ma
-  vslide1down.vx v14, v21, a1, v0.t
-  vdump v14, 1
-  vwredsum.vs v28, v5, v21
-  vmsgt.vx v19, v12, a4
-  vdump v19, 1
-  vmsne.vv v1, v3, v29
-  vdump v1, 1
-  vnclip.wv v20, v30, v12
+  vle16.v v6, (t1), v0.t
+  vnmsac.vv v12, v19, v28
+  vdump v12, 1
+  vwsubu.vx v24, v4, a1
+  vdump v24, 2
+  addi t1, s0, 928
+  vlseg3e16.v v4, (t1), v0.t
+  vdump v4, 1
+  vdump v5, 1
+  vdump v6, 1
+  vnsrl.wx v25, v6, a1, v0.t
+  vdump v25, 1
+  addi t1, s0, 112
+  vse16.v v28, (t1), v0.t
+  readback_block s0
+  vsadd.vv v14, v14, v18
   vsat_read
-  vdump v20, 1
-  vsll.vv v22, v7, v10
-  vdump v22, 1
-  vwsubu.vx v2, v1, a2, v0.t
+  vredor.vs v5, v10, v22
+  vdump v5, 1
+  vmul.vx v1, v30, a3, v0.t
+  vdump v1, 1
+  vmseq.vv v0, v11, v28
+  vdump v0, 1
+  addi t1, s1, 632
+  csrwi vstart, 2
+  vle16.v v23, (t1), v0.t
+  vid.v v17
+  vdump v17, 1
+  vssrl.vi v25, v10, 26
+  vsat_read
+  vdump v25, 1
+  vmsif.m v26, v8
+  vmsgtu.vx v5, v22, a1
+  vdump v5, 1
+  li a0, 11
+  vsetvli t0, a0, e64, m8, ta, ma
+  vasub.vv v24, v24, v16
+  vsat_read
+  li a0, 9
+  vsetvli t0, a0, e32, mf2, tu, mu
+  vnclip.wi v3, v28, 17
+  vsat_read
+  vdump v3, 1
+  vmax.vx v28, v31, a2, v0.t
+  vdump v28, 1
+  vmin.vx v20, v30, a3
+  li a0, 21
+  vsetvli t0, a0, e32, m2, ta, ma
+  vssra.vx v4, v6, a1, v0.t
+  vsat_read
+  vdump v4, 2
+  vwmaccu.vx v20, a3, v8, v0.t
+  vrgather.vv v22, v10, v26
+  vdump v22, 2
+  vrsub.vx v26, v26, a2, v0.t
+  vdump v26, 2
+  addi t1, s0, 872
+  vs4r.v v8, (t1)
+  readback_block s0
+  vmaxu.vv v2, v30, v18, v0.t
   vdump v2, 2
-  vsrl.vx v25, v19, a3
+  vssrl.vi v24, v12, 26
+  vsat_read
+  vssra.vi v18, v22, 28, v0.t
+  vsat_read
+  vdump v18, 2
+  vsll.vx v20, v12, a3, v0.t
+  li a0, 5
+  vsetvli t0, a0, e64, m2, tu, ma
+  li a0, 32
+  vsetvli t0, a0, e8, m1, tu, ma
+  vnmsub.vx v3, a2, v13, v0.t
+  vdump v3, 1
+  vmsleu.vv v3, v19, v17
+  vsaddu.vx v17, v25, a2
+  vsat_read
+  addi t1, s0, 536
+  addi t1, t1, 1024
+  li t2, -1
+  vlse8.v v1, (t1), t2
+  li a0, 6
+  vsetvli t0, a0, e16, m2, tu, mu
+  vmadd.vx v18, a4, v14
+  vand.vx v24, v24, a2
+  vdump v24, 2
+  vmax.vv v8, v20, v14
+  vslide1up.vx v12, v22, a1
+  vremu.vx v20, v16, zero, v0.t
+  vwmacc.vv v16, v12, v10
+  vdump v16, 4
+  addi t1, s1, 608
+  vle16ff.v v10, (t1), v0.t
+  csrr a5, vl
+  vdump v10, 2
+  li a0, 4
+  vsetvli t0, a0, e32, mf2, tu, mu
+  vslidedown.vi v3, v5, 3
+  vdump v3, 1
+  vdivu.vx v22, v8, a3, v0.t
+  vcompress.vm v8, v6, v0
+  vdump v8, 1
+  vrgather.vx v20, v29, a2
+  vdump v20, 1
+  vsra.vx v13, v3, a3
+  li a0, 16
+  vsetvli t0, a0, e16, m1, ta, mu
+  vwsub.vv v28, v23, v21, v0.t
+  vdump v28, 2
+  vsbc.vxm v5, v28, a2, v0
+  vdump v5, 1
+  vsaddu.vx v14, v28, a2
+  vsat_read
+  addi t1, s0, 728
+  vle16.v v26, (t1), v0.t
+  vsra.vi v30, v30, 29
+  vdump v30, 1
+  vmsif.m v11, v28
+  vdump v11, 1
+  vcpop.m a5, v29, v0.t
+  vmsgtu.vx v21, v23, a1
+  vdump v21, 1
+  vslide1down.vx v8, v10, a1, v0.t
+  vdump v8, 1
+  vmin.vx v11, v5, a3
+  vdump v11, 1
+  vsra.vx v25, v19, a1, v0.t
   vdump v25, 1
   vmulhsu.vx v11, v10, a2, v0.t
-  csrwi vxrm, 1
-  vaadd.vx v17, v14, a4, v0.t
-  vsat_read
-  vdump v17, 1
-  li a0, 11
-  vsetvli t0, a0, e32, m4, ta, mu
-  vrsub.vx v28, v28, a2, v0.t
-  addi t1, s0, 192
-  vid.v v12
-  vrsub.vi v12, v12, 15
-  vand.vi v12, v12, 15
-  vsll.vi v12, v12, 2
-  vid.v v12
-  vsll.vi v12, v12, 2
-  vsuxei32.v v16, (t1), v12, v0.t
-  readback_block s0
-  vssra.vv v20, v28, v8
-  vsat_read
-  vredmaxu.vs v18, v12, v21
-  vdump v18, 1
-  addi t1, s0, 352
-  vle32.v v20, (t1), v0.t
-  vwaddu.wv v24, v8, v12
-  vasubu.vx v24, v20, a2, v0.t
-  vsat_read
-  vminu.vx v8, v28, a4, v0.t
-  vdump v8, 4
-  addi t1, s1, 48
-  vle32ff.v v8, (t1)
-  csrr a5, vl
-  readback_block s1
-  addi t1, s1, 544
-  vle32ff.v v24, (t1), v0.t
-  csrr a5, vl
-  readback_block s1
-  vredmaxu.vs v29, v4, v3, v0.t
-  vrsub.vx v28, v20, a2, v0.t
-  vdump v28, 4
-  vmadd.vx v16, a4, v4, v0.t
+  vwsubu.vv v18, v14, v7
+  vdump v18, 2
+  addi t1, s1, 1016
+  vl4re16.v v4, (t1)
+  vdump v4, 4
+  vmax.vx v28, v26, a1
+  vdump v28, 1
+  vnmsac.vv v4, v8, v10
+  vmerge.vim v23, v19, 6, v0
+  vnsra.wv v3, v26, v14
+  li a0, 16
+  vsetvli t0, a0, e32, m2, tu, mu
+  addi t1, s1, 496
+  vle32.v v26, (t1), v0.t
+  vdump v26, 2
+  vwmulsu.vv v16, v2, v20
   vdump v16, 4
-  vslidedown.vi v16, v20, 25, v0.t
-  vdump v16, 4
-  vsra.vi v16, v24, 12, v0.t
-  vdump v16, 4
-  li a0, 21
-  vsetvli t0, a0, e64, m4, ta, ma
-  vredsum.vs v25, v24, v22, v0.t
-  vand.vx v16, v8, a1
-  addi t1, s0, 224
-  vl8re64.v v24, (t1)
-  vdump v24, 8
-  vnmsac.vv v12, v4, v20
-  vdump v12, 4
-  vredxor.vs v23, v16, v8, v0.t
-  vxor.vv v8, v4, v28, v0.t
-  vdump v8, 4
-  vcpop.m a5, v10, v0.t
-  li a0, 7
-  vsetvli t0, a0, e8, mf4, tu, mu
-  vmin.vx v29, v5, a3
-  vsra.vi v17, v18, 25, v0.t
-  vmacc.vx v22, a3, v30, v0.t
-  vdump v22, 1
-  addi t1, s1, 136
-  vse8.v v21, (t1)
-  readback_block s1
-  vnmsub.vx v1, a4, v6, v0.t
-  li a0, 6
-  vsetvli t0, a0, e8, mf2, ta, ma
-  vrem.vv v26, v17, v12, v0.t
-  vdump v26, 1
-  vmadd.vx v19, a3, v27
-  vdump v19, 1
-  viota.m v28, v13
-  vnclipu.wx v16, v18, a2
-  vsat_read
-  vdump v16, 1
-  addi t1, s0, 160
-  vs2r.v v24, (t1)
-  readback_block s0
-  li a0, 4
-  vsetvli t0, a0, e32, m1, ta, mu
-  vxor.vi v29, v7, 5, v0.t
-  vdump v29, 1
-  addi t1, s0, 824
-  csrwi vstart, 1
-  vle32.v v7, (t1)
-  vdump v7, 1
-  vwmacc.vv v24, v16, v18
-  vmacc.vv v11, v1, v27, v0.t
-  vdump v11, 1
-  vmsleu.vx v26, v17, a3, v0.t
-  addi t1, s1, 456
-  vlseg3e32.v v29, (t1)
-  vdump v29, 1
-  vdump v30, 1
-  vdump v31, 1
-  vasubu.vv v28, v14, v28, v0.t
-  vsat_read
-  vmacc.vx v17, a1, v15, v0.t
-  vmsleu.vv v1, v8, v9
-  addi t1, s1, 320
-  vl2re32.v v28, (t1)
-  vdump v28, 2
-  vasubu.vx v27, v30, a4, v0.t
-  vsat_read
-  vdump v27, 1
-  li a0, 37
-  vsetvli t0, a0, e16, m2, tu, mu
-  vminu.vx v4, v28, a3
-  vdump v4, 2
-  vmsltu.vv v20, v10, v22, v0.t
-  vmxnor.mm v26, v25, v11
-  vdump v26, 1
-  addi t1, s1, 72
-  vle16.v v2, (t1)
-  vdump v2, 2
-  vsrl.vi v10, v8, 11
-  vdump v10, 2
-  vmulhsu.vx v16, v26, a4, v0.t
+  vrgather.vv v16, v12, v2, v0.t
   vdump v16, 2
-  vsaddu.vi v22, v10, -11
-  vsat_read
-  vwmaccsu.vx v16, a3, v20
-  vminu.vv v22, v4, v16, v0.t
-  vmax.vx v2, v10, a4
+  vsrl.vx v2, v24, a4, v0.t
   vdump v2, 2
-  vnclip.wv v12, v16, v12
-  vsat_read
-  vaadd.vv v20, v30, v8, v0.t
+  vdivu.vx v26, v22, a4, v0.t
+  vrsub.vx v28, v30, a2, v0.t
+  addi t1, s1, 136
+  vid.v v30
+  vrsub.vi v30, v30, 15
+  vand.vi v30, v30, 15
+  vsll.vi v30, v30, 2
+  vsoxei32.v v14, (t1), v30, v0.t
+  readback_block s1
+  vmsbf.m v21, v10, v0.t
+  vwmul.vv v28, v2, v6
+  vdump v28, 4
+  addi t1, s0, 448
+  csrwi vstart, 2
+  vse32.v v22, (t1), v0.t
+  readback_block s0
+  addi t1, s0, 328
+  addi t1, t1, 1024
+  li t2, -12
+  vlse32.v v12, (t1), t2, v0.t
+  vdump v12, 2
+  vrsub.vi v30, v30, -10, v0.t
+  addi t1, s1, 816
+  vlseg4e32.v v8, (t1)
+  vdump v8, 1
+  vdump v9, 1
+  vdump v10, 1
+  vdump v11, 1
+  vdump v12, 1
+  vdump v13, 1
+  vdump v14, 1
+  vdump v15, 1
+  vaadd.vv v20, v2, v12, v0.t
   vsat_read
   vdump v20, 2
-  addi t1, s0, 280
-  vle16.v v16, (t1)
-  addi t1, s0, 368
-  vid.v v14
-  vsll.vi v14, v14, 1
-  vluxei16.v v2, (t1), v14
-  vsadd.vv v16, v20, v2, v0.t
-  vsat_read
-  vand.vi v6, v24, -7, v0.t
-  vdump v6, 2
-  vmslt.vx v0, v6, a2
-  vmandn.mm v11, v14, v27
-  vnclipu.wx v10, v12, a3
-  vsat_read
-  vdump v10, 2
-  vssrl.vi v18, v20, 5
-  vsat_read
-  vnclip.wi v30, v4, 6, v0.t
-  vsat_read
-  vdump v30, 2
-  addi t1, s0, 712
-  csrwi vstart, 3
-  vse16.v v8, (t1), v0.t
-  readback_block s0
-  vwmul.vv v8, v16, v26
-  vsmul.vv v14, v30, v28
-  vsat_read
+  vxor.vi v14, v24, -4
   vdump v14, 2
-  vmsbf.m v29, v31, v0.t
-  vdump v29, 1
-  vnmsac.vx v26, a1, v12, v0.t
-  vnmsac.vx v12, a2, v6, v0.t
-  vdump v12, 2
-  vsub.vx v10, v10, a4, v0.t
-  vmnor.mm v26, v11, v15
-  vdump v26, 1
+  li a0, 13
+  vsetvli t0, a0, e8, mf4, tu, ma
+  vssubu.vx v18, v9, a1, v0.t
+  vsat_read
+  li a0, 37
+  vsetvli t0, a0, e32, m4, tu, ma
+  li a0, 57
+  vsetvli t0, a0, e16, m4, tu, mu
+  vsrl.vi v20, v12, 23, v0.t
+  vmacc.vx v24, a3, v8, v0.t
+  vdump v24, 4
+  li a0, 37
+  vsetvli t0, a0, e64, m8, tu, mu
+  vmadd.vx v8, a4, v8, v0.t
+  li a0, 6
+  vsetvli t0, a0, e8, mf2, ta, ma
+  csrwi vxrm, 3
+  vasub.vx v26, v17, a2, v0.t
+  vsat_read
+  addi t1, s1, 168
+  vse8.v v31, (t1), v0.t
+  readback_block s1
+  li a0, 28
+  vsetvli t0, a0, e8, m2, tu, ma
+  vwmulsu.vx v24, v12, a1
+  vdump v24, 4
+  vmsof.m v15, v25, v0.t
+  vadd.vv v20, v10, v18
+  vremu.vv v22, v20, v10, v0.t
+  vdump v22, 2
+  addi t1, s0, 824
+  csrwi vstart, 1
+  vle8.v v8, (t1)
+  vdump v8, 2
+  vnclip.wv v18, v24, v16
+  vsat_read
+  vdump v18, 2
+  addi t1, s1, 264
+  vs8r.v v16, (t1)
+  readback_block s1
+  vnclipu.wi v30, v20, 13, v0.t
+  vsat_read
+  vmslt.vv v5, v18, v8
+  vmor.mm v21, v24, v30
+  vmacc.vx v18, a1, v16, v0.t
+  vmsleu.vv v1, v8, v10
+  addi t1, s1, 320
+  vl2re8.v v28, (t1)
+  vdump v28, 2
+  vasubu.vx v28, v30, a4, v0.t
+  vsat_read
+  vdump v28, 2
+  li a0, 37
+  vsetvli t0, a0, e16, m2, tu, mu
+  vnmsac.vv v4, v16, v28
+  vdump v4, 2
+  vmsltu.vv v20, v10, v22, v0.t
+  vslidedown.vi v28, v26, 31, v0.t
+  vdump v28, 2
+  li a0, 4
+  vsetvli t0, a0, e16, m2, tu, mu
+  vminu.vv v4, v10, v10, v0.t
+  li a0, 1
+  vsetvli t0, a0, e8, mf8, ta, mu
+  li a0, 5
+  vsetvli t0, a0, e32, m1, ta, mu
+  vslideup.vx v25, v28, a2
+  vmsbc.vx v1, v16, a1
+  vmax.vv v22, v4, v16
+  vsra.vx v2, v10, a4, v0.t
+  vasub.vx v17, v14, a2
+  vsat_read
+  vdump v17, 1
+  addi t1, s1, 680
+  vid.v v9
+  vsll.vi v9, v9, 2
+  vloxei32.v v7, (t1), v9, v0.t
+  vdump v7, 1
+  addi t1, s0, 280
+  vle32.v v15, (t1)
+  addi t1, s0, 288
+  vle32.v v31, (t1)
+  vdump v31, 1
+  li a0, 33
+  vsetvli t0, a0, e16, m8, ta, mu
+  addi t1, s0, 352
+  addi t1, t1, 1024
+  li t2, -4
+  vlse16.v v16, (t1), t2, v0.t
+  vdump v16, 8
+  vcpop.m a5, v13, v0.t
+  vsub.vx v8, v24, a2, v0.t
+  vdump v8, 8
+  vrgather.vx v24, v8, a2, v0.t
+  vdump v24, 8
+  vmsne.vx v1, v8, a4, v0.t
 
   # Every register at the end
   csrwi vstart, 0

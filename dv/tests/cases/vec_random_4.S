@@ -24,10 +24,10 @@ main:
   vload_operands
   li    s0, 0x00016000
   li    s1, 0x10008000
-  li    a1, 0x84c266f64d64e5cc
-  li    a2, 0x0000000000000003
-  li    a3, 0x1534749a06e95d3c
-  li    a4, 0xd7764fbe57962c4b
+  li    a1, 0x6b95052b804910b9
+  li    a2, 0x000000000000001d
+  li    a3, 0x421069b0fce1074f
+  li    a4, 0x1f905789cd8a833f
   li    t0, 256
   vsetvli t1, t0, e8, m8, tu, mu
   addi  t1, s0, 0
@@ -128,22 +128,25 @@ main:
   vse8.v v8, (t1)
   li a0, 7
   vsetvli t0, a0, e8, m2, ta, mu
-  vrsub.vx v2, v14, a1
-  vsadd.vv v26, v6, v28, v0.t
+  vmin.vx v2, v14, a3
+  vdump v2, 2
+  vmul.vx v4, v10, a3, v0.t
+  vdump v4, 2
+  csrwi vxrm, 2
+  vaadd.vx v22, v28, a2
   vsat_read
-  vnmsac.vv v10, v22, v10, v0.t
-  vnclipu.wv v12, v8, v20, v0.t
-  vsat_read
+  vdump v22, 2
+  vremu.vv v30, v28, v28, v0.t
   li a0, 14
   vsetvli t0, a0, e32, m4, ta, ma
-  vwmacc.vv v8, v20, v20, v0.t
+  vwmacc.vv v8, v20, v20
   vremu.vv v20, v24, v16
   vdump v20, 4
   li a0, 21
   vsetvli t0, a0, e64, m4, ta, ma
   vredxor.vs v21, v12, v18, v0.t
   vdump v21, 1
-  vor.vi v8, v12, -9, v0.t
+  vrsub.vi v8, v12, 5
   vsadd.vx v4, v4, a3
   vsat_read
   vdump v4, 4
@@ -152,107 +155,105 @@ main:
   li a0, 65
   vsetvli t0, a0, e8, m8, tu, ma
   vmsne.vx v24, v16, a4, v0.t
-  vadd.vv v8, v8, v8
-  vid.v v16
-  vdump v16, 8
-  vor.vi v24, v16, 14
-  vdump v24, 8
-  vasub.vx v8, v8, a2, v0.t
-  vsat_read
+  vsra.vv v8, v8, v8
   vdump v8, 8
-  vmin.vv v16, v8, v24, v0.t
-  vsll.vv v8, v16, v24, v0.t
-  vmsif.m v16, v26
-  vdump v16, 1
-  li a0, 2
-  vsetvli t0, a0, e64, m1, ta, ma
-  addi t1, s0, 800
-  vsseg5e64.v v3, (t1), v0.t
-  readback_block s0
-  vmadc.vx v31, v22, a1
-  vcompress.vm v20, v15, v0
-  vmacc.vv v1, v30, v7, v0.t
-  vdump v1, 1
-  addi t1, s1, 408
-  vid.v v6
-  vsll.vi v6, v6, 3
-  vluxei64.v v29, (t1), v6, v0.t
-  vrsub.vi v3, v2, 15, v0.t
-  vadd.vi v12, v3, 3, v0.t
-  vmaxu.vv v18, v15, v13, v0.t
-  vdump v18, 1
-  vsub.vv v31, v13, v4, v0.t
-  vsub.vx v28, v23, a2, v0.t
-  vmax.vv v4, v26, v18
-  vdump v4, 1
-  vxor.vx v16, v28, a1
-  vdump v16, 1
-  vssra.vv v18, v4, v16
+  vslide1down.vx v16, v8, a1, v0.t
+  vdump v16, 8
+  vasub.vx v16, v24, a4, v0.t
   vsat_read
-  vdump v18, 1
-  vsaddu.vi v8, v25, 4, v0.t
+  vdump v16, 8
+  vmin.vv v8, v24, v16, v0.t
+  vdump v8, 8
+  vmulhsu.vv v8, v24, v8, v0.t
+  vdump v8, 8
+  vadd.vi v16, v24, 15, v0.t
+  vdump v16, 8
+  vrsub.vx v24, v8, a3, v0.t
+  vaadd.vx v24, v24, a1, v0.t
   vsat_read
-  vmsltu.vv v17, v30, v28, v0.t
-  csrwi vxrm, 1
-  vasubu.vv v22, v11, v5, v0.t
+  vrgather.vv v24, v8, v8
+  vcompress.vm v24, v16, v0
+  vdump v24, 8
+  vand.vx v8, v8, a4
+  vmsgt.vx v27, v8, a1, v0.t
+  vdump v27, 1
+  vslide1up.vx v24, v8, a3
+  vdump v24, 8
+  addi t1, s0, 168
+  vl8re8.v v16, (t1)
+  vdump v16, 8
+  vnmsub.vx v16, a4, v16
+  vdump v16, 8
+  li a0, 14
+  vsetvli t0, a0, e16, m2, tu, mu
+  vmandn.mm v30, v27, v16
+  vdump v30, 1
+  vmaxu.vx v24, v6, a1, v0.t
+  vsra.vv v10, v4, v18, v0.t
+  vnclipu.wx v8, v20, a2
   vsat_read
-  vssra.vv v19, v26, v12, v0.t
+  vmsgt.vx v17, v12, a4, v0.t
+  vdump v17, 1
+  vnmsac.vv v20, v22, v12
+  vrgather.vx v6, v20, a2
+  vsadd.vv v20, v30, v4, v0.t
   vsat_read
-  li a0, 21
-  vsetvli t0, a0, e16, m1, ta, mu
-  vmseq.vv v0, v17, v26
-  vdump v0, 1
-  vmsne.vx v20, v16, a2
-  vrgather.vv v8, v24, v21, v0.t
-  vmacc.vv v16, v8, v23, v0.t
-  vnclip.wi v31, v16, 20, v0.t
-  vsat_read
-  vdump v31, 1
-  vmslt.vv v31, v9, v6, v0.t
-  vsll.vi v3, v15, 19
-  vwaddu.wv v22, v6, v31
-  vdump v22, 2
-  vxor.vi v2, v6, -15
-  vdump v2, 1
-  vsub.vv v2, v31, v11, v0.t
-  vdump v2, 1
-  vid.v v31
-  vmsof.m v3, v5, v0.t
-  vredxor.vs v5, v18, v17, v0.t
-  vdump v5, 1
-  vxor.vx v6, v6, a4, v0.t
-  vsaddu.vi v13, v2, -15, v0.t
-  vsat_read
-  vadd.vi v6, v4, -2
-  vwmaccus.vx v24, a4, v18, v0.t
-  addi t1, s0, 728
-  csrwi vstart, 2
-  vle16.v v4, (t1), v0.t
-  vxor.vi v21, v7, 14, v0.t
-  vsrl.vv v8, v29, v11
-  vnsrl.wx v3, v12, a2
   csrwi vxrm, 0
-  vaaddu.vv v20, v30, v5
+  vssra.vx v10, v30, a1
   vsat_read
-  viota.m v1, v29, v0.t
-  vnmsac.vx v8, a3, v29, v0.t
+  vdump v10, 2
+  vmerge.vim v4, v22, 14, v0
+  vmacc.vx v26, a4, v28
+  vrgather.vx v14, v10, a2, v0.t
+  vaaddu.vv v14, v28, v12, v0.t
+  vsat_read
+  vdump v14, 2
+  vnclipu.wx v18, v24, a4
+  vsat_read
+  vwmaccsu.vv v24, v20, v12
+  vwaddu.vv v20, v30, v4
+  vadd.vi v26, v20, -1, v0.t
+  vdump v26, 2
+  vadd.vv v2, v12, v4, v0.t
+  vmsif.m v21, v29
+  addi t1, s0, 312
+  vl8re16.v v8, (t1)
+  vdump v8, 8
+  vmulh.vv v10, v16, v18
+  vremu.vx v14, v18, a3
+  vdump v14, 2
+  vwaddu.vv v4, v14, v26
+  addi t1, s0, 376
+  vle16.v v8, (t1), v0.t
+  vcompress.vm v22, v30, v0
+  vdump v22, 2
+  vmulh.vv v18, v20, v8, v0.t
+  vdump v18, 2
+  vmsof.m v9, v14
+  vmnor.mm v10, v26, v29
+  vsll.vv v8, v30, v12
+  vdump v8, 2
+  vwmaccu.vv v12, v6, v4, v0.t
+  csrwi vxrm, 0
+  vaaddu.vv v20, v30, v6
+  vsat_read
+  viota.m v16, v29
+  vnmsac.vx v8, a3, v30, v0.t
   vsadd.vi v6, v14, 3, v0.t
   vsat_read
-  vslide1down.vx v11, v14, a1, v0.t
+  vslide1down.vx v12, v14, a4
   li a0, 53
   vsetvli t0, a0, e8, m4, ta, mu
   vrem.vv v20, v4, v4, v0.t
   vmandn.mm v20, v25, v11
   vmv.x.s a5, v12
   vmv.s.x v28, a1
-  vmin.vv v20, v8, v8
-  vdump v20, 4
-  vid.v v24
-  vadd.vi v28, v8, -5
-  vdump v28, 4
-  vmsne.vv v28, v24, v12
-  vdump v28, 1
-  vxor.vi v8, v24, 15
+  vxor.vv v20, v8, v8
+  vrsub.vi v12, v12, -5
+  vwredsumu.vs v25, v28, v9
+  vmsbf.m v6, v25
+  vdump v6, 1
+  vsra.vi v8, v24, 6, v0.t
   addi t1, s1, 736
   csrwi vstart, 2
   vle8.v v16, (t1), v0.t
@@ -276,39 +277,29 @@ main:
   vdump v24, 1
   vsaddu.vv v4, v24, v24
   vsat_read
-  vsra.vx v20, v12, a3, v0.t
+  vxor.vx v20, v12, a3, v0.t
   vdump v20, 4
   vsmul.vx v24, v28, a3, v0.t
   vsat_read
   vor.vv v8, v12, v20, v0.t
-  vminu.vv v24, v20, v8
-  vsra.vv v28, v12, v28
-  vmsltu.vv v13, v20, v8, v0.t
-  vdump v13, 1
-  vwmaccsu.vx v16, a1, v28
-  vdump v16, 8
-  vmseq.vx v3, v28, a3
+  vxor.vv v24, v20, v8
+  vmseq.vx v16, v4, a2
+  vremu.vv v4, v12, v16, v0.t
+  vnclip.wv v16, v8, v20, v0.t
+  vsat_read
+  vdump v16, 4
+  vwmulsu.vv v8, v24, v4
+  vredminu.vs v3, v4, v1, v0.t
   vdump v3, 1
-  vslidedown.vi v12, v8, 5
-  vmadc.vx v3, v20, a2
-  vnsrl.wv v4, v24, v4
-  vnsra.wi v12, v24, 4
-  vdump v12, 4
-  addi t1, s1, 312
-  vlseg2e8.v v20, (t1), v0.t
-  vdump v20, 1
-  vdump v21, 1
-  vdump v22, 1
-  vdump v23, 1
-  vdump v24, 1
-  vdump v25, 1
-  vdump v26, 1
-  vdump v27, 1
-  vnmsub.vx v20, a1, v16
-  vdump v20, 4
-  vmsltu.vx v24, v20, a3, v0.t
-  vdump v24, 1
-  vid.v v8, v0.t
+  vnsrl.wi v8, v16, 4
+  vdump v8, 4
+  vsrl.vx v4, v28, a3, v0.t
+  vdump v4, 4
+  vmsltu.vx v0, v20, a1
+  vnclipu.wv v12, v16, v28
+  vsat_read
+  vwsubu.vx v16, v28, a4
+  vxor.vx v8, v12, a4
   vremu.vv v28, v24, v8
   csrwi vxrm, 2
   vasub.vv v28, v8, v8
@@ -318,33 +309,33 @@ main:
   vsetvli t0, a0, e64, m4, ta, ma
   vasubu.vv v24, v16, v24, v0.t
   vsat_read
-  vminu.vx v4, v16, a4
+  vand.vx v4, v16, a1
   vid.v v16
   vdump v16, 4
   vssub.vx v28, v16, a1, v0.t
   vsat_read
   vdump v28, 4
-  vsub.vv v20, v8, v28, v0.t
+  vmaxu.vv v20, v8, v28
   vdump v20, 4
-  vmax.vx v16, v24, a4, v0.t
+  vand.vx v16, v24, a3, v0.t
   vaadd.vv v24, v4, v28, v0.t
   vsat_read
   vdump v24, 4
-  vslide1up.vx v24, v8, a4, v0.t
+  vslide1up.vx v24, v8, a3, v0.t
   vdump v24, 4
   vssub.vx v20, v28, a2, v0.t
   vsat_read
-  vor.vv v20, v28, v24
-  vxor.vi v12, v16, -4
+  vadd.vv v20, v28, v24, v0.t
+  vor.vi v12, v16, -7, v0.t
   vdump v12, 4
-  vsra.vi v20, v24, 8, v0.t
+  vand.vi v20, v24, 15, v0.t
   vredsum.vs v20, v12, v17, v0.t
   vdump v20, 1
-  vcpop.m a5, v29, v0.t
+  vfirst.m a5, v29
   vmv.v.v v12, v20
-  vsll.vx v28, v12, a2, v0.t
-  vslide1down.vx v20, v4, a2, v0.t
-  vadd.vv v20, v8, v8
+  vmaxu.vx v28, v12, a1
+  vor.vi v4, v24, 14
+  vmin.vv v20, v8, v8
   vnmsac.vv v4, v16, v20, v0.t
   vslidedown.vi v28, v12, 16, v0.t
   vdump v28, 4
@@ -353,27 +344,30 @@ main:
   vdump v24, 4
   vnmsac.vv v16, v16, v24
   vredmaxu.vs v15, v28, v23, v0.t
-  vsra.vi v8, v4, 30, v0.t
+  vsra.vi v8, v4, 28, v0.t
   vdump v8, 4
   vmsle.vv v13, v8, v28
   addi t1, s1, 384
   vse64.v v28, (t1)
   readback_block s1
   vslide1up.vx v28, v16, a2
-  vadd.vx v24, v4, a1, v0.t
-  vmsbf.m v26, v9
-  vmsleu.vv v0, v12, v24
-  vredmin.vs v29, v20, v24
-  vmax.vv v8, v8, v28
-  vnmsac.vv v20, v20, v16
-  vmsgt.vx v15, v16, a3
-  vdump v15, 1
-  vsll.vx v24, v12, a4, v0.t
-  vdump v24, 4
-  vaaddu.vv v20, v4, v20, v0.t
+  vsub.vx v24, v4, a4
+  vmsif.m v4, v9
+  vrem.vv v12, v4, v4
+  vmsltu.vx v31, v24, a2, v0.t
+  vdump v31, 1
+  vsll.vi v8, v8, 8, v0.t
+  addi t1, s1, 152
+  csrwi vstart, 2
+  vse64.v v28, (t1), v0.t
+  readback_block s1
+  vremu.vx v8, v4, zero, v0.t
+  vxor.vi v12, v12, -16
+  vdump v12, 4
+  csrwi vxrm, 2
+  vasub.vv v8, v24, v16
   vsat_read
-  vmul.vv v16, v16, v8
-  vdump v16, 4
+  vdump v8, 4
   vmadd.vv v16, v24, v24, v0.t
   vdump v16, 4
   vnmsub.vv v24, v24, v4
@@ -387,7 +381,7 @@ main:
   vdump v17, 1
   vdump v18, 1
   vdump v19, 1
-  vslide1down.vx v20, v16, a3, v0.t
+  vslide1down.vx v20, v16, a4, v0.t
   vdump v20, 4
   vmsltu.vv v0, v16, v28
   vredmin.vs v17, v16, v12
@@ -400,61 +394,52 @@ main:
   vdump v24, 4
   vssubu.vx v4, v20, a1
   vsat_read
-  vsra.vx v28, v20, a1, v0.t
-  vdump v28, 4
-  vsrl.vv v24, v16, v20, v0.t
-  vdivu.vv v12, v12, v24
-  vdump v12, 4
-  vrgather.vv v20, v24, v16, v0.t
-  vasub.vx v12, v28, a2
+  vand.vx v28, v20, a4
+  vasub.vx v16, v20, a3, v0.t
   vsat_read
+  vxor.vi v24, v20, 8
+  vdump v24, 4
+  vmax.vx v20, v12, a3, v0.t
+  vdump v20, 4
+  vnmsac.vx v12, a4, v20, v0.t
   vdump v12, 4
-  vasub.vx v4, v12, a2, v0.t
+  vasubu.vx v8, v20, a3, v0.t
   vsat_read
-  vdump v4, 4
-  vssubu.vx v12, v28, a4
-  vsat_read
-  vdump v12, 4
-  vmaxu.vv v16, v20, v8
-  vdump v16, 4
+  li a0, 133
+  vsetvli t0, a0, e8, m4, ta, mu
+  vmand.mm v19, v6, v3
+  vdump v19, 1
   vsadd.vv v12, v24, v8, v0.t
   vsat_read
   vdump v12, 4
-  vredmin.vs v12, v24, v3
-  vsra.vi v16, v20, 11
-  vssubu.vx v28, v28, a4
-  vsat_read
-  vmadd.vv v16, v24, v8
-  vdump v16, 4
-  li a0, 69
-  vsetvli t0, a0, e8, m2, ta, ma
-  li a0, 2
-  vsetvli t0, a0, e8, mf2, tu, ma
-  vsrl.vv v10, v24, v27
-  vnsrl.wv v29, v22, v11
-  vdump v29, 1
-  vremu.vv v29, v6, v2, v0.t
-  vdump v29, 1
-  vmaxu.vx v29, v4, a3, v0.t
-  vdump v29, 1
-  vxor.vv v15, v22, v9, v0.t
-  vdump v15, 1
-  vrem.vx v20, v2, a1, v0.t
-  vdump v20, 1
-  vnclip.wx v30, v18, a1
-  vsat_read
-  vdump v30, 1
-  vrem.vx v28, v20, a3
-  vmulh.vx v14, v28, a4, v0.t
-  vmsne.vx v4, v19, a4
-  vssub.vv v4, v8, v31
-  vsat_read
-  vdump v4, 1
-  vdiv.vv v25, v23, v9
-  vdump v25, 1
+  vredand.vs v12, v24, v3, v0.t
+  vnsra.wi v16, v24, 26
+  vmv.v.i v28, -2
+  vwadd.wv v24, v8, v20, v0.t
+  vrsub.vi v24, v8, -14, v0.t
+  vdump v24, 4
+  vid.v v4, v0.t
+  vnmsac.vv v8, v4, v20
+  vmsltu.vv v10, v28, v4
+  vdump v10, 1
+  vdivu.vv v16, v8, v24, v0.t
+  vid.v v4
+  vwmulu.vx v16, v4, a4, v0.t
+  vmax.vx v16, v16, a1, v0.t
+  vrgather.vv v8, v20, v20, v0.t
+  vdump v8, 4
+  vsll.vi v8, v16, 6, v0.t
+  vredmax.vs v23, v12, v8
+  vdump v23, 1
+  vsra.vi v24, v24, 9
+  vdump v24, 4
+  vminu.vv v8, v20, v20
+  vdump v8, 4
+  vrsub.vx v24, v12, a1
+  vdump v24, 4
   vmadc.vxm v7, v28, a4, v0
-  vremu.vv v24, v12, v7, v0.t
-  vdump v24, 1
+  vremu.vv v24, v12, v8, v0.t
+  vdump v24, 4
   vmsltu.vv v11, v28, v16, v0.t
   vdump v11, 1
   li a0, 4
@@ -481,16 +466,20 @@ main:
   readback_block s0
   vredsum.vs v9, v28, v19, v0.t
   vdump v9, 1
-  vwmaccus.vx v18, a3, v27, v0.t
+  vwmaccsu.vx v18, a4, v27, v0.t
   vdump v18, 2
-  vadd.vi v13, v24, -8
+  vand.vi v13, v24, -15
   vnclip.wv v30, v12, v5, v0.t
   vsat_read
   vmulhu.vv v8, v13, v3
-  vsra.vi v9, v20, 11
-  vsub.vx v4, v17, a2
-  vwadd.vx v24, v28, a4
-  vmsgt.vx v18, v14, a1, v0.t
+  vand.vi v9, v20, -10, v0.t
+  vsrl.vx v4, v17, a2
+  vdump v4, 1
+  vssubu.vv v4, v23, v26, v0.t
+  vsat_read
+  vdump v4, 1
+  vnclip.wv v16, v10, v8
+  vsat_read
   li a0, 133
   vsetvli t0, a0, e8, m4, tu, mu
   addi t1, s1, 288
@@ -501,14 +490,15 @@ main:
   vs2r.v v24, (t1)
   readback_block s1
   vmadd.vx v4, a3, v16, v0.t
-  vadd.vv v16, v28, v24, v0.t
+  vmax.vv v16, v28, v24
   vnsra.wi v20, v24, 26
   addi t1, s1, 800
   csrwi vstart, 3
   vle8.v v12, (t1), v0.t
   vslide1up.vx v12, v4, a3, v0.t
   vdump v12, 4
-  vwadd.wv v8, v24, v20, v0.t
+  vwsub.wv v8, v24, v20
+  vdump v8, 8
   vid.v v20
   vdump v20, 4
   addi t1, s0, 1008
@@ -544,15 +534,15 @@ main:
   vloxei8.v v4, (t1), v20, v0.t
   vrem.vv v16, v24, v4
   vmadd.vv v8, v28, v8, v0.t
-  vwadd.wv v16, v24, v24
-  vdump v16, 8
-  vand.vi v16, v8, -10, v0.t
-  vsmul.vx v12, v20, a3, v0.t
-  vsat_read
-  vdump v12, 4
-  vsmul.vv v20, v24, v4, v0.t
-  vsat_read
-  vdump v20, 4
+  vwsubu.wv v16, v8, v24
+  addi t1, s0, 760
+  addi t1, t1, 1024
+  li t2, -1
+  vsse8.v v28, (t1), t2
+  readback_block s0
+  vfirst.m a5, v10, v0.t
+  vmslt.vx v0, v4, a4
+  vdump v0, 1
   li a0, 2
   vsetvli t0, a0, e16, mf2, tu, mu
   vdiv.vx v6, v19, a4
@@ -564,50 +554,48 @@ main:
   csrwi vstart, 3
   vse16.v v3, (t1)
   readback_block s1
-  vwredsumu.vs v9, v16, v14, v0.t
+  vwredsumu.vs v9, v16, v30, v0.t
   vdump v9, 1
   vasubu.vx v4, v19, a1
   vsat_read
   vdump v4, 1
-  vwadd.wv v16, v6, v6, v0.t
+  vwadd.wv v16, v18, v5
   vdump v16, 2
   addi t1, s0, 264
-  vle16.v v25, (t1), v0.t
+  addi t1, t1, 1024
+  li t2, 2
+  vlse16.v v28, (t1), t2, v0.t
   csrwi vxrm, 2
   vssra.vi v17, v15, 2, v0.t
   vsat_read
   vmslt.vx v12, v22, a3
   vdump v12, 1
-  vsll.vi v26, v23, 0
+  vadd.vi v26, v23, -1, v0.t
   vsext.vf2 v15, v11
-  vsll.vi v30, v6, 26
+  vsrl.vi v30, v6, 0, v0.t
   vmacc.vv v12, v5, v18, v0.t
   vdump v12, 1
-  vsll.vv v26, v8, v25
+  vadd.vv v26, v8, v25
   vdump v26, 1
-  addi t1, s0, 472
-  vse16.v v9, (t1), v0.t
-  readback_block s0
-  vsra.vv v26, v25, v3
-  vdump v26, 1
-  vmv.v.i v23, 10
-  vaaddu.vv v6, v17, v10, v0.t
-  vsat_read
-  vdump v6, 1
-  vor.vi v15, v15, -13, v0.t
-  vdump v15, 1
-  vremu.vx v31, v7, a2, v0.t
-  vdump v31, 1
-  vdiv.vv v4, v27, v20, v0.t
-  vdump v4, 1
-  vasub.vx v12, v16, a4, v0.t
-  vsat_read
+  vmsne.vv v5, v1, v10
+  vmax.vv v24, v27, v2, v0.t
+  vmsleu.vv v24, v14, v15, v0.t
+  vdump v24, 1
+  vremu.vv v24, v2, v27
+  vwmacc.vv v20, v2, v8, v0.t
+  vdump v20, 2
+  vmulhsu.vv v12, v22, v12, v0.t
   vdump v12, 1
-  vand.vv v3, v11, v2, v0.t
+  vsub.vx v20, v17, a2, v0.t
+  vdump v20, 1
+  vasub.vx v16, v30, a4, v0.t
+  vsat_read
+  vdump v16, 1
+  vmax.vv v3, v11, v2, v0.t
   vdump v3, 1
   vmseq.vx v16, v24, a2, v0.t
   vdump v16, 1
-  vslidedown.vi v2, v9, 7
+  vslidedown.vi v2, v9, 0
   vnclip.wi v9, v4, 14
   vsat_read
   vdump v9, 1
@@ -624,67 +612,67 @@ main:
   vnclip.wi v2, v4, 19, v0.t
   vsat_read
   vmsltu.vv v24, v26, v1, v0.t
-  vmax.vx v24, v20, a2
-  vmul.vx v18, v2, a4
-  vsmul.vv v24, v2, v1
-  vsat_read
+  vsll.vx v24, v20, a2, v0.t
+  addi t1, s0, 872
+  vse16.v v30, (t1)
+  readback_block s0
+  vmsne.vx v0, v13, a1
   vmsltu.vx v0, v15, a4
   vdump v0, 1
-  viota.m v1, v23
-  vdump v1, 1
-  vredor.vs v30, v17, v11
-  vdump v30, 1
+  viota.m v18, v23
+  li a0, 3
+  vsetvli t0, a0, e32, m4, ta, ma
+  vadd.vx v8, v16, a3, v0.t
   csrwi vxrm, 0
-  vsmul.vv v1, v18, v9
+  vsadd.vi v28, v8, -8
   vsat_read
-  vdump v1, 1
-  vmand.mm v1, v24, v17
-  vsadd.vv v30, v11, v6, v0.t
+  vsadd.vv v12, v8, v24, v0.t
   vsat_read
-  vrem.vx v3, v6, a2, v0.t
-  vdump v3, 1
-  vsub.vv v26, v10, v23
-  vdump v26, 1
-  vsrl.vi v21, v4, 4, v0.t
-  vsll.vx v9, v8, a1, v0.t
-  vdump v9, 1
-  addi t1, s0, 792
-  vl2re16.v v24, (t1)
-  vdump v24, 2
-  li a0, 9
-  vsetvli t0, a0, e32, mf2, tu, mu
-  vmulh.vx v1, v19, a1, v0.t
-  vmulhsu.vx v10, v29, a4, v0.t
-  csrwi vxrm, 2
-  vsadd.vi v16, v12, 11
-  vsat_read
-  vwsubu.wv v30, v12, v22, v0.t
-  vsbc.vvm v3, v10, v5, v0
-  vdump v3, 1
-  vredsum.vs v2, v23, v22
-  vmseq.vx v13, v22, a2
-  vsrl.vi v8, v26, 27
-  vdump v8, 1
-  vsra.vx v23, v4, a3
+  vrem.vx v4, v8, a2, v0.t
+  vdump v4, 4
+  vsrl.vv v28, v12, v24
+  vsrl.vi v28, v4, 4
+  vmor.mm v23, v13, v23
   vdump v23, 1
-  vdiv.vx v29, v29, a2
-  vdump v29, 1
-  vand.vv v18, v13, v4
+  addi t1, s0, 576
+  vle32ff.v v12, (t1)
+  csrr a5, vl
+  li a0, 9
+  vsetvli t0, a0, e64, m1, ta, mu
+  li a0, 69
+  vsetvli t0, a0, e32, m8, tu, mu
+  vmsltu.vv v1, v8, v16
+  vnmsub.vv v16, v16, v16, v0.t
+  vdump v16, 8
+  addi t1, s0, 888
+  vle32.v v8, (t1)
+  vmax.vx v24, v24, a4, v0.t
+  vsbc.vvm v24, v16, v8, v0
+  vdump v24, 8
+  vredsum.vs v2, v24, v22
+  vmseq.vx v15, v24, a2
+  vmin.vx v8, v8, a1, v0.t
+  vdump v8, 8
+  vadd.vi v8, v8, -15, v0.t
+  vdump v8, 8
+  li a0, 4
+  vsetvli t0, a0, e16, mf4, ta, mu
+  vminu.vv v18, v13, v4, v0.t
   vdump v18, 1
-  vslide1down.vx v22, v12, a2
+  vslide1down.vx v22, v12, a1
   vdump v22, 1
   addi t1, s0, 88
-  vl4re32.v v24, (t1)
+  vl4re16.v v24, (t1)
   vdump v24, 4
   vmul.vv v30, v23, v11, v0.t
-  vminu.vx v30, v18, a3
+  vmax.vx v30, v18, a1
   vdump v30, 1
   li a0, 1
   vsetvli t0, a0, e16, mf2, ta, ma
   vaadd.vv v15, v24, v28, v0.t
   vsat_read
   vrgather.vx v16, v5, a2, v0.t
-  vslide1up.vx v11, v17, a2, v0.t
+  vslide1up.vx v11, v17, a3
   vdump v11, 1
   addi t1, s1, 288
   vse16.v v14, (t1), v0.t
@@ -705,21 +693,20 @@ main:
   vsat_read
   vdump v8, 8
   vmulhsu.vx v16, v24, a4
-  vadd.vi v24, v24, -9
+  vrsub.vi v24, v24, -10
   vdump v24, 8
   addi t1, s1, 800
   csrwi vstart, 2
   vle16.v v8, (t1), v0.t
   vdump v8, 8
-  vsra.vv v16, v16, v16, v0.t
-  addi t1, s1, 992
-  vle16ff.v v24, (t1), v0.t
-  csrr a5, vl
-  vsrl.vv v16, v24, v8
-  vdump v16, 8
+  vsll.vv v16, v16, v16, v0.t
+  li a0, 28
+  vsetvli t0, a0, e16, m8, ta, ma
+  vmandn.mm v18, v30, v6
+  vdump v18, 1
   li a0, 133
   vsetvli t0, a0, e8, m4, tu, ma
-  vadd.vi v16, v4, 5
+  vsll.vi v16, v4, 12
   addi t1, s0, 384
   addi t1, t1, 1024
   li t2, -1
@@ -742,70 +729,81 @@ main:
   vsat_read
   vmv.x.s a5, v24
   vmv.s.x v4, a1
-  vadd.vx v8, v16, a1, v0.t
-  vrgather.vv v16, v12, v24
-  vmsle.vx v13, v4, a4, v0.t
-  vdump v13, 1
+  vrsub.vx v8, v16, a1
+  vdump v8, 4
+  vand.vi v12, v12, 11, v0.t
+  vxor.vx v12, v16, a4, v0.t
+  vdump v12, 4
   vmulhsu.vv v28, v12, v16, v0.t
   vnmsub.vx v8, a4, v8, v0.t
   vdump v8, 4
   vmslt.vx v21, v16, a2
-  vsra.vv v16, v4, v8, v0.t
-  vdump v16, 4
-  vnmsac.vx v24, a4, v4
-  vdump v24, 4
-  vsrl.vi v12, v12, 15
-  vdiv.vx v16, v28, a3, v0.t
-  vdump v16, 4
-  vnsra.wi v12, v16, 27, v0.t
-  vor.vi v16, v16, 13, v0.t
+  vor.vv v16, v4, v8, v0.t
+  li a0, 2
+  vsetvli t0, a0, e16, mf4, tu, ma
+  vasub.vx v1, v10, a2
+  vsat_read
+  vdiv.vx v13, v26, a3, v0.t
+  vdump v13, 1
+  vnsrl.wv v30, v12, v10, v0.t
+  vsra.vi v16, v30, 31
   addi t1, s0, 192
-  vle8ff.v v8, (t1)
+  vle16ff.v v5, (t1)
   csrr a5, vl
   readback_block s0
   addi t1, s1, 432
   vs1r.v v1, (t1)
   readback_block s1
-  viota.m v20, v18
-  vwredsumu.vs v23, v24, v26
-  vnclipu.wv v28, v16, v12
+  viota.m v24, v18, v0.t
+  vdump v24, 1
+  vmul.vv v16, v21, v23
+  vnclipu.wx v16, v26, a1, v0.t
   vsat_read
-  vdump v28, 4
-  vnclip.wi v8, v16, 27
+  vdump v16, 1
+  vmsgtu.vx v15, v27, a1, v0.t
+  vsrl.vx v22, v9, a2, v0.t
+  vdump v22, 1
+  vsaddu.vi v4, v26, -3
   vsat_read
-  vmaxu.vx v24, v12, a2, v0.t
-  vmacc.vv v28, v4, v28
-  vdump v28, 4
-  vremu.vx v24, v8, zero, v0.t
-  vredxor.vs v19, v28, v18
-  vdivu.vv v12, v20, v20
-  vdump v12, 4
-  csrwi vxrm, 2
-  vsmul.vx v20, v20, a3, v0.t
+  vdump v4, 1
+  vmacc.vx v6, a4, v7
+  vmv.v.x v29, a1
+  vdump v29, 1
+  vnsra.wx v3, v20, a3
+  vaaddu.vv v24, v9, v13
   vsat_read
-  li a0, 4
-  vsetvli t0, a0, e16, mf4, tu, mu
-  vmsne.vx v18, v8, a1, v0.t
-  vdump v18, 1
-  vredor.vs v10, v26, v11
-  vwredsum.vs v3, v5, v11
-  vasubu.vv v19, v15, v9
+  li a0, 9
+  vsetvli t0, a0, e16, mf4, ta, ma
+  addi t1, s0, 8
+  addi t1, t1, 1024
+  li t2, 6
+  vlse16.v v3, (t1), t2, v0.t
+  vdump v3, 1
+  vmsltu.vx v0, v31, a1
+  vdump v0, 1
+  vssra.vx v1, v4, a4, v0.t
   vsat_read
+  vmulhu.vx v12, v18, a1
+  vnmsac.vv v21, v24, v4, v0.t
+  vzext.vf2 v19, v9, v0.t
   vdump v19, 1
-  vmsleu.vx v15, v6, a4
-  vredmin.vs v29, v31, v31, v0.t
-  vcpop.m a5, v9
-  vnmsac.vv v23, v19, v9
-  vdump v23, 1
-  vxor.vv v11, v23, v18
-  vmsltu.vv v2, v24, v9
-  vmsne.vv v21, v3, v29, v0.t
-  vmulhsu.vv v7, v20, v25, v0.t
-  vwmaccsu.vv v20, v31, v29
-  vdump v20, 2
-  vremu.vv v12, v26, v6
-  vmax.vv v8, v8, v27
-  vwsubu.wv v12, v4, v23
+  vdiv.vv v11, v3, v6
+  vslide1up.vx v2, v29, a1, v0.t
+  vdump v2, 1
+  vnclipu.wv v28, v26, v6
+  vsat_read
+  addi t1, s1, 512
+  addi t1, t1, 1024
+  li t2, 4
+  vlse16.v v11, (t1), t2
+  addi t1, s0, 872
+  csrwi vstart, 1
+  vle16.v v6, (t1)
+  vdump v6, 1
+  vremu.vv v4, v16, v21
+  vdump v4, 1
+  vwmulsu.vx v26, v3, a2
+  vwaddu.wv v12, v26, v3, v0.t
   vdump v12, 2
   vsmul.vx v15, v24, a4, v0.t
   vsat_read
@@ -815,7 +813,7 @@ main:
   vsaddu.vi v13, v27, -12
   vsat_read
   vdump v13, 1
-  vmaxu.vv v28, v12, v16
+  vminu.vv v28, v12, v16, v0.t
   vsbc.vvm v17, v31, v27, v0
   vdump v17, 1
   vmulhsu.vv v6, v24, v2
@@ -823,7 +821,7 @@ main:
   vsaddu.vx v6, v1, a3
   vsat_read
   vslideup.vx v10, v18, a2, v0.t
-  vwredsum.vs v19, v17, v26, v0.t
+  vwredsum.vs v19, v17, v31, v0.t
   vdump v19, 1
   vmacc.vv v27, v20, v6
   vdump v27, 1
@@ -832,51 +830,50 @@ main:
   vssubu.vv v8, v8, v16
   vsat_read
   vdump v8, 4
-  vsrl.vv v20, v20, v28, v0.t
-  vmsleu.vv v29, v4, v8
-  addi t1, s0, 864
-  addi t1, t1, 1024
-  li t2, 4
-  vlse32.v v28, (t1), t2, v0.t
-  vid.v v28
-  vdump v28, 4
-  addi t1, s1, 640
-  vle32ff.v v8, (t1)
-  csrr a5, vl
-  readback_block s1
-  addi t1, s0, 360
-  vse32.v v4, (t1), v0.t
-  readback_block s0
-  vwmacc.vv v8, v16, v4, v0.t
-  vmsltu.vv v0, v4, v12
-  vssrl.vi v4, v4, 20, v0.t
+  vadd.vv v20, v20, v28, v0.t
+  vsll.vi v24, v20, 14
+  vnsra.wi v24, v16, 28, v0.t
+  vnsra.wv v8, v24, v8, v0.t
+  vdump v8, 4
+  vsmul.vv v20, v28, v4
   vsat_read
-  vwmaccsu.vx v8, a1, v16
+  vsra.vv v8, v12, v16
+  vdump v8, 4
+  vnmsac.vx v4, a3, v4
+  vdump v4, 4
+  vxor.vi v8, v12, -15, v0.t
+  vwsub.wv v24, v8, v16, v0.t
+  vdump v24, 8
+  li a0, 163
+  vsetvli t0, a0, e8, m8, tu, mu
+  csrwi vxrm, 3
+  vssra.vx v24, v16, a3, v0.t
+  vsat_read
+  vdump v24, 8
+  vsrl.vi v24, v16, 12
+  vdump v24, 8
+  vrem.vx v8, v8, a1
+  vxor.vv v8, v16, v8, v0.t
+  csrwi vxrm, 2
+  vaaddu.vx v8, v8, a2
+  vsat_read
   vdump v8, 8
-  vslidedown.vi v24, v12, 28, v0.t
-  vdump v24, 4
-  vslide1up.vx v20, v16, a2, v0.t
-  vsll.vx v20, v24, a2
-  vdump v20, 4
-  vmul.vx v8, v16, a1, v0.t
-  vdump v8, 4
-  vsrl.vv v16, v28, v4, v0.t
-  vxor.vi v8, v4, -16, v0.t
-  vnsrl.wi v16, v8, 15
-  vwsubu.vv v16, v4, v28, v0.t
-  vdump v16, 8
-  vmv.v.v v24, v20
+  li a0, 4
+  vsetvli t0, a0, e16, mf4, ta, mu
+  vwmaccus.vx v4, a4, v19, v0.t
+  vdump v4, 2
+  vmv.v.v v17, v19
   csrwi vxrm, 1
-  vsadd.vi v28, v20, 11
+  vsadd.vi v28, v17, 11
   vsat_read
-  vdump v28, 4
+  vdump v28, 1
   addi t1, s0, 208
-  vle32ff.v v8, (t1), v0.t
+  vle16ff.v v7, (t1), v0.t
   csrr a5, vl
-  vdump v8, 4
+  vdump v7, 1
   li a0, 64
   vsetvli t0, a0, e32, m8, ta, ma
-  vrsub.vi v16, v8, 2
+  vxor.vi v16, v8, -11
   vdump v16, 8
   li a0, 21
   vsetvli t0, a0, e64, m4, ta, mu
@@ -889,70 +886,68 @@ main:
   vsaddu.vv v8, v8, v28, v0.t
   vsat_read
   vmseq.vv v0, v20, v8
-  vxor.vv v8, v24, v28, v0.t
+  vor.vv v8, v24, v28, v0.t
+  vmadd.vx v24, a1, v28
+  vmin.vx v8, v28, a4, v0.t
   vdump v8, 4
-  vxor.vx v24, v28, a1
-  vsll.vx v8, v28, a3
-  vsub.vx v28, v28, a4
-  addi t1, s0, 896
-  vle64.v v28, (t1)
-  vdump v28, 4
-  vadd.vv v8, v12, v8
-  vdump v8, 4
-  vsub.vx v16, v20, a1
-  vdump v16, 4
-  vand.vv v20, v4, v16, v0.t
-  vdump v20, 4
-  vssubu.vv v16, v16, v8, v0.t
+  addi t1, s1, 120
+  csrwi vstart, 1
+  vse64.v v4, (t1)
+  readback_block s1
+  vssub.vx v24, v20, a3
   vsat_read
-  vdump v16, 4
-  vrgather.vv v20, v4, v28, v0.t
-  vmadc.vv v1, v28, v16
-  vsrl.vi v24, v20, 21
   vdump v24, 4
-  vnmsac.vv v20, v16, v28, v0.t
-  vdump v20, 4
-  csrwi vxrm, 2
-  vasubu.vx v4, v12, a3, v0.t
+  vor.vv v4, v16, v16
+  vssub.vv v4, v4, v8, v0.t
   vsat_read
-  vor.vi v16, v28, 1
-  vdiv.vv v24, v12, v16
-  csrwi vxrm, 2
-  vssra.vv v4, v24, v28, v0.t
-  vsat_read
-  csrwi vxrm, 1
-  vsadd.vv v16, v8, v8, v0.t
-  vsat_read
-  vmin.vx v16, v28, a1, v0.t
-  addi t1, s0, 456
-  vle64.v v8, (t1), v0.t
+  li a0, 30
+  vsetvli t0, a0, e16, m4, ta, mu
+  addi t1, s1, 208
+  csrwi vstart, 2
+  vse16.v v4, (t1), v0.t
+  readback_block s1
+  vrem.vv v24, v12, v28
+  vdump v24, 4
+  vwmaccu.vx v24, a4, v20, v0.t
+  vmadd.vv v28, v24, v8, v0.t
+  vand.vx v16, v24, a1
+  vid.v v24, v0.t
+  vnsrl.wi v24, v16, 15, v0.t
+  vmseq.vx v25, v12, a3
+  vdump v25, 1
+  vrgather.vv v4, v20, v8
+  li a0, 69
+  vsetvli t0, a0, e16, m4, tu, mu
+  vminu.vv v8, v28, v28, v0.t
   vdump v8, 4
-  vmsltu.vx v18, v12, a1, v0.t
-  vdump v18, 1
+  vwmulu.vx v24, v16, a3, v0.t
+  vdump v24, 8
+  vmulhsu.vv v16, v24, v24, v0.t
+  vdump v16, 4
+  vdiv.vv v16, v4, v24
+  vdump v16, 4
   vremu.vx v8, v24, a4, v0.t
   vdump v8, 4
   addi t1, s0, 80
-  vle64ff.v v4, (t1)
+  vle16ff.v v4, (t1)
   csrr a5, vl
   vmseq.vv v0, v16, v24
-  csrwi vxrm, 1
-  vssubu.vx v4, v24, a2
-  vsat_read
-  vdump v4, 4
+  vnsrl.wv v20, v8, v16
+  vdump v20, 4
   addi t1, s0, 480
-  vle64ff.v v12, (t1), v0.t
+  vle16ff.v v12, (t1), v0.t
   csrr a5, vl
   readback_block s0
   addi t1, s1, 1016
   csrwi vstart, 2
-  vse64.v v4, (t1), v0.t
+  vse16.v v4, (t1), v0.t
   readback_block s1
   vmerge.vim v28, v24, -15, v0
   vdump v28, 4
   li a0, 2
   vsetvli t0, a0, e8, mf2, ta, ma
   vmulh.vx v10, v6, a4
-  vslidedown.vi v21, v22, 29, v0.t
+  vslidedown.vi v21, v22, 19, v0.t
   vdump v21, 1
   li a0, 9
   vsetvli t0, a0, e8, mf8, tu, mu
@@ -975,7 +970,7 @@ main:
   vrem.vv v8, v6, v11, v0.t
   vdump v8, 1
   vredor.vs v11, v21, v29, v0.t
-  vwmulu.vx v10, v15, a1, v0.t
+  vwmulu.vv v10, v15, v13
   vdump v10, 2
   addi t1, s1, 688
   vs1r.v v4, (t1)
@@ -984,108 +979,108 @@ main:
   vsat_read
   li a0, 13
   vsetvli t0, a0, e16, m8, ta, mu
-  vsrl.vx v24, v8, a2
-  vdump v24, 8
-  vslide1down.vx v24, v8, a4
-  vslidedown.vi v24, v8, 28, v0.t
-  vdump v24, 8
-  vredmin.vs v24, v8, v13
-  vmsle.vx v9, v24, a1, v0.t
-  vdump v9, 1
-  vsaddu.vv v16, v24, v16
+  vadd.vx v24, v8, a2
+  vssrl.vx v16, v16, a2
   vsat_read
-  vsmul.vx v16, v24, a1, v0.t
+  vdump v16, 8
+  vaadd.vv v8, v16, v16
   vsat_read
-  vmv.v.v v8, v16
-  addi t1, s0, 376
-  vid.v v16
-  vrsub.vi v16, v16, 15
-  vand.vi v16, v16, 15
-  vsll.vi v16, v16, 1
-  vid.v v16
-  vsll.vi v16, v16, 1
-  vsuxei16.v v8, (t1), v16
-  readback_block s0
-  vand.vv v8, v8, v24
-  li a0, 13
-  vsetvli t0, a0, e8, m2, tu, mu
-  vmsle.vx v19, v26, a2
-  vdump v19, 1
-  vmsgtu.vx v0, v10, a4
-  vdump v0, 1
-  vssubu.vx v2, v16, a3
+  vmsgtu.vx v3, v24, a3
+  csrwi vxrm, 3
+  vaaddu.vx v24, v24, a1, v0.t
   vsat_read
-  vdump v2, 2
-  vnmsac.vv v12, v20, v14
-  vdump v12, 2
-  vrem.vx v10, v20, a3, v0.t
-  vdump v10, 2
-  vnmsub.vv v28, v6, v18, v0.t
-  vsaddu.vi v18, v2, 0
+  vsll.vi v16, v24, 6
+  vdump v16, 8
+  vsrl.vx v16, v16, a2, v0.t
+  vdump v16, 8
+  vmv.v.v v16, v24
+  vdump v16, 8
+  csrwi vxrm, 0
+  vsmul.vv v8, v8, v16
   vsat_read
-  vdump v18, 2
-  vwadd.wv v24, v20, v10
-  vdump v24, 4
-  addi t1, s1, 1000
+  vmulh.vx v8, v24, a2
+  vdump v8, 8
+  vmseq.vx v11, v24, a4
+  vmor.mm v20, v11, v5
+  vdump v20, 1
+  vsrl.vi v24, v8, 6, v0.t
+  addi t1, s1, 824
   addi t1, t1, 1024
-  li t2, 2
-  vsse8.v v4, (t1), t2
+  li t2, -2
+  vsse16.v v24, (t1), t2
   readback_block s1
-  vredmin.vs v27, v2, v30, v0.t
-  vnclipu.wx v16, v4, a1
+  vssra.vx v8, v16, a1
   vsat_read
-  vmacc.vv v28, v28, v18, v0.t
-  viota.m v14, v5, v0.t
-  vssrl.vi v24, v6, 10
+  vdump v8, 8
+  vdiv.vx v16, v24, a4, v0.t
+  vdump v16, 8
+  vsadd.vx v24, v8, a3, v0.t
   vsat_read
-  vdump v24, 2
-  vnsra.wx v2, v24, a3, v0.t
-  vwmulsu.vx v24, v2, a4, v0.t
-  vmseq.vv v19, v6, v12, v0.t
-  vid.v v2
-  vdump v2, 2
-  li a0, 3
-  vsetvli t0, a0, e16, mf4, tu, mu
-  vwsub.vx v2, v20, a2, v0.t
-  vnclipu.wi v12, v20, 23
+  vdump v24, 8
+  vor.vi v8, v24, 0, v0.t
+  vmin.vv v16, v24, v8
+  vdump v16, 8
+  vmseq.vx v1, v8, a3
+  vdump v1, 1
+  vmacc.vx v8, a1, v8, v0.t
+  vmax.vv v8, v24, v16
+  viota.m v16, v5, v0.t
+  vssrl.vi v24, v8, 10
   vsat_read
-  vdump v12, 1
-  vwsubu.vx v18, v9, a1
-  vdump v18, 2
-  vrgather.vx v9, v13, a2
+  vdump v24, 8
+  vsmul.vx v24, v8, a3
+  vsat_read
+  vdump v24, 8
+  li a0, 32
+  vsetvli t0, a0, e64, m8, ta, mu
+  vxor.vi v24, v24, 13
+  li a0, 8
+  vsetvli t0, a0, e32, m1, tu, ma
+  vredand.vs v18, v18, v6
+  vmulhsu.vv v27, v26, v1
+  vwmaccus.vx v14, a1, v25, v0.t
+  vmslt.vv v0, v29, v9
+  vdump v0, 1
+  vdivu.vv v8, v31, v12, v0.t
+  vdump v8, 1
+  vwredsum.vs v7, v20, v26, v0.t
+  vdump v7, 1
+  addi t1, s1, 384
+  vle32ff.v v4, (t1), v0.t
+  csrr a5, vl
+  vdump v4, 1
+  vmadd.vx v1, a4, v24
+  vdump v1, 1
+  vmslt.vx v9, v30, a4, v0.t
+  vsll.vv v6, v29, v29, v0.t
+  vid.v v9, v0.t
   vdump v9, 1
-  vrgather.vv v14, v25, v3, v0.t
-  vdump v14, 1
-  vwadd.vv v30, v7, v14
-  li a0, 9
-  vsetvli t0, a0, e64, m1, ta, ma
-  li a0, 2
-  vsetvli t0, a0, e32, m1, tu, mu
-  vwmul.vx v30, v29, a1
-  vredand.vs v3, v10, v5, v0.t
-  vwsubu.vv v18, v17, v7
-  csrwi vxrm, 2
-  vssubu.vv v31, v9, v25
-  vsat_read
-  vdump v31, 1
-  vasubu.vx v27, v31, a2
-  vsat_read
+  vsub.vx v16, v29, a2, v0.t
+  vdump v16, 1
+  addi t1, s0, 808
+  addi t1, t1, 1024
+  li t2, -12
+  vlse32.v v9, (t1), t2, v0.t
+  vand.vi v8, v31, -4
+  vmadd.vv v31, v13, v21
   vmadd.vv v12, v5, v21, v0.t
   vdump v12, 1
   vnclip.wi v9, v28, 23, v0.t
   vsat_read
-  vwmulsu.vv v26, v19, v14
+  vwmulsu.vx v26, v19, a1, v0.t
   vdump v26, 2
   vnmsub.vx v27, a4, v19, v0.t
-  vadd.vv v13, v14, v22
+  vmin.vv v13, v14, v22
   vdump v13, 1
   addi t1, s0, 8
   vse32.v v23, (t1), v0.t
   readback_block s0
-  vmsif.m v30, v13
-  vslide1up.vx v28, v10, a2
-  vdump v28, 1
-  vwaddu.vx v18, v5, a1
+  vmsbf.m v7, v13, v0.t
+  vdiv.vx v4, v22, a1, v0.t
+  vdump v4, 1
+  csrwi vxrm, 0
+  vaaddu.vv v5, v15, v11
+  vsat_read
   vredmax.vs v21, v16, v19, v0.t
   vdump v21, 1
   vrem.vv v11, v25, v16, v0.t
@@ -1104,17 +1099,17 @@ main:
   vmadd.vv v16, v16, v24
   vdump v16, 8
   vmsne.vv v7, v16, v24, v0.t
-  vsra.vx v8, v16, a3
+  vsll.vx v8, v16, a2, v0.t
   vsadd.vv v16, v16, v24
   vsat_read
   vmslt.vv v15, v24, v16, v0.t
   vdump v15, 1
-  vcpop.m a5, v27, v0.t
+  vfirst.m a5, v27
   vredor.vs v13, v24, v22
-  vadd.vv v16, v16, v8, v0.t
-  vsll.vv v16, v16, v8, v0.t
+  vmax.vv v16, v16, v8
+  vmax.vv v16, v16, v8, v0.t
   vdump v16, 8
-  vsra.vi v8, v24, 12, v0.t
+  vor.vi v24, v24, 2, v0.t
   vmsltu.vx v14, v16, a2, v0.t
   vdump v14, 1
   vmxnor.mm v23, v29, v10
@@ -1123,7 +1118,7 @@ main:
   li a0, 32
   vsetvli t0, a0, e32, m4, ta, ma
   vrgather.vv v4, v20, v20, v0.t
-  vsub.vv v12, v16, v8
+  vmin.vv v12, v16, v8
   vdump v12, 4
   vrgather.vx v24, v16, a2
   vsext.vf2 v16, v20
@@ -1131,23 +1126,23 @@ main:
   vmsltu.vx v25, v20, a3, v0.t
   li a0, 23
   vsetvli t0, a0, e8, m2, tu, mu
-  vsub.vv v16, v2, v6, v0.t
+  vor.vv v16, v2, v6
   vdump v16, 2
-  vwmacc.vx v16, a4, v6
+  vwmaccus.vx v16, a1, v6
   vdump v16, 4
   addi t1, s0, 64
   vle8ff.v v30, (t1), v0.t
   csrr a5, vl
   vmsbc.vv v15, v28, v2
   vdump v15, 1
-  vwaddu.vx v20, v14, a1, v0.t
+  vwaddu.vx v20, v14, a3
   addi t1, s0, 32
   vle8.v v30, (t1), v0.t
   vdump v30, 2
   vaaddu.vv v12, v6, v24
   vsat_read
   vdump v12, 2
-  vor.vi v16, v16, 6
+  vsll.vi v16, v16, 5
   vdump v16, 2
   vmadd.vx v10, a3, v8
   vdump v10, 2
@@ -1167,23 +1162,23 @@ main:
   vdump v24, 2
   vmand.mm v23, v29, v1
   vdump v23, 1
-  vxor.vi v10, v30, 5, v0.t
+  vsll.vi v10, v30, 19, v0.t
   vdump v10, 2
-  vwredsumu.vs v7, v30, v15
+  vwredsumu.vs v7, v30, v26
   vmulhsu.vv v6, v24, v14
   vdump v6, 2
   csrwi vxrm, 1
   vsadd.vx v28, v30, a3, v0.t
   vsat_read
   vdump v28, 2
-  vsra.vi v4, v28, 29
+  vsra.vi v4, v28, 10, v0.t
   vmsne.vv v5, v8, v10
   vnsrl.wx v30, v16, a1
   vssra.vx v8, v12, a3, v0.t
   vsat_read
   vdump v8, 2
   vmadd.vv v4, v20, v6
-  vxor.vi v2, v20, -2
+  vor.vi v2, v20, -9, v0.t
   li a0, 16
   vsetvli t0, a0, e32, m2, tu, ma
   addi t1, s0, 552
@@ -1192,7 +1187,7 @@ main:
   vssubu.vv v30, v24, v4, v0.t
   vsat_read
   vdump v30, 2
-  vsrl.vx v28, v30, a3
+  vxor.vx v28, v30, a2, v0.t
   vdump v28, 2
   vsaddu.vi v10, v14, 13, v0.t
   vsat_read
@@ -1201,15 +1196,15 @@ main:
   vnclip.wv v8, v16, v14
   vsat_read
   vslideup.vx v22, v30, a2
-  vwsub.vv v4, v24, v8, v0.t
+  vwadd.vx v4, v24, a3, v0.t
   vssra.vx v10, v4, a3
   vsat_read
   vdump v10, 2
   vcompress.vm v24, v22, v0
   vssub.vv v26, v6, v22, v0.t
   vsat_read
-  vor.vv v26, v30, v12
-  vwsub.vv v4, v8, v14, v0.t
+  vmin.vv v26, v30, v12, v0.t
+  vwaddu.vx v4, v8, a4, v0.t
   vdump v4, 4
   vdivu.vx v18, v22, a1
   addi t1, s1, 272
@@ -1223,9 +1218,9 @@ main:
   vssubu.vv v30, v31, v18
   vsat_read
   vslide1down.vx v16, v25, a2
-  vor.vx v23, v21, a4
+  vand.vx v23, v21, a1, v0.t
   vdump v23, 1
-  vsub.vv v18, v4, v3
+  vminu.vv v18, v4, v3
   vdump v18, 1
   addi t1, s1, 168
   vid.v v23
@@ -1246,51 +1241,51 @@ main:
   vsll.vi v24, v24, 3
   vluxei64.v v4, (t1), v24
   vdump v4, 1
-  vadd.vv v13, v17, v30, v0.t
-  vsra.vi v3, v6, 23
+  vmaxu.vv v13, v17, v30
+  vsll.vi v3, v6, 7, v0.t
   vdump v3, 1
-  vmin.vv v26, v22, v11
-  vmsne.vv v22, v8, v26
-  csrwi vxrm, 2
-  vssubu.vx v13, v28, a1
-  vsat_read
-  vdump v13, 1
-  addi t1, s0, 488
-  vid.v v3
-  vrsub.vi v3, v3, 15
-  vand.vi v3, v3, 15
-  vsll.vi v3, v3, 3
-  vloxei64.v v13, (t1), v3, v0.t
-  vdump v13, 1
-  addi t1, s1, 32
-  vl4re64.v v12, (t1)
-  vdump v12, 4
-  vand.vv v14, v2, v21
-  vdump v14, 1
-  vremu.vx v6, v30, a4, v0.t
-  vid.v v13, v0.t
-  vdump v13, 1
-  vnmsub.vx v30, a4, v25
-  vsll.vi v12, v31, 19, v0.t
-  vdump v12, 1
-  addi t1, s1, 64
-  vle64ff.v v5, (t1)
-  csrr a5, vl
+  vxor.vv v26, v22, v11
+  vmacc.vx v18, a4, v20
+  vdump v18, 1
+  vmin.vx v7, v17, a4
+  vdump v7, 1
+  addi t1, s0, 496
+  vse64.v v10, (t1)
+  readback_block s0
+  vsll.vx v17, v3, a4
+  vdump v17, 1
+  addi t1, s1, 192
+  vse64.v v16, (t1), v0.t
   readback_block s1
-  vmaxu.vv v24, v23, v10
-  addi t1, s1, 416
-  vse64.v v25, (t1)
-  readback_block s1
-  vxor.vi v16, v30, 2
-  csrwi vxrm, 2
-  vsaddu.vv v11, v22, v31, v0.t
+  vor.vi v8, v13, 2
+  vxor.vx v9, v12, a2, v0.t
+  vdump v9, 1
+  vrgather.vv v11, v26, v8, v0.t
+  vmadd.vx v20, a1, v24
+  vdump v20, 1
+  vaadd.vx v4, v19, a2, v0.t
   vsat_read
-  vdump v11, 1
-  vmsne.vv v24, v1, v27
-  vdump v24, 1
-  vor.vi v10, v17, -7
-  vdump v10, 1
-  vand.vi v12, v5, 7, v0.t
+  csrwi vxrm, 0
+  vaaddu.vv v23, v13, v8, v0.t
+  vsat_read
+  vdump v23, 1
+  li a0, 52
+  vsetvli t0, a0, e32, m8, ta, mu
+  vxor.vi v8, v16, -15, v0.t
+  vsadd.vi v16, v24, 3
+  vsat_read
+  vasub.vv v24, v8, v24
+  vsat_read
+  vsrl.vv v16, v16, v24
+  vmv.v.x v16, a2
+  vdump v16, 8
+  vxor.vx v24, v8, a1, v0.t
+  vdump v24, 8
+  vsadd.vv v16, v16, v16, v0.t
+  vsat_read
+  vid.v v24
+  vdump v24, 8
+  vmin.vv v24, v24, v24, v0.t
 
   # Every register at the end
   csrwi vstart, 0

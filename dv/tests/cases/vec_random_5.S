@@ -24,10 +24,10 @@ main:
   vload_operands
   li    s0, 0x00016000
   li    s1, 0x10008000
-  li    a1, 0xbdd4c696be0872f0
-  li    a2, 0x0000000000000020
-  li    a3, 0x9c0c30d4b3ec5312
-  li    a4, 0x98593189330ada43
+  li    a1, 0xe150e2f0a2c213f2
+  li    a2, 0x0000000000000011
+  li    a3, 0x60f224c7ff712f3f
+  li    a4, 0x6a8651ff670f5310
   li    t0, 256
   vsetvli t1, t0, e8, m8, tu, mu
   addi  t1, s0, 0
@@ -130,7 +130,7 @@ main:
   vsetvli t0, a0, e64, m2, ta, mu
   vmxor.mm v29, v6, v4
   vdump v29, 1
-  vand.vv v8, v2, v24, v0.t
+  vmaxu.vv v8, v2, v24, v0.t
   vdump v8, 2
   addi t1, s1, 904
   vse64.v v6, (t1)
@@ -141,7 +141,7 @@ main:
   vdump v24, 2
   vadc.vvm v16, v8, v30, v0
   vdump v16, 2
-  vadd.vi v10, v28, 5
+  vsll.vi v10, v28, 4
   vdump v10, 2
   addi t1, s1, 960
   vs2r.v v2, (t1)
@@ -156,58 +156,59 @@ main:
   readback_block s0
   vsadd.vx v30, v24, a3
   vsat_read
-  viota.m v6, v23
-  vdump v6, 2
-  vmsgt.vx v2, v30, a4, v0.t
-  vdump v2, 1
-  vmadc.vvm v13, v22, v2, v0
-  addi t1, s0, 120
-  vle16ff.v v6, (t1), v0.t
-  csrr a5, vl
-  readback_block s0
-  vssubu.vx v16, v30, a4, v0.t
-  vsat_read
-  vdump v16, 2
+  viota.m v26, v23
+  vdump v26, 2
+  vmerge.vxm v14, v18, a2, v0
+  vdump v14, 2
+  vwmaccu.vv v4, v2, v26, v0.t
+  vmadc.vvm v4, v22, v30, v0
+  vdump v4, 1
+  vwmaccus.vx v8, a3, v20, v0.t
+  vdump v8, 4
   vsadd.vi v14, v30, -5, v0.t
   vsat_read
   vnmsac.vv v16, v18, v10, v0.t
   vrgather.vv v10, v26, v14, v0.t
   vdump v10, 2
   vid.v v14
-  vsrl.vx v18, v26, a3, v0.t
-  vdump v18, 2
-  vnclipu.wx v30, v24, a3, v0.t
-  vsat_read
-  vnmsac.vx v28, a2, v24
-  vdump v28, 2
-  vsadd.vi v28, v16, 10
+  vor.vx v18, v26, a3, v0.t
+  vmnor.mm v26, v12, v12
+  addi t1, s1, 920
+  addi t1, t1, 1024
+  li t2, -2
+  vlse16.v v30, (t1), t2, v0.t
+  vnclip.wx v12, v8, a1
   vsat_read
   li a0, 27
   vsetvli t0, a0, e32, m4, tu, mu
-  vmin.vv v16, v20, v24
-  vminu.vv v16, v8, v8
+  vsrl.vv v16, v20, v24
   vdump v16, 4
-  vmadd.vv v8, v4, v20, v0.t
-  vadd.vx v8, v8, a3, v0.t
-  addi t1, s0, 616
-  vl1re32.v v10, (t1)
+  vwredsumu.vs v8, v16, v4, v0.t
+  vwmulu.vx v24, v4, a2, v0.t
+  vdump v24, 8
+  li a0, 3
+  vsetvli t0, a0, e8, mf8, ta, mu
+  vrgather.vv v12, v18, v2
+  vdump v12, 1
+  vnsra.wx v10, v20, a4, v0.t
   vdump v10, 1
-  vnclipu.wv v28, v16, v12, v0.t
-  vsat_read
-  vdump v28, 4
-  vminu.vv v16, v20, v16
-  vdump v16, 4
-  li a0, 4
-  vsetvli t0, a0, e8, mf8, tu, ma
-  vmxor.mm v29, v19, v13
-  vdump v29, 1
-  vwmaccu.vx v24, a3, v13, v0.t
-  vdump v24, 2
-  vasub.vv v11, v31, v10, v0.t
-  vsat_read
+  vmsle.vv v7, v19, v16
+  vdump v7, 1
+  vsll.vi v19, v30, 24
+  vdump v19, 1
+  vid.v v18, v0.t
+  vdump v18, 1
+  addi t1, s0, 616
+  vlseg5e8.v v9, (t1), v0.t
+  vdump v9, 1
+  vdump v10, 1
   vdump v11, 1
-  vmandn.mm v31, v15, v8
-  vor.vv v18, v18, v9
+  vdump v12, 1
+  vdump v13, 1
+  vor.vx v31, v10, a1
+  vdump v31, 1
+  vmandn.mm v15, v8, v10
+  vadd.vv v18, v18, v9, v0.t
   vdump v18, 1
   vremu.vv v5, v24, v10, v0.t
   addi t1, s0, 688
@@ -222,36 +223,31 @@ main:
   vmv.s.x v21, a4
   vdump v21, 1
   vrgather.vv v7, v24, v30, v0.t
-  vsll.vx v27, v1, a3, v0.t
-  vmax.vx v16, v23, a2, v0.t
-  addi t1, s0, 168
-  vid.v v27
-  vrsub.vi v27, v27, 15
-  vand.vi v27, v27, 15
-  vsll.vi v27, v27, 0
-  vsoxei8.v v24, (t1), v27, v0.t
-  readback_block s0
-  vredand.vs v13, v3, v23
-  vdump v13, 1
-  viota.m v11, v4, v0.t
-  vdump v11, 1
-  vmsleu.vv v0, v14, v27
-  vdump v0, 1
-  vssra.vi v3, v9, 25
+  vsrl.vx v27, v1, a4, v0.t
+  vxor.vx v16, v23, a2, v0.t
+  vdump v16, 1
+  vnsra.wx v5, v2, a1
+  vdump v5, 1
+  vwmulsu.vv v4, v15, v25
+  addi t1, s0, 896
+  addi t1, t1, 1024
+  li t2, -2
+  vlse8.v v23, (t1), t2
+  csrwi vxrm, 0
+  vssub.vx v6, v3, a1, v0.t
   vsat_read
-  vdump v3, 1
-  vmax.vx v22, v20, a3
-  vdump v22, 1
-  vssrl.vi v19, v21, 14, v0.t
+  vdump v6, 1
+  vmsltu.vv v31, v24, v13
+  vwmaccsu.vv v12, v14, v23
+  vnsra.wx v18, v30, a1, v0.t
+  vremu.vv v5, v26, v8, v0.t
+  vdump v5, 1
+  vslideup.vx v11, v21, a2
+  vnclip.wx v8, v16, a3
   vsat_read
-  vdump v19, 1
-  vmulhu.vx v27, v25, a3, v0.t
-  vnmsac.vv v23, v21, v1
-  vdump v23, 1
-  vor.vx v20, v15, a4, v0.t
-  vdump v20, 1
-  vnsrl.wv v26, v18, v13
-  vdump v26, 1
+  vasubu.vv v28, v5, v31
+  vsat_read
+  vdump v28, 1
   li a0, 3
   vsetvli t0, a0, e32, m2, ta, mu
   vremu.vx v30, v20, a4
@@ -259,19 +255,21 @@ main:
   vsat_read
   vssubu.vv v4, v2, v2, v0.t
   vsat_read
-  vwsubu.vx v28, v12, a4, v0.t
+  vwmul.vx v28, v12, a3, v0.t
   vdump v28, 4
-  vmax.vv v6, v22, v6, v0.t
-  vwadd.vx v20, v10, a2
+  vand.vv v6, v22, v6, v0.t
+  vwmulsu.vv v20, v10, v4
   vdump v20, 4
-  vadd.vx v30, v26, a1, v0.t
-  vdump v30, 2
-  li a0, 5
-  vsetvli t0, a0, e8, mf2, tu, mu
-  vsrl.vv v23, v1, v19
-  li a0, 6
-  vsetvli t0, a0, e16, m2, ta, ma
-  vminu.vv v24, v16, v6
+  vwmulu.vv v4, v16, v30
+  vdump v4, 4
+  addi t1, s0, 488
+  vs2r.v v2, (t1)
+  readback_block s0
+  vmulh.vx v2, v20, a3, v0.t
+  vdump v2, 2
+  csrwi vxrm, 1
+  vasub.vv v4, v24, v24
+  vsat_read
   vmand.mm v14, v24, v9
   vdump v14, 1
   vrgather.vx v2, v6, a2
@@ -289,18 +287,16 @@ main:
   vsat_read
   vdump v16, 2
   addi t1, s1, 264
-  vle16ff.v v28, (t1)
+  vle32ff.v v28, (t1)
   csrr a5, vl
   readback_block s1
-  vwmul.vx v24, v4, a3
-  vdump v24, 4
-  vmacc.vx v24, a1, v8
-  vdump v24, 2
-  vsaddu.vi v26, v26, -8
+  vwsubu.vv v24, v4, v30
+  vsub.vx v8, v26, a4
+  vaaddu.vv v26, v18, v2
   vsat_read
   vdump v26, 2
   addi t1, s0, 544
-  vle16.v v24, (t1)
+  vle32.v v24, (t1)
   csrwi vxrm, 2
   vaaddu.vx v6, v12, a3, v0.t
   vsat_read
@@ -309,14 +305,13 @@ main:
   vdump v18, 2
   vrem.vv v20, v2, v8
   vdump v20, 2
-  vsra.vv v20, v20, v28
-  vdump v20, 2
-  vmsne.vx v5, v22, a3, v0.t
-  vdump v5, 1
+  vmaxu.vv v20, v20, v28
+  vmadd.vx v24, a1, v6, v0.t
+  vdump v24, 2
   li a0, 2
   vsetvli t0, a0, e32, m1, tu, mu
   vnsrl.wv v22, v16, v1
-  vsll.vi v19, v8, 25, v0.t
+  vsrl.vi v19, v8, 29, v0.t
   vdump v19, 1
   vremu.vx v7, v10, a2, v0.t
   vdump v7, 1
@@ -325,13 +320,10 @@ main:
   addi t1, s1, 808
   vse32.v v13, (t1)
   readback_block s1
-  vwredsum.vs v29, v10, v30, v0.t
-  addi t1, s0, 16
-  vid.v v4
-  vsll.vi v4, v4, 2
-  vsoxei32.v v26, (t1), v4, v0.t
-  readback_block s0
-  vxor.vx v22, v1, a4, v0.t
+  vwredsum.vs v29, v10, v17, v0.t
+  vcpop.m a5, v7
+  addi t1, s0, 784
+  vle32.v v11, (t1), v0.t
   vslideup.vx v27, v15, a2
   vssrl.vx v19, v1, a1
   vsat_read
@@ -349,20 +341,20 @@ main:
   addi t1, s0, 832
   vle8.v v22, (t1), v0.t
   vdump v22, 2
-  vwaddu.vx v20, v8, a3
+  vwmul.vx v20, v8, a3
   vdump v20, 4
-  vand.vi v10, v20, 11
-  vdump v10, 2
-  vrsub.vi v26, v24, -13, v0.t
+  vsrl.vi v4, v10, 12
+  vdump v4, 2
+  vadd.vi v26, v24, 15
   vdump v26, 2
   vnclip.wi v16, v4, 14, v0.t
   vsat_read
-  vmax.vv v22, v6, v4
+  vminu.vv v22, v6, v4, v0.t
   vdump v22, 2
   addi t1, s1, 368
   vl1re8.v v12, (t1)
   vdump v12, 1
-  vmax.vx v4, v8, a2, v0.t
+  vminu.vx v4, v8, a4, v0.t
   vmsbc.vvm v20, v26, v4, v0
   vmsbc.vv v15, v6, v22
   vdump v15, 1
@@ -376,10 +368,9 @@ main:
   vdump v24, 4
   vmulhsu.vv v28, v16, v28, v0.t
   vdump v28, 4
-  vrsub.vx v28, v28, a1
-  vdump v28, 4
-  vwadd.vv v16, v28, v4, v0.t
-  vdump v16, 8
+  vadd.vx v28, v28, a3
+  vmerge.vxm v4, v28, a2, v0
+  vdump v4, 4
   vnsrl.wv v28, v16, v24, v0.t
   li a0, 32
   vsetvli t0, a0, e64, m8, ta, ma
@@ -389,13 +380,13 @@ main:
   addi t1, s1, 856
   vs2r.v v10, (t1)
   readback_block s1
-  vrsub.vi v16, v16, -6, v0.t
+  vand.vi v16, v16, 13
   vdump v16, 8
-  vslide1down.vx v24, v8, a1, v0.t
+  vslide1down.vx v24, v8, a4
   vmsleu.vv v0, v8, v24
   vdump v0, 1
   vmacc.vx v16, a3, v8, v0.t
-  vmaxu.vv v24, v24, v24
+  vsub.vv v24, v24, v24, v0.t
   vdump v24, 8
   vssrl.vv v16, v16, v16
   vsat_read
@@ -408,67 +399,75 @@ main:
   vaadd.vx v8, v24, a4, v0.t
   vsat_read
   vdump v8, 8
-  vsra.vx v16, v24, a4, v0.t
+  vand.vx v16, v24, a3, v0.t
+  vmsgtu.vx v19, v24, a1
+  vssubu.vv v24, v16, v16, v0.t
+  vsat_read
+  vdump v24, 8
+  vmsltu.vv v0, v24, v16
+  vasub.vv v16, v16, v16, v0.t
+  vsat_read
   vdump v16, 8
-  vmadd.vv v24, v24, v8
-  vaadd.vv v24, v16, v24, v0.t
+  vxor.vi v16, v16, 12
+  addi t1, s0, 720
+  vle64.v v24, (t1)
+  vdump v24, 8
+  vadd.vi v24, v16, 10
+  vdump v24, 8
+  vredxor.vs v15, v24, v20
+  vredand.vs v3, v24, v2, v0.t
+  vdump v3, 1
+  csrwi vxrm, 2
+  vaaddu.vx v24, v24, a4, v0.t
   vsat_read
   vdump v24, 8
-  vssra.vv v24, v24, v8
-  vsat_read
-  vdump v24, 8
-  li a0, 22
-  vsetvli t0, a0, e16, m2, ta, mu
-  vwredsum.vs v9, v10, v27, v0.t
-  vdump v9, 1
-  addi t1, s1, 360
+  addi t1, s1, 312
   csrwi vstart, 3
-  vle16.v v20, (t1)
-  li a0, 1
-  vsetvli t0, a0, e16, m2, tu, ma
-  vcompress.vm v2, v22, v0
-  vdump v2, 2
-  vredand.vs v15, v20, v20
-  vmsleu.vx v27, v2, a1
-  vdump v27, 1
-  vsaddu.vx v16, v10, a4, v0.t
+  vle64.v v24, (t1)
+  csrwi vxrm, 0
+  vsadd.vi v24, v8, 11, v0.t
   vsat_read
-  vdump v16, 2
-  viota.m v10, v9, v0.t
-  vdump v10, 2
-  vasub.vx v4, v22, a2
-  vsat_read
-  vdump v4, 2
-  vnclipu.wv v18, v24, v16, v0.t
-  vsat_read
+  viota.m v24, v7
+  li a0, 5
+  vsetvli t0, a0, e16, m2, ta, ma
   vnsra.wx v22, v8, a3, v0.t
   vmacc.vv v14, v28, v12
-  vsub.vv v26, v4, v12, v0.t
-  vmsleu.vx v20, v2, a1, v0.t
-  vdump v20, 1
-  vaaddu.vx v4, v10, a4
+  vsrl.vv v26, v4, v12
+  vdump v26, 2
+  addi t1, s0, 680
+  vle16ff.v v2, (t1), v0.t
+  csrr a5, vl
+  readback_block s0
+  vsub.vv v28, v12, v30, v0.t
+  vdump v28, 2
+  vsadd.vv v28, v14, v4
+  vsat_read
+  addi t1, s1, 456
+  csrwi vstart, 2
+  vle16.v v4, (t1)
+  vnclipu.wx v4, v24, a1, v0.t
   vsat_read
   vdump v4, 2
-  vsrl.vi v2, v4, 6, v0.t
-  vdump v2, 2
-  vmacc.vx v2, a3, v20, v0.t
-  vwmul.vx v4, v10, a1, v0.t
-  vdump v4, 4
-  vrem.vv v18, v16, v28
-  vdump v18, 2
-  viota.m v26, v7
-  vdump v26, 2
-  vxor.vx v22, v16, a3, v0.t
-  vdump v22, 2
-  vmsbf.m v21, v16
-  vwadd.vv v24, v30, v4
+  addi t1, s0, 776
+  vse16.v v20, (t1), v0.t
+  readback_block s0
+  vmin.vx v10, v18, a2
+  vdump v10, 2
+  viota.m v8, v7
+  vdump v8, 2
+  addi t1, s1, 520
+  csrwi vstart, 2
+  vle16.v v10, (t1)
+  vdivu.vv v16, v14, v26
+  vdump v16, 2
+  vmv.v.v v18, v4
   vredor.vs v20, v10, v15, v0.t
   vdump v20, 1
   vmseq.vv v14, v10, v24
   vdump v14, 1
   vmseq.vx v16, v22, a3, v0.t
   vdump v16, 1
-  vwmulu.vv v16, v12, v30
+  vwmulsu.vx v16, v12, a1
   vdump v16, 4
   li a0, 73
   vsetvli t0, a0, e8, m8, ta, ma
@@ -477,210 +476,207 @@ main:
   vnsrl.wv v24, v16, v12
   vmulhsu.vx v8, v28, a4
   vdump v8, 4
-  viota.m v8, v21
-  vredxor.vs v12, v20, v14
-  vdump v12, 1
+  viota.m v28, v21
+  vdump v28, 4
+  vor.vi v20, v12, -10, v0.t
+  vdump v20, 4
   vmseq.vx v26, v28, a2, v0.t
   vdump v26, 1
-  vwsub.vx v8, v16, a4, v0.t
+  vwmulsu.vv v8, v16, v4, v0.t
   vdump v8, 8
-  vsra.vi v28, v28, 13
-  vwadd.wv v24, v8, v4, v0.t
-  vmadd.vv v16, v4, v4
-  vasubu.vv v8, v28, v4
+  vor.vi v28, v28, -15, v0.t
+  vwaddu.wv v24, v16, v4
+  vdump v24, 8
+  csrwi vxrm, 3
+  vaaddu.vx v4, v16, a2
   vsat_read
-  vdump v8, 4
-  vwmulsu.vv v16, v4, v12, v0.t
-  addi t1, s1, 904
-  vle32ff.v v28, (t1)
-  csrr a5, vl
-  vdump v28, 4
-  vmseq.vv v2, v24, v28
-  vwadd.vx v8, v20, a1
-  vwaddu.vx v16, v4, a3, v0.t
-  vdump v16, 8
-  vmslt.vv v22, v12, v24, v0.t
-  vrsub.vi v16, v12, 14
-  vdump v16, 4
-  vmsbf.m v15, v4, v0.t
-  vdump v15, 1
-  addi t1, s0, 168
-  vle32.v v12, (t1)
+  vmv.x.s a5, v8
+  vmv.s.x v12, a2
   vdump v12, 4
-  vnclipu.wv v8, v16, v24, v0.t
+  vsub.vv v16, v20, v28, v0.t
+  li a0, 133
+  vsetvli t0, a0, e16, m8, ta, ma
+  vrgather.vx v16, v8, a2
+  vxor.vv v8, v24, v16
+  vdump v8, 8
+  vsll.vi v8, v24, 5, v0.t
+  vdump v8, 8
+  vaadd.vx v8, v24, a3, v0.t
   vsat_read
-  vmerge.vxm v16, v20, a3, v0
-  vdump v16, 4
-  vmax.vv v12, v24, v16
-  vdump v12, 4
-  vmax.vx v12, v4, a1, v0.t
-  li a0, 4
-  vsetvli t0, a0, e64, m2, ta, ma
-  addi t1, s1, 920
-  vle64.v v18, (t1), v0.t
-  vmseq.vv v0, v14, v16
-  vdump v0, 1
-  csrwi vxrm, 1
-  vssubu.vx v20, v20, a1
+  vasubu.vx v24, v16, a1
   vsat_read
-  vrgather.vv v6, v2, v4, v0.t
-  vdump v6, 2
-  vmnor.mm v2, v14, v15
-  vmsbc.vv v22, v20, v28
-  vdump v22, 1
-  vmerge.vxm v4, v28, a4, v0
-  vasubu.vx v22, v4, a2
-  vsat_read
-  vredor.vs v12, v16, v9
-  vmin.vx v22, v14, a2, v0.t
-  csrwi vxrm, 1
-  vsaddu.vi v4, v10, 9
-  vsat_read
-  addi t1, s0, 624
-  vle64.v v30, (t1)
-  vdump v30, 2
-  vmsltu.vv v0, v6, v30
-  vdump v0, 1
-  vnmsac.vv v30, v12, v8, v0.t
-  vdump v30, 2
-  vrgather.vv v8, v26, v4
-  vdump v8, 2
-  vsll.vi v4, v26, 21, v0.t
-  vdump v4, 2
-  addi t1, s1, 1000
-  vle64ff.v v4, (t1)
+  vdump v24, 8
+  vsub.vx v24, v8, a3
+  vdump v24, 8
+  vredsum.vs v6, v16, v11, v0.t
+  addi t1, s0, 960
+  vse16.v v24, (t1)
+  readback_block s0
+  vrsub.vi v8, v16, -1, v0.t
+  addi t1, s1, 192
+  vle16ff.v v8, (t1)
   csrr a5, vl
   readback_block s1
-  addi t1, s1, 440
-  vid.v v14
-  vsll.vi v14, v14, 3
-  vloxei64.v v28, (t1), v14, v0.t
-  vdump v28, 2
-  vslidedown.vi v18, v2, 5
-  vdump v18, 2
-  vmul.vx v20, v16, a3, v0.t
-  vdump v20, 2
-  vremu.vv v8, v28, v28
-  vnmsac.vv v30, v20, v2
-  vdump v30, 2
-  vslide1up.vx v8, v20, a2
-  vdump v8, 2
-  vmsleu.vx v26, v24, a3
-  vdump v26, 1
-  vmul.vx v16, v26, a3, v0.t
-  vzext.vf8 v4, v2
-  vssra.vx v10, v28, a2
+  vssub.vv v16, v8, v16, v0.t
   vsat_read
-  vdump v10, 2
-  vmsltu.vx v4, v8, a3
-  vmadd.vx v24, a3, v6
+  vdump v16, 8
+  addi t1, s1, 920
+  vle16.v v16, (t1)
+  li a0, 136
+  vsetvli t0, a0, e8, m8, tu, ma
+  vasubu.vv v8, v24, v24
+  vsat_read
+  vdump v8, 8
+  vasubu.vv v8, v16, v16
+  vsat_read
+  vdump v8, 8
+  vsub.vv v16, v8, v24
+  vsmul.vx v16, v16, a4, v0.t
+  vsat_read
+  vdump v16, 8
+  vasubu.vx v24, v24, a1
+  vsat_read
+  vdump v24, 8
+  vmsbc.vxm v23, v24, a1, v0
+  vdump v23, 1
+  addi t1, s1, 936
+  addi t1, t1, 1024
+  li t2, -1
+  vlse8.v v8, (t1), t2, v0.t
+  vdump v8, 8
+  vsbc.vvm v16, v8, v24, v0
+  vdump v16, 8
+  li a0, 30
+  vsetvli t0, a0, e32, m4, ta, mu
+  vmulhsu.vx v8, v24, a1
+  csrwi vxrm, 0
+  vaadd.vv v12, v12, v20
+  vsat_read
+  vdump v12, 4
+  vdiv.vx v20, v8, a3, v0.t
+  vdump v20, 4
+  vwaddu.vv v8, v4, v16, v0.t
+  vdump v8, 8
+  vmaxu.vx v24, v20, a4, v0.t
+  vdump v24, 4
+  vdiv.vx v4, v16, a4
+  vwsubu.vv v8, v4, v28
+  vmax.vv v8, v4, v24
+  vdump v8, 4
+  vsext.vf4 v8, v16, v0.t
+  vdump v8, 4
+  vcpop.m a5, v27, v0.t
+  vslide1down.vx v24, v20, a3
+  vdump v24, 4
+  vmulhsu.vv v16, v24, v24
+  vdump v16, 4
+  li a0, 4
+  vsetvli t0, a0, e8, mf2, ta, ma
+  vsll.vi v6, v19, 30
+  vid.v v2
+  vmsbf.m v5, v13, v0.t
+  vdump v5, 1
+  vmsltu.vx v4, v7, a3
+  vmadd.vx v23, a3, v6
   vsaddu.vx v4, v20, a4, v0.t
   vsat_read
-  vsrl.vx v14, v16, a4
+  vxor.vx v13, v16, a1, v0.t
   vmv.v.i v2, 5
-  vssubu.vv v20, v26, v20
+  vsmul.vx v20, v26, a2
   vsat_read
-  vdump v20, 2
-  vzext.vf4 v20, v14, v0.t
-  vsra.vx v20, v8, a2
-  vdump v20, 2
-  addi t1, s1, 296
-  vle64.v v18, (t1)
-  vdump v18, 2
-  vmsgt.vx v4, v24, a2
-  addi t1, s1, 688
-  vle64ff.v v26, (t1)
-  csrr a5, vl
-  vssrl.vi v16, v28, 20
-  vsat_read
+  vdump v20, 1
+  vid.v v18
+  vwsubu.wv v16, v26, v25
   vdump v16, 2
-  vmaxu.vx v8, v18, a3
-  vmadd.vx v22, a4, v4
-  vdump v22, 2
-  vremu.vv v12, v14, v2
-  vdump v12, 2
-  vdiv.vx v8, v30, a1, v0.t
-  vdump v8, 2
-  vssubu.vv v22, v10, v2
+  vadd.vi v4, v25, -7, v0.t
+  vdump v4, 1
+  vslidedown.vi v24, v22, 4
+  vwmul.vx v6, v4, a3, v0.t
+  vid.v v18, v0.t
+  vdump v18, 1
+  vmerge.vim v18, v11, -4, v0
+  vdiv.vv v10, v8, v26
+  li a0, 6
+  vsetvli t0, a0, e32, m2, ta, mu
+  vssubu.vx v2, v12, a2, v0.t
   vsat_read
-  vdump v22, 2
-  addi t1, s0, 88
-  vl8re64.v v24, (t1)
-  vdump v24, 8
-  vsrl.vi v2, v4, 5
-  vdump v2, 2
-  vssubu.vx v16, v6, a3
+  vmadc.vx v11, v4, a1
+  vdump v11, 1
+  addi t1, s0, 296
+  csrwi vstart, 3
+  vse32.v v4, (t1)
+  readback_block s0
+  vsmul.vv v6, v2, v14
   vsat_read
-  vdump v16, 2
-  vsbc.vvm v20, v2, v16, v0
-  vor.vi v14, v4, 8
-  vslide1down.vx v20, v18, a2
-  vdump v20, 2
-  vmsgt.vx v26, v14, a3
-  vdump v26, 1
-  addi t1, s1, 592
-  vse64.v v10, (t1), v0.t
-  readback_block s1
-  vsrl.vv v30, v16, v30
-  vdump v30, 2
-  vmin.vv v28, v28, v20, v0.t
+  vdump v6, 2
+  vmerge.vxm v28, v24, a1, v0
   vdump v28, 2
-  vor.vv v18, v14, v6, v0.t
-  addi t1, s1, 952
-  vl4re64.v v4, (t1)
+  vwsubu.vv v24, v22, v6, v0.t
+  vdump v24, 4
+  vnclip.wv v20, v16, v10
+  vsat_read
+  vor.vi v20, v8, 14, v0.t
+  csrwi vxrm, 3
+  vsaddu.vx v6, v24, a1, v0.t
+  vsat_read
+  vdump v6, 2
+  vmacc.vv v12, v16, v30, v0.t
+  vdump v12, 2
+  vsrl.vi v4, v20, 2, v0.t
+  vwmul.vx v4, v26, a2, v0.t
   vdump v4, 4
-  vzext.vf2 v14, v12, v0.t
-  vsaddu.vx v10, v22, a3
+  vmadd.vv v4, v18, v26, v0.t
+  vmv.v.x v24, a4
+  vdump v24, 2
+  li a0, 37
+  vsetvli t0, a0, e8, m8, ta, mu
+  vsrl.vx v16, v24, a1, v0.t
+  vssrl.vi v8, v8, 17, v0.t
   vsat_read
-  vaaddu.vv v14, v12, v20
+  vdump v8, 8
+  vadc.vim v16, v24, -4, v0
+  vsrl.vi v24, v24, 12
+  vdump v24, 8
+  vaadd.vx v24, v8, a2, v0.t
   vsat_read
-  li a0, 4
-  vsetvli t0, a0, e8, mf8, tu, ma
-  vredand.vs v29, v20, v16, v0.t
-  vsaddu.vx v13, v4, a2, v0.t
+  vdump v24, 8
+  addi t1, s1, 88
+  vs8r.v v16, (t1)
+  readback_block s1
+  vmacc.vv v24, v16, v16
+  csrwi vxrm, 3
+  vasub.vx v16, v24, a3
   vsat_read
-  vdump v13, 1
-  vasub.vv v27, v26, v10
-  vsat_read
-  vaadd.vv v3, v21, v16, v0.t
-  vsat_read
-  vdump v3, 1
-  csrwi vxrm, 1
-  vsmul.vx v23, v16, a4, v0.t
-  vsat_read
-  vmsbf.m v21, v1
-  vdump v21, 1
-  vsll.vi v1, v23, 16
-  addi t1, s1, 232
-  vle8ff.v v31, (t1)
-  csrr a5, vl
-  vredxor.vs v19, v23, v21, v0.t
-  vsrl.vi v27, v16, 29, v0.t
-  vasubu.vv v2, v10, v22, v0.t
-  vsat_read
-  addi t1, s0, 216
-  vle8.v v19, (t1), v0.t
-  vnclipu.wx v2, v14, a3
-  vsat_read
-  vmsne.vv v6, v4, v17
-  vmseq.vv v2, v8, v26
-  vdump v2, 1
-  vslideup.vx v3, v23, a2
+  vslide1up.vx v16, v8, a3
+  addi t1, s0, 232
+  vl2re8.v v22, (t1)
+  vdump v22, 2
+  vadc.vxm v16, v8, a2, v0
+  vsra.vx v24, v16, a3, v0.t
+  vdump v24, 8
+  vmaxu.vx v16, v24, a1
+  vsll.vi v8, v24, 8
+  vdump v8, 8
+  vsub.vx v16, v24, a2, v0.t
+  vmsne.vv v3, v8, v24
+  vmseq.vv v0, v8, v16
+  vdump v0, 1
+  vslideup.vx v8, v24, a2
   addi t1, s0, 1016
-  vle8ff.v v19, (t1), v0.t
+  vle8ff.v v24, (t1), v0.t
   csrr a5, vl
-  vdump v19, 1
-  vsra.vi v16, v20, 1
-  vsaddu.vv v9, v5, v22, v0.t
+  vdump v24, 8
+  vadd.vi v16, v24, -8, v0.t
+  vsaddu.vv v16, v8, v24, v0.t
   vsat_read
-  vdump v9, 1
-  vasub.vv v22, v15, v21, v0.t
+  vdump v16, 8
+  vasub.vv v24, v16, v24, v0.t
   vsat_read
-  vwmacc.vx v22, a1, v14
-  vredmaxu.vs v30, v15, v5
+  vadd.vi v24, v16, -4
+  vredmaxu.vs v30, v16, v5
   vdump v30, 1
   csrwi vxrm, 1
-  vsadd.vv v4, v3, v22
+  vsadd.vv v8, v8, v24
   vsat_read
   li a0, 133
   vsetvli t0, a0, e16, m8, ta, mu
@@ -692,21 +688,24 @@ main:
   vse16.v v16, (t1), v0.t
   readback_block s1
   vmulh.vx v24, v8, a3
-  vsra.vi v8, v24, 1
+  vadd.vi v8, v24, -1, v0.t
   vdump v8, 8
-  vmax.vx v8, v24, a3
+  vmaxu.vx v8, v24, a2, v0.t
   vdump v8, 8
   li a0, 13
   vsetvli t0, a0, e32, m1, tu, mu
-  vadd.vx v19, v13, a3, v0.t
-  vdump v19, 1
-  vmulhu.vv v18, v24, v14, v0.t
-  vdump v18, 1
-  vnsra.wx v11, v24, a3, v0.t
-  vwmulu.vx v26, v11, a3, v0.t
-  vmerge.vim v3, v30, 0, v0
-  vdiv.vx v28, v15, a4
-  vdump v28, 1
+  vsrl.vx v19, v13, a3
+  vwadd.wv v2, v8, v17, v0.t
+  vremu.vv v11, v18, v4
+  vdump v11, 1
+  addi t1, s1, 1000
+  vle32ff.v v6, (t1)
+  csrr a5, vl
+  vxor.vi v22, v31, -7, v0.t
+  li a0, 1
+  vsetvli t0, a0, e16, mf4, ta, ma
+  vmin.vv v15, v31, v28, v0.t
+  vdump v15, 1
   vnclipu.wi v29, v10, 27
   vsat_read
   vdump v29, 1
@@ -716,7 +715,7 @@ main:
   vmv.s.x v4, a4
   vdump v4, 1
   addi t1, s0, 1000
-  vlseg8e32.v v7, (t1), v0.t
+  vlseg8e16.v v7, (t1), v0.t
   vdump v7, 1
   vdump v8, 1
   vdump v9, 1
@@ -728,9 +727,12 @@ main:
   vmerge.vxm v2, v31, a3, v0
   vmsle.vv v4, v9, v7
   vdump v4, 1
-  vxor.vv v12, v20, v3, v0.t
-  vwredsum.vs v21, v9, v14, v0.t
-  vwmaccu.vv v8, v23, v28, v0.t
+  vsra.vv v12, v20, v3, v0.t
+  addi t1, s1, 904
+  vle16ff.v v4, (t1), v0.t
+  csrr a5, vl
+  readback_block s1
+  vmulh.vv v31, v21, v30, v0.t
   vmulhu.vv v8, v9, v13, v0.t
   csrwi vxrm, 2
   vaadd.vv v5, v9, v23, v0.t
@@ -739,110 +741,132 @@ main:
   vdump v29, 1
   li a0, 8
   vsetvli t0, a0, e8, m8, tu, mu
-  vminu.vx v8, v24, a2, v0.t
+  vmin.vx v8, v24, a4
   vsmul.vx v16, v8, a2, v0.t
   vsat_read
   vdump v16, 8
   vmulhu.vv v8, v24, v24, v0.t
-  vslide1up.vx v24, v8, a2, v0.t
-  vsll.vx v16, v8, a1
-  vrem.vx v8, v8, a2
-  addi t1, s0, 728
-  csrwi vstart, 2
-  vse8.v v24, (t1), v0.t
-  readback_block s0
-  vrsub.vi v8, v24, -7
-  vdump v8, 8
-  vslide1down.vx v24, v16, a4, v0.t
-  vor.vv v16, v16, v16
-  addi t1, s0, 144
-  vle8.v v8, (t1), v0.t
-  vssrl.vi v16, v8, 31
-  vsat_read
+  vslide1up.vx v24, v8, a3
+  vminu.vx v16, v8, a4
   vdump v16, 8
-  vsll.vx v8, v8, a2
-  vdump v8, 8
-  vslide1up.vx v24, v16, a3, v0.t
-  vdump v24, 8
-  vslideup.vx v16, v24, a2, v0.t
-  vdump v16, 8
-  vslideup.vx v16, v24, a2, v0.t
-  vdump v16, 8
-  vand.vx v16, v16, a2
-  vid.v v16, v0.t
-  addi t1, s1, 560
-  vle8.v v16, (t1), v0.t
-  vdump v16, 8
-  addi t1, s0, 696
+  addi t1, s0, 320
+  csrwi vstart, 1
   vle8.v v24, (t1)
-  vaaddu.vv v8, v8, v16
-  vsat_read
+  vmv.x.s a5, v16
+  vmv.s.x v8, a4
   vdump v8, 8
-  vsrl.vi v8, v8, 28, v0.t
-  csrwi vxrm, 3
-  vsadd.vi v16, v8, 6
+  vsub.vv v16, v24, v8
+  vdump v16, 8
+  vrem.vv v16, v8, v8, v0.t
+  vdump v16, 8
+  addi t1, s1, 272
+  vid.v v8
+  vsll.vi v8, v8, 0
+  vluxei8.v v16, (t1), v8, v0.t
+  vmseq.vv v16, v24, v8, v0.t
+  addi t1, s1, 800
+  vl2re8.v v6, (t1)
+  vdump v6, 2
+  vssub.vv v16, v24, v8, v0.t
   vsat_read
-  vsra.vv v8, v8, v16, v0.t
-  li a0, 261
-  vsetvli t0, a0, e8, m8, tu, ma
-  li a0, 7
-  vsetvli t0, a0, e16, m2, tu, mu
-  li a0, 9
-  vsetvli t0, a0, e64, m1, tu, mu
-  li a0, 9
-  vsetvli t0, a0, e64, m1, ta, ma
-  vssubu.vx v2, v29, a4, v0.t
-  vsat_read
-  vdump v2, 1
-  vdivu.vx v9, v16, a1
-  vdump v9, 1
-  vmin.vv v9, v28, v7
-  addi t1, s1, 248
-  vse64.v v15, (t1)
+  vmaxu.vx v16, v8, a3, v0.t
+  vmsle.vv v0, v16, v8
+  vdump v0, 1
+  addi t1, s1, 256
+  vse8.v v8, (t1)
   readback_block s1
-  vcompress.vm v24, v12, v0
-  vdump v24, 1
-  viota.m v17, v21
-  vdump v17, 1
-  vmul.vv v23, v3, v25
-  addi t1, s1, 944
-  vle64ff.v v7, (t1)
+  addi t1, s1, 808
+  vid.v v8
+  vrsub.vi v8, v8, 15
+  vand.vi v8, v8, 15
+  vsll.vi v8, v8, 0
+  vid.v v8
+  vsll.vi v8, v8, 0
+  vsuxei8.v v16, (t1), v8, v0.t
+  readback_block s1
+  vid.v v16
+  vslideup.vx v16, v24, a2
+  vdump v16, 8
+  addi t1, s1, 32
+  vle8ff.v v8, (t1), v0.t
   csrr a5, vl
-  vdump v7, 1
-  vxor.vi v20, v11, 1, v0.t
-  vmsle.vv v31, v2, v19, v0.t
-  vdump v31, 1
-  vmin.vx v31, v12, a1
-  vdump v31, 1
-  vmul.vv v6, v29, v11
-  vsub.vx v29, v9, a1, v0.t
-  csrwi vxrm, 2
-  vsaddu.vi v20, v18, -5, v0.t
+  readback_block s1
+  vredmaxu.vs v27, v16, v5
+  vdump v27, 1
+  li a0, 13
+  vsetvli t0, a0, e32, m1, tu, mu
+  vxor.vx v11, v20, a3, v0.t
+  vaaddu.vv v14, v30, v2
   vsat_read
+  vdump v14, 1
+  addi t1, s1, 296
+  vle32.v v24, (t1)
+  vdump v24, 1
+  vsrl.vi v24, v25, 18, v0.t
+  vdump v24, 1
+  addi t1, s0, 704
+  vlseg3e32.v v19, (t1)
+  vdump v19, 1
   vdump v20, 1
+  vdump v21, 1
+  vredmax.vs v6, v23, v8, v0.t
+  vslide1up.vx v9, v8, a2, v0.t
+  vnsrl.wi v19, v14, 19, v0.t
+  vsrl.vx v9, v20, a1, v0.t
+  vwredsum.vs v8, v24, v29
+  vdump v8, 1
+  vredmaxu.vs v27, v7, v11, v0.t
+  vdump v27, 1
+  vnmsac.vx v21, a4, v6
+  vdump v21, 1
+  vmul.vv v21, v26, v30
+  vdump v21, 1
+  vand.vi v3, v5, 11
+  vdump v3, 1
+  vwmulu.vx v26, v15, a1, v0.t
+  vrem.vv v24, v10, v18
+  addi t1, s1, 232
+  vl2re32.v v18, (t1)
+  vdump v18, 2
+  vmv.v.x v10, a1
+  vdump v10, 1
+  vnsrl.wv v11, v30, v25
+  vdump v11, 1
+  vrem.vx v10, v4, a3
+  vmsif.m v31, v10
+  vdump v31, 1
   vmslt.vv v20, v12, v4, v0.t
   vmxnor.mm v7, v17, v16
   vdump v7, 1
   vmslt.vx v10, v9, a3, v0.t
   addi t1, s0, 968
-  vse64.v v16, (t1), v0.t
+  vse32.v v16, (t1), v0.t
   readback_block s0
   vfirst.m a5, v23, v0.t
-  vaaddu.vv v17, v14, v18, v0.t
+  vnclipu.wx v14, v18, a2, v0.t
   vsat_read
-  vasub.vx v2, v5, a1, v0.t
+  vdump v14, 1
+  vrsub.vx v9, v15, a3
+  vdump v9, 1
+  vsll.vi v5, v14, 20
+  vwmul.vx v14, v7, a4
+  csrwi vxrm, 3
+  vsaddu.vv v2, v19, v16, v0.t
   vsat_read
-  vdump v2, 1
-  vor.vi v5, v14, 4, v0.t
-  vmax.vv v13, v7, v22
-  vsrl.vi v22, v18, 26, v0.t
-  vmsle.vv v8, v30, v1, v0.t
-  vredxor.vs v24, v23, v11
-  vsra.vi v17, v30, 3, v0.t
-  csrwi vxrm, 1
-  vsaddu.vx v26, v30, a1, v0.t
+  csrwi vxrm, 3
+  vssub.vv v24, v27, v21
   vsat_read
-  vdump v26, 1
+  vmsbf.m v17, v24, v0.t
+  vdump v17, 1
+  addi t1, s0, 960
+  vid.v v26
+  vrsub.vi v26, v26, 15
+  vand.vi v26, v26, 15
+  vsll.vi v26, v26, 2
+  vid.v v26
+  vsll.vi v26, v26, 2
+  vsuxei32.v v2, (t1), v26
+  readback_block s0
   vssub.vv v8, v22, v25
   vsat_read
   vdump v8, 1
@@ -853,11 +877,10 @@ main:
   vdump v14, 1
   vrem.vx v9, v11, a1
   vdump v9, 1
-  vssubu.vv v20, v11, v4
-  vsat_read
-  vdump v20, 1
+  vnsra.wi v11, v20, 1
+  vdump v11, 1
   addi t1, s0, 536
-  vsseg2e64.v v28, (t1), v0.t
+  vsseg2e32.v v28, (t1), v0.t
   readback_block s0
   li a0, 8
   vsetvli t0, a0, e32, m1, tu, ma
@@ -888,41 +911,48 @@ main:
   vmulh.vx v13, v31, a3
   vdump v13, 1
   vslideup.vx v29, v27, a2, v0.t
-  vslide1up.vx v31, v22, a2, v0.t
+  vslide1up.vx v31, v22, a3
   vdump v31, 1
   addi t1, s1, 568
   csrwi vstart, 3
   vse16.v v29, (t1)
   readback_block s1
-  vwaddu.vx v8, v18, a3
-  addi t1, s1, 752
-  csrwi vstart, 1
-  vse16.v v26, (t1), v0.t
+  vwmulsu.vv v8, v18, v10
+  li a0, 3
+  vsetvli t0, a0, e8, mf8, tu, ma
+  vmulhu.vx v23, v9, a1, v0.t
+  addi t1, s0, 72
+  addi t1, t1, 1024
+  li t2, -1
+  vlse8.v v14, (t1), t2, v0.t
+  addi t1, s1, 456
+  addi t1, t1, 1024
+  li t2, -2
+  vlse8.v v14, (t1), t2
+  vnmsub.vv v26, v29, v8
+  vdump v26, 1
+  addi t1, s1, 296
+  addi t1, t1, 1024
+  li t2, -2
+  vsse8.v v22, (t1), t2
   readback_block s1
-  vsaddu.vv v5, v19, v25, v0.t
+  vsaddu.vi v5, v12, 2, v0.t
   vsat_read
   vdump v5, 1
-  vid.v v15, v0.t
-  vdump v15, 1
-  vmslt.vx v0, v27, a2
-  addi t1, s1, 840
-  vse16.v v10, (t1)
+  vminu.vv v17, v1, v9
+  vwmaccsu.vx v8, a4, v13, v0.t
+  vslide1down.vx v19, v3, a1
+  vmorn.mm v23, v19, v6
+  addi t1, s1, 368
+  vle8ff.v v13, (t1), v0.t
+  csrr a5, vl
   readback_block s1
-  vmax.vv v23, v5, v8
+  vnmsub.vv v15, v25, v7
+  vsub.vv v23, v24, v19, v0.t
   vdump v23, 1
-  vrgather.vv v5, v19, v24, v0.t
-  vdump v5, 1
-  vsub.vv v17, v1, v9
-  vwmaccsu.vv v8, v2, v13
-  li a0, 3
-  vsetvli t0, a0, e64, m8, tu, mu
-  vmsltu.vv v24, v8, v16, v0.t
-  vmadd.vv v16, v8, v8, v0.t
-  vdump v16, 8
-  vredsum.vs v19, v8, v30, v0.t
-  vmsltu.vv v2, v24, v16
-  vdump v2, 1
-  vredand.vs v3, v8, v15, v0.t
+  vmnor.mm v27, v25, v3
+  vdump v27, 1
+  vredand.vs v3, v1, v15, v0.t
   li a0, 9
   vsetvli t0, a0, e64, m1, tu, ma
   vssubu.vx v18, v11, a3
@@ -957,172 +987,179 @@ main:
   csrwi vxrm, 3
   vasub.vx v23, v9, a4, v0.t
   vsat_read
-  vwsubu.wv v18, v4, v2, v0.t
-  vmsgtu.vx v31, v6, a3
-  vdump v31, 1
+  vwaddu.wv v18, v12, v23, v0.t
+  vsaddu.vi v12, v29, 8, v0.t
+  vsat_read
+  vdump v12, 1
   vdiv.vv v17, v26, v27, v0.t
   vdump v17, 1
   li a0, 18
   vsetvli t0, a0, e16, m8, ta, ma
-  vxor.vi v8, v16, -15
-  vor.vv v8, v16, v24
-  vssra.vv v24, v8, v24, v0.t
-  vsat_read
-  vxor.vi v16, v8, -11, v0.t
-  vmand.mm v31, v10, v28
-  vor.vx v8, v16, a2, v0.t
+  vadd.vi v8, v16, -12, v0.t
+  vsra.vv v8, v16, v24, v0.t
   vdump v8, 8
+  li a0, 37
+  vsetvli t0, a0, e32, m4, ta, mu
+  vrsub.vi v16, v4, 0, v0.t
+  vmand.mm v31, v10, v28
+  vmin.vx v4, v16, a4, v0.t
+  vdump v4, 4
   addi t1, s0, 64
   csrwi vstart, 1
-  vle16.v v24, (t1), v0.t
-  vdump v24, 8
-  vmulhsu.vv v8, v16, v24, v0.t
-  vslidedown.vi v8, v24, 28, v0.t
-  vmsleu.vx v0, v24, a1
-  vor.vi v24, v24, -5, v0.t
-  vrem.vv v16, v24, v8, v0.t
-  vdump v16, 8
-  addi t1, s0, 608
-  addi t1, t1, 1024
-  li t2, 4
-  vlse16.v v24, (t1), t2
-  vdump v24, 8
-  addi t1, s0, 504
-  addi t1, t1, 1024
-  li t2, -2
-  vsse16.v v16, (t1), t2
-  readback_block s0
-  vssubu.vx v24, v8, a4
+  vle32.v v20, (t1), v0.t
+  vdump v20, 4
+  vmadd.vx v28, a2, v28, v0.t
+  vdump v28, 4
+  addi t1, s1, 904
+  vse32.v v24, (t1), v0.t
+  readback_block s1
+  viota.m v8, v2, v0.t
+  vdump v8, 4
+  addi t1, s1, 384
+  vsseg2e32.v v16, (t1), v0.t
+  readback_block s1
+  vmsleu.vv v21, v24, v4, v0.t
+  vdump v21, 1
+  vslidedown.vi v4, v20, 16, v0.t
+  vmxor.mm v2, v27, v14
+  vdump v2, 1
+  vor.vv v8, v24, v4
+  vdump v8, 4
+  vmadc.vxm v3, v12, a2, v0
+  vdump v3, 1
+  vsadd.vi v16, v28, 12
   vsat_read
-  vnmsac.vx v16, a4, v8
-  addi t1, s1, 288
-  vle16.v v24, (t1), v0.t
-  vmv.x.s a5, v8
-  vmv.s.x v16, a3
-  vdump v16, 8
-  vredmaxu.vs v9, v16, v5, v0.t
-  vdump v9, 1
+  vsub.vv v20, v28, v24
+  vdump v20, 4
+  vmulhu.vx v24, v16, a4, v0.t
+  vdump v24, 4
   vredand.vs v2, v16, v1
   vdump v2, 1
   vaaddu.vx v16, v8, a4
   vsat_read
-  vssra.vx v8, v24, a2, v0.t
+  vnclipu.wv v28, v8, v28, v0.t
   vsat_read
-  vdump v8, 8
-  vredxor.vs v8, v8, v20
-  vssrl.vi v24, v8, 31
+  vor.vi v20, v12, -8
+  vdump v20, 4
+  vmsif.m v4, v17, v0.t
+  vdump v4, 1
+  addi t1, s1, 728
+  vle32ff.v v20, (t1)
+  csrr a5, vl
+  vnclipu.wv v8, v24, v16, v0.t
   vsat_read
-  vdump v24, 8
-  vmadd.vx v24, a3, v24
-  vsmul.vx v24, v24, a1
+  vdump v8, 4
+  vrsub.vi v12, v16, 7, v0.t
+  vxor.vx v24, v28, a1, v0.t
+  vdump v24, 4
+  vadc.vim v4, v8, -3, v0
+  li a0, 6
+  vsetvli t0, a0, e64, m8, ta, mu
+  li a0, 1
+  vsetvli t0, a0, e32, m4, ta, mu
+  vrsub.vx v24, v4, a3
+  vdump v24, 4
+  vsadd.vi v16, v16, -4, v0.t
   vsat_read
-  vnmsac.vv v8, v8, v8, v0.t
-  vmsltu.vx v17, v8, a3
-  vssub.vv v8, v24, v16, v0.t
-  vsat_read
-  vrsub.vi v8, v24, -6, v0.t
-  vssrl.vv v24, v8, v16, v0.t
-  vsat_read
-  vsub.vx v24, v8, a3
-  vredxor.vs v13, v16, v4, v0.t
   vmandn.mm v22, v17, v24
   vdump v22, 1
   vmnand.mm v27, v6, v8
   vdump v27, 1
-  vmsleu.vx v0, v16, a1
-  vdump v0, 1
-  vmerge.vvm v16, v8, v24, v0
-  vssub.vv v16, v24, v16
+  vmseq.vv v2, v12, v4, v0.t
+  vdump v2, 1
+  vminu.vx v24, v12, a3, v0.t
+  vdump v24, 4
+  vredor.vs v31, v16, v8
+  vdump v31, 1
+  vmin.vx v8, v8, a1, v0.t
+  vadd.vv v12, v16, v4, v0.t
+  vrem.vv v20, v28, v20, v0.t
+  vssub.vv v16, v28, v8, v0.t
   vsat_read
-  vdump v16, 8
-  vsrl.vx v8, v8, a4
-  vredsum.vs v15, v8, v12
-  vdump v15, 1
-  addi t1, s1, 536
-  csrwi vstart, 3
-  vse16.v v24, (t1), v0.t
-  readback_block s1
-  vmul.vv v8, v8, v8, v0.t
-  vmacc.vx v24, a1, v16
-  li a0, 69
-  vsetvli t0, a0, e32, m8, tu, mu
+  vaadd.vx v12, v4, a2
+  vsat_read
+  vnclip.wi v28, v16, 11
+  vsat_read
   vssra.vv v8, v24, v8
   vsat_read
-  vdump v8, 8
-  vsll.vv v8, v24, v24
-  vdump v8, 8
-  addi t1, s1, 360
-  vle32ff.v v16, (t1), v0.t
-  csrr a5, vl
-  vdump v16, 8
-  vdivu.vx v8, v16, a1
-  vmax.vx v8, v24, a4, v0.t
-  vdump v8, 8
-  vdiv.vv v8, v16, v16
-  vdump v8, 8
-  vslidedown.vi v24, v8, 27
-  vredand.vs v19, v16, v31
-  vnmsac.vx v24, a2, v16
-  vdump v24, 8
-  vand.vx v8, v24, a4
-  vdump v8, 8
-  vsadd.vi v8, v24, -10, v0.t
+  vdump v8, 4
+  vmin.vv v8, v24, v24
+  vdump v8, 4
+  vmadd.vx v16, a2, v28, v0.t
+  vdump v16, 4
+  vrem.vv v4, v12, v28
+  vor.vi v20, v4, -10
+  vsmul.vv v24, v20, v28, v0.t
   vsat_read
-  vwredsum.vs v8, v24, v25, v0.t
-  addi t1, s0, 368
-  vse32.v v8, (t1)
-  readback_block s0
-  vadc.vim v24, v8, 9, v0
-  vdump v24, 8
-  vmsgt.vx v1, v24, a2
-  vsrl.vv v8, v8, v8, v0.t
-  vdump v8, 8
-  vssub.vx v24, v24, a1, v0.t
+  vwmacc.vv v16, v28, v8, v0.t
+  li a0, 7
+  vsetvli t0, a0, e64, m2, ta, mu
+  vand.vi v30, v6, 6, v0.t
+  vslidedown.vi v4, v22, 10
+  vmadd.vv v4, v12, v28
+  vdump v4, 2
+  vsadd.vi v8, v18, -10, v0.t
   vsat_read
-  vslide1down.vx v24, v8, a1, v0.t
-  vmorn.mm v21, v3, v10
-  vxor.vi v8, v16, -15
-  addi t1, s1, 872
-  csrwi vstart, 2
-  vse32.v v24, (t1)
+  vredand.vs v8, v18, v25
+  addi t1, s1, 144
+  csrwi vstart, 3
+  vle64.v v14, (t1)
+  vdump v14, 2
+  vmsne.vv v4, v8, v16, v0.t
+  csrwi vxrm, 0
+  vssub.vv v22, v20, v8, v0.t
+  vsat_read
+  vslide1down.vx v28, v14, a1
+  vssrl.vi v10, v20, 30
+  vsat_read
+  addi t1, s0, 400
+  vlseg2e64.v v12, (t1), v0.t
+  vdump v12, 1
+  vdump v13, 1
+  vdump v14, 1
+  vdump v15, 1
+  vmandn.mm v10, v10, v10
+  addi t1, s1, 400
+  vse64.v v20, (t1), v0.t
   readback_block s1
-  li a0, 14
-  vsetvli t0, a0, e16, m1, ta, ma
-  vminu.vv v17, v5, v15, v0.t
-  vmulhsu.vv v24, v31, v26
-  vdump v24, 1
-  vadd.vx v20, v10, a4
-  vmsgt.vx v1, v8, a4, v0.t
-  vdump v1, 1
+  vssra.vx v20, v16, a2, v0.t
+  vsat_read
+  vasub.vx v18, v2, a1, v0.t
+  vsat_read
+  vmadc.vvm v30, v2, v6, v0
+  vdump v30, 1
+  vmor.mm v5, v4, v29
+  vor.vi v28, v8, -16
+  vdump v28, 2
+  vsext.vf8 v24, v18, v0.t
+  vdump v24, 2
   addi t1, s1, 344
   addi t1, t1, 1024
-  li t2, 6
-  vlse16.v v2, (t1), t2
-  vdump v2, 1
-  vnmsac.vv v2, v27, v1
-  vdump v2, 1
+  li t2, 24
+  vlse64.v v2, (t1), t2
+  vdump v2, 2
+  vnmsac.vv v2, v28, v2
+  vdump v2, 2
   addi t1, s0, 1008
-  vle16.v v17, (t1)
-  vdump v17, 1
-  vwmulu.vx v18, v16, a4
+  vle64.v v18, (t1)
   vdump v18, 2
-  vredminu.vs v5, v29, v31, v0.t
-  vdump v5, 1
-  addi t1, s1, 560
-  vle16.v v12, (t1)
-  vdump v12, 1
-  addi t1, s0, 352
-  vse16.v v11, (t1)
-  readback_block s0
-  vwaddu.wv v18, v30, v3
-  vdivu.vv v7, v30, v3
+  vsrl.vx v18, v16, a1, v0.t
+  vslide1up.vx v20, v16, a1
+  vdump v20, 2
+  vsll.vi v6, v26, 5, v0.t
+  addi t1, s0, 232
+  vle64.v v8, (t1), v0.t
+  vdump v8, 2
+  li a0, 2
+  vsetvli t0, a0, e32, mf2, tu, mu
+  vmsne.vx v7, v4, a1, v0.t
   vdump v7, 1
-  addi t1, s0, 936
-  vs4r.v v20, (t1)
-  readback_block s0
-  vnclip.wi v9, v2, 24, v0.t
+  vsll.vv v27, v27, v11, v0.t
+  vdump v27, 1
+  vcpop.m a5, v15, v0.t
+  vmadd.vv v14, v15, v23, v0.t
+  vasub.vv v11, v5, v9, v0.t
   vsat_read
-  vmseq.vx v11, v12, a3, v0.t
   vaaddu.vv v17, v24, v22, v0.t
   vsat_read
   vmacc.vx v12, a2, v22
@@ -1131,80 +1168,89 @@ main:
   vsetvli t0, a0, e64, m2, ta, mu
   vnmsac.vv v30, v20, v8, v0.t
   vdump v30, 2
-  vand.vi v10, v22, -10, v0.t
-  vmin.vx v18, v8, a1
+  vrsub.vi v10, v22, 14
+  vsub.vx v18, v8, a2
   vdump v18, 2
   vasubu.vv v30, v26, v12, v0.t
   vsat_read
-  vsra.vv v10, v16, v8, v0.t
+  vor.vv v10, v16, v8, v0.t
   vdump v10, 2
-  vssubu.vx v30, v28, a3, v0.t
+  vmsleu.vv v7, v28, v4, v0.t
+  vdump v7, 1
+  addi t1, s1, 152
+  vid.v v24
+  vsll.vi v24, v24, 3
+  vluxei64.v v12, (t1), v24, v0.t
+  vrsub.vi v24, v22, -6, v0.t
+  csrwi vxrm, 3
+  vssrl.vx v6, v24, a4, v0.t
   vsat_read
-  vredxor.vs v11, v12, v18
-  vmor.mm v16, v22, v15
-  vaadd.vv v4, v6, v30
+  vadd.vx v4, v16, a1
+  vssubu.vx v16, v30, a2
   vsat_read
-  vor.vx v14, v28, a3, v0.t
-  vdump v14, 2
-  vadd.vi v12, v2, -11, v0.t
-  vdump v12, 2
-  vmv.v.x v26, a2
-  vredor.vs v27, v26, v7
-  vdump v27, 1
-  addi t1, s1, 656
-  vsseg4e64.v v16, (t1), v0.t
+  vrem.vv v26, v12, v28, v0.t
+  vdump v26, 2
+  addi t1, s1, 152
+  csrwi vstart, 1
+  vse64.v v24, (t1), v0.t
   readback_block s1
-  vssrl.vv v4, v8, v16, v0.t
-  vsat_read
-  li a0, 37
-  vsetvli t0, a0, e32, m4, tu, mu
-  vnclip.wi v16, v24, 13, v0.t
-  vsat_read
-  vdump v16, 4
-  vslidedown.vi v24, v20, 20
-  vmv.v.i v16, -11
-  vdump v16, 4
-  vxor.vv v4, v16, v12, v0.t
-  vaadd.vv v16, v8, v12, v0.t
-  vsat_read
-  vssub.vv v16, v4, v24
-  vsat_read
-  vdump v16, 4
-  vnmsub.vx v4, a4, v28, v0.t
-  vdump v4, 4
-  vmulhsu.vx v20, v24, a3, v0.t
-  vdump v20, 4
-  vwmul.vv v8, v28, v4, v0.t
-  vdump v8, 8
-  addi t1, s0, 24
-  vle32ff.v v16, (t1)
+  addi t1, s0, 416
+  vle64.v v26, (t1), v0.t
+  li a0, 8
+  vsetvli t0, a0, e64, m2, tu, ma
+  vand.vx v30, v14, a3
+  vdump v30, 2
+  vnmsac.vv v18, v4, v20
+  addi t1, s1, 808
+  vid.v v24
+  vsll.vi v24, v24, 3
+  vloxei64.v v28, (t1), v24, v0.t
+  vsll.vi v16, v10, 31, v0.t
+  vdump v16, 2
+  vmv.v.v v2, v12
+  vdump v2, 2
+  addi t1, s0, 432
+  vse64.v v14, (t1)
+  readback_block s0
+  addi t1, s1, 864
+  vle64ff.v v22, (t1), v0.t
   csrr a5, vl
-  vdump v16, 4
-  vnmsub.vx v12, a1, v12, v0.t
-  vsmul.vv v20, v24, v24, v0.t
+  vsll.vi v22, v8, 1, v0.t
+  vrem.vv v24, v18, v2
+  vdump v24, 2
+  vmadd.vx v26, a3, v24
+  vredor.vs v5, v8, v5, v0.t
+  vdump v5, 1
+  addi t1, s0, 680
+  vl2re64.v v28, (t1)
+  vdump v28, 2
+  vmv.x.s a5, v18
+  vmv.s.x v22, a4
+  addi t1, s0, 608
+  vse64.v v22, (t1)
+  readback_block s0
+  vssubu.vx v4, v26, a3, v0.t
   vsat_read
-  vmsne.vx v1, v16, a3
-  vsra.vv v4, v28, v4, v0.t
-  vdump v4, 4
-  vnclip.wi v16, v24, 23
-  vsat_read
-  vmsne.vx v13, v4, a2, v0.t
-  vor.vi v24, v4, 14, v0.t
+  vdump v4, 2
+  addi t1, s1, 880
+  csrwi vstart, 2
+  vle64.v v10, (t1)
+  vmsne.vx v11, v4, a2, v0.t
+  vsra.vi v22, v2, 18
   li a0, 8
   vsetvli t0, a0, e64, m2, ta, ma
   vsll.vv v20, v14, v30
   addi t1, s1, 352
-  vle64ff.v v12, (t1), v0.t
+  vle64ff.v v20, (t1), v0.t
   csrr a5, vl
-  vdump v12, 2
+  vdump v20, 2
   vasub.vv v12, v16, v22, v0.t
   vsat_read
   li a0, 10
   vsetvli t0, a0, e16, m8, tu, mu
-  vsll.vv v24, v16, v24, v0.t
-  vdump v24, 8
-  vmseq.vx v3, v8, a2, v0.t
-  vdump v3, 1
+  vmaxu.vv v24, v16, v24, v0.t
+  vmadd.vx v16, a1, v8
+  vdump v16, 8
   addi t1, s1, 512
   vle16ff.v v8, (t1)
   csrr a5, vl
@@ -1214,7 +1260,7 @@ main:
   vdump v8, 8
   li a0, 16
   vsetvli t0, a0, e32, m4, tu, ma
-  vmax.vx v24, v24, a4
+  vand.vx v24, v24, a1, v0.t
   vsbc.vvm v12, v24, v28, v0
   vdump v12, 4
   addi t1, s0, 1000
@@ -1223,7 +1269,7 @@ main:
   vsaddu.vi v20, v8, 10
   vsat_read
   vdump v20, 4
-  vwsub.vv v16, v28, v24, v0.t
+  vwadd.vx v16, v28, a3, v0.t
   vdump v16, 8
   vnsrl.wv v16, v8, v28
   vnclip.wi v20, v8, 25, v0.t
@@ -1233,9 +1279,9 @@ main:
   vssrl.vi v28, v4, 29, v0.t
   vsat_read
   vdump v28, 4
-  vadd.vx v4, v28, a1
+  vadd.vx v4, v28, a2
   vmulhu.vx v4, v24, a2
-  vslidedown.vi v4, v28, 28
+  vslidedown.vi v4, v28, 1, v0.t
   vdump v4, 4
   csrwi vxrm, 0
   vssubu.vv v24, v8, v16
@@ -1243,40 +1289,33 @@ main:
   vnclip.wx v28, v8, a1, v0.t
   vsat_read
   vdump v28, 4
-  vsll.vi v12, v20, 20, v0.t
+  vsll.vi v12, v20, 22, v0.t
   vdump v12, 4
   vmsbc.vxm v26, v28, a2, v0
   addi t1, s0, 776
   vle32.v v20, (t1)
   vdump v20, 4
-  vmin.vv v24, v12, v12
-  vdump v24, 4
-  addi t1, s0, 168
-  vid.v v16
-  vsll.vi v16, v16, 2
-  vid.v v16
-  vsll.vi v16, v16, 2
-  vsuxei32.v v12, (t1), v16
-  readback_block s0
-  csrwi vxrm, 1
-  vaaddu.vv v20, v24, v28
-  vsat_read
-  vdump v20, 4
+  vsll.vv v24, v12, v12
+  vmulhu.vv v28, v28, v28
+  vdump v28, 4
+  vsub.vv v24, v8, v16, v0.t
+  vslide1down.vx v4, v12, a2
+  vdump v4, 4
   vdivu.vv v4, v28, v24
   vmul.vx v8, v4, a3
   vdump v8, 4
   vmerge.vim v20, v24, 9, v0
   vdump v20, 4
-  vslide1up.vx v24, v28, a4
-  vrsub.vi v28, v20, -16, v0.t
+  vslide1up.vx v24, v28, a1, v0.t
+  vadd.vi v28, v20, 10
   vmv.v.v v8, v12
   vdump v8, 4
-  vand.vx v24, v20, a2
+  vminu.vx v24, v20, a2, v0.t
   vdump v24, 4
   li a0, 13
   vsetvli t0, a0, e64, m2, ta, mu
-  vand.vx v2, v6, a4
-  vxor.vi v24, v30, -15, v0.t
+  vand.vx v2, v6, a2, v0.t
+  vadd.vi v24, v30, 13, v0.t
   addi t1, s0, 328
   addi t1, t1, 1024
   li t2, 0
@@ -1292,34 +1331,28 @@ main:
   vdump v30, 1
   vmv.v.i v12, -10
   vdump v12, 2
-  vsra.vx v8, v20, a1
+  vsll.vx v8, v20, a2
   vmsleu.vv v31, v14, v10
-  vxor.vx v22, v22, a4, v0.t
+  vor.vx v22, v22, a2, v0.t
   vdump v22, 2
-  li a0, 16
-  vsetvli t0, a0, e64, m4, tu, mu
-  csrwi vxrm, 1
-  vasub.vx v28, v20, a3, v0.t
+  vaaddu.vv v22, v16, v6, v0.t
   vsat_read
-  vdump v28, 4
-  vadd.vi v24, v24, 7
-  vnmsub.vx v8, a4, v4, v0.t
-  vdump v8, 4
-  vssrl.vi v20, v4, 8, v0.t
+  vdump v22, 2
+  vmsle.vx v5, v26, a3, v0.t
+  vssra.vi v24, v30, 23
   vsat_read
-  vdump v20, 4
+  vnmsub.vx v8, a4, v2, v0.t
+  vdump v8, 2
+  vssrl.vi v20, v2, 8, v0.t
+  vsat_read
+  vdump v20, 2
   vmor.mm v8, v31, v24
   vdump v8, 1
-  vsll.vx v12, v16, a1
-  vdump v12, 4
-  addi t1, s1, 528
-  vse64.v v20, (t1), v0.t
-  readback_block s1
-  addi t1, s0, 544
-  vle64.v v20, (t1), v0.t
-  vdump v20, 4
-  vmerge.vvm v24, v20, v4, v0
-  vadd.vx v4, v12, a2
+  vsub.vx v10, v16, a4
+  vdump v10, 2
+  csrwi vxrm, 2
+  vsadd.vx v18, v26, a4
+  vsat_read
 
   # Every register at the end
   csrwi vstart, 0

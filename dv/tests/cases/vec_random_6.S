@@ -24,10 +24,10 @@ main:
   vload_operands
   li    s0, 0x00016000
   li    s1, 0x10008000
-  li    a1, 0xaf5acc648d3bef6a
-  li    a2, 0x0000000000000010
-  li    a3, 0xbb326a8071417285
-  li    a4, 0x3beac0966b0b516e
+  li    a1, 0x638980daddb6f2bb
+  li    a2, 0x0000000000000019
+  li    a3, 0xb18cc7c9f037d6ce
+  li    a4, 0xc11f426008680d6c
   li    t0, 256
   vsetvli t1, t0, e8, m8, tu, mu
   addi  t1, s0, 0
@@ -128,7 +128,7 @@ main:
   vse8.v v8, (t1)
   li a0, 1
   vsetvli t0, a0, e64, m1, tu, mu
-  vsll.vi v19, v16, 20
+  vsll.vi v19, v16, 1, v0.t
   vdump v19, 1
   addi t1, s1, 536
   vse64.v v30, (t1)
@@ -136,7 +136,7 @@ main:
   addi t1, s1, 512
   vl8re64.v v24, (t1)
   vdump v24, 8
-  vsub.vx v7, v23, a1
+  vadd.vx v7, v23, a2
   li a0, 7
   vsetvli t0, a0, e32, m2, tu, ma
   vssrl.vi v20, v4, 12
@@ -150,7 +150,7 @@ main:
   vssubu.vx v18, v14, a1
   vsat_read
   vdump v18, 2
-  vwredsumu.vs v4, v14, v15, v0.t
+  vwredsumu.vs v4, v14, v31, v0.t
   vdump v4, 1
   addi t1, s0, 832
   vle32ff.v v18, (t1)
@@ -160,7 +160,7 @@ main:
   vmacc.vx v26, a3, v12, v0.t
   li a0, 35
   vsetvli t0, a0, e16, m8, ta, ma
-  vsra.vi v16, v16, 20, v0.t
+  vsll.vi v16, v16, 23, v0.t
   vsbc.vxm v8, v24, a2, v0
   vdivu.vv v8, v24, v16
   csrwi vxrm, 2
@@ -171,8 +171,8 @@ main:
   vse16.v v8, (t1)
   readback_block s1
   vslideup.vx v24, v8, a2
-  vsrl.vv v16, v16, v24
-  vxor.vi v8, v8, 12, v0.t
+  vsra.vv v16, v16, v24
+  vmsgt.vx v26, v8, a4, v0.t
   addi t1, s0, 896
   csrwi vstart, 2
   vle16.v v8, (t1), v0.t
@@ -190,53 +190,54 @@ main:
   vssubu.vx v8, v8, a2
   vsat_read
   vrgather.vx v24, v8, a2
-  vand.vx v24, v16, a4
+  vxor.vx v24, v16, a4, v0.t
   vdump v24, 8
-  vid.v v8
-  addi t1, s1, 336
-  addi t1, t1, 1024
-  li t2, 4
-  vlse16.v v16, (t1), t2
-  vdump v16, 8
-  vsrl.vv v8, v16, v8
-  vmseq.vv v29, v8, v16, v0.t
-  addi t1, s0, 224
-  csrwi vstart, 3
-  vse16.v v24, (t1)
-  readback_block s0
-  vsrl.vx v8, v24, a3, v0.t
+  addi t1, s0, 760
+  vid.v v16
+  vsll.vi v16, v16, 1
+  vloxei16.v v24, (t1), v16
+  vadd.vv v8, v8, v8, v0.t
   vdump v8, 8
+  vslideup.vx v24, v8, a2
+  vmulh.vv v24, v24, v16
+  vdump v24, 8
+  vmsof.m v2, v31
+  vredminu.vs v24, v24, v14, v0.t
+  vdump v24, 1
   vmulhsu.vv v24, v24, v24
   vdump v24, 8
   addi t1, s1, 64
   vle16.v v24, (t1), v0.t
   vdump v24, 8
-  vand.vx v8, v16, a1, v0.t
+  vsrl.vx v8, v16, a1, v0.t
   vdump v8, 8
-  vmaxu.vx v8, v16, a1, v0.t
-  vdump v8, 8
-  vsrl.vi v24, v8, 27, v0.t
-  vnmsub.vv v16, v8, v8
-  vmerge.vxm v16, v8, a2, v0
+  vmaxu.vv v16, v8, v16, v0.t
   vdump v16, 8
-  addi t1, s1, 936
-  vle16ff.v v8, (t1)
-  csrr a5, vl
-  readback_block s1
-  vaaddu.vx v16, v16, a2
+  vmslt.vx v0, v16, a4
+  vminu.vx v24, v24, a3, v0.t
+  vmulh.vx v16, v8, a1
+  vdump v16, 8
+  vmsle.vv v14, v16, v24, v0.t
+  vmax.vx v16, v8, a2, v0.t
+  vdump v16, 8
+  vmseq.vv v0, v24, v16
+  vdump v0, 1
+  vmorn.mm v8, v30, v21
+  vdump v8, 1
+  vredmax.vs v17, v8, v30, v0.t
+  vaaddu.vv v24, v24, v16, v0.t
   vsat_read
-  vmulhsu.vx v16, v24, a1
-  vdump v16, 8
-  vsra.vi v8, v24, 23, v0.t
-  vmsleu.vv v0, v16, v8
-  vid.v v8
-  vdump v8, 8
-  addi t1, s0, 496
-  vs2r.v v6, (t1)
+  vdump v24, 8
+  vsra.vv v24, v24, v24
+  vmv.v.v v16, v24
+  addi t1, s0, 256
+  addi t1, t1, 1024
+  li t2, 6
+  vsse16.v v8, (t1), t2, v0.t
   readback_block s0
-  vnmsub.vx v8, a2, v16, v0.t
+  vredor.vs v20, v16, v4, v0.t
   vnmsac.vx v16, a1, v24, v0.t
-  vsra.vi v24, v8, 20
+  vsll.vi v24, v8, 3, v0.t
   vdump v24, 8
   li a0, 16
   vsetvli t0, a0, e8, mf2, ta, mu
@@ -244,27 +245,29 @@ main:
   csrwi vstart, 3
   vle8.v v12, (t1)
   vdump v12, 1
-  vwsub.wv v2, v12, v7
+  vwsubu.wv v2, v6, v20, v0.t
   vdump v2, 2
-  vssubu.vx v7, v26, a3, v0.t
+  vslide1up.vx v18, v26, a3, v0.t
+  vdump v18, 1
+  vnclipu.wx v10, v12, a1
   vsat_read
-  li a0, 8
-  vsetvli t0, a0, e32, m1, ta, ma
-  vmulhsu.vx v2, v11, a2
-  vdump v2, 1
-  vremu.vv v10, v23, v29
-  vand.vi v29, v27, 6
-  vdump v29, 1
-  vfirst.m a5, v13
-  vcpop.m a5, v14, v0.t
+  addi t1, s1, 424
+  vse8.v v6, (t1), v0.t
+  readback_block s1
+  vmacc.vx v9, a3, v2
+  vnmsac.vx v1, a3, v3
+  vdump v1, 1
+  vcpop.m a5, v13, v0.t
+  vfirst.m a5, v14
   vremu.vv v21, v2, v16, v0.t
   vdump v21, 1
-  vwadd.wv v12, v10, v27
-  vsadd.vv v22, v17, v2, v0.t
-  vsat_read
-  vdump v22, 1
-  vsub.vv v22, v9, v12, v0.t
-  vsadd.vx v13, v19, a4, v0.t
+  vwsubu.wv v12, v2, v25
+  addi t1, s0, 880
+  vse8.v v3, (t1)
+  readback_block s0
+  vmulh.vv v9, v12, v1, v0.t
+  vdump v9, 1
+  vsadd.vx v23, v28, a4, v0.t
   vsat_read
   li a0, 4
   vsetvli t0, a0, e8, m2, tu, mu
@@ -281,7 +284,7 @@ main:
   vaaddu.vv v16, v8, v4
   vsat_read
   vdump v16, 2
-  vsra.vx v8, v20, a4, v0.t
+  vsll.vx v8, v20, a4, v0.t
   vdump v8, 2
   vmv.v.i v30, -2
   vssra.vx v20, v12, a2
@@ -292,177 +295,190 @@ main:
   vnclipu.wx v18, v12, a3, v0.t
   vsat_read
   vnmsub.vv v10, v22, v20, v0.t
-  vrsub.vx v20, v14, a3
+  vsub.vx v20, v14, a4, v0.t
   vdump v20, 2
-  vid.v v6
-  vdump v6, 2
-  vmsof.m v28, v1, v0.t
-  vand.vv v6, v16, v18
-  vdump v6, 2
-  addi t1, s0, 536
-  vlseg3e8.v v12, (t1)
-  vdump v12, 1
-  vdump v13, 1
-  vdump v14, 1
-  vdump v15, 1
-  vdump v16, 1
-  vdump v17, 1
-  vmnor.mm v14, v10, v6
-  vdump v14, 1
-  vnsrl.wv v2, v8, v30, v0.t
-  vdump v2, 2
-  li a0, 7
-  vsetvli t0, a0, e32, m2, tu, mu
-  vmacc.vv v30, v28, v8, v0.t
-  vdump v30, 2
-  vxor.vi v24, v26, -4
-  vmul.vx v30, v18, a1
-  vxor.vv v20, v22, v26
-  vmsne.vv v6, v12, v24
-  csrwi vxrm, 1
-  vaaddu.vv v20, v2, v2, v0.t
+  vwmulu.vv v28, v4, v20, v0.t
+  vdump v28, 4
+  vredmin.vs v17, v28, v17
+  vwsubu.wv v4, v28, v12
+  vnclipu.wx v20, v28, a3, v0.t
   vsat_read
-  vnsrl.wx v20, v28, a2
+  vdump v20, 2
+  vmul.vv v28, v26, v12
+  vdump v28, 2
+  vor.vv v2, v16, v22, v0.t
+  vdump v2, 2
+  addi t1, s0, 224
+  vl2re8.v v2, (t1)
+  vdump v2, 2
+  li a0, 107
+  vsetvli t0, a0, e8, m4, ta, ma
+  vor.vi v24, v28, -13, v0.t
+  vmadd.vx v20, a1, v4
+  vxor.vv v20, v24, v28
+  vwadd.vv v16, v8, v24
+  csrwi vxrm, 1
+  vaaddu.vv v20, v4, v4, v0.t
+  vsat_read
+  vnclip.wi v16, v24, 8
+  vsat_read
   addi t1, s1, 896
-  vle32ff.v v10, (t1)
+  vle8ff.v v12, (t1)
   csrr a5, vl
-  vdump v10, 2
-  vmul.vx v14, v12, a3, v0.t
-  vaaddu.vx v12, v18, a2, v0.t
+  vdump v12, 4
+  vmul.vx v16, v12, a3, v0.t
+  vaaddu.vx v12, v20, a2, v0.t
   vsat_read
   vmor.mm v1, v5, v3
   vdump v1, 1
-  vxor.vv v8, v18, v10
-  vdump v8, 2
-  vxor.vx v12, v6, a1, v0.t
-  addi t1, s1, 712
-  vs1r.v v19, (t1)
-  readback_block s1
-  vmslt.vv v14, v2, v10
-  vsll.vv v12, v26, v12, v0.t
-  vdump v12, 2
-  vmslt.vx v4, v28, a3
-  vdump v4, 1
-  vmulhsu.vv v12, v12, v10
-  vmslt.vv v5, v2, v6
-  vdump v5, 1
-  vnclip.wx v18, v8, a4
+  vor.vv v8, v20, v12
+  vdump v8, 4
+  vssrl.vi v8, v28, 17
   vsat_read
-  vdump v18, 2
-  vredmaxu.vs v30, v28, v29
-  vwmulu.vv v20, v24, v26
-  vdump v20, 4
-  vslideup.vx v8, v24, a2, v0.t
-  addi t1, s0, 904
-  vse32.v v14, (t1)
+  vdump v8, 4
+  vssra.vv v24, v24, v20
+  vsat_read
+  vdump v24, 4
+  vmand.mm v7, v7, v3
+  addi t1, s0, 104
+  vle8ff.v v28, (t1)
+  csrr a5, vl
   readback_block s0
-  vnmsub.vx v6, a3, v2
-  vwmulu.vx v16, v22, a1, v0.t
+  vmulhsu.vx v20, v28, a2, v0.t
+  vdump v20, 4
+  vmulhsu.vv v12, v12, v12
+  vmslt.vv v3, v4, v8
+  vdump v3, 1
+  vnclip.wx v24, v8, a4
+  vsat_read
+  vdump v24, 4
+  vredmaxu.vs v30, v28, v29
+  vwaddu.vx v24, v20, a2
+  vdump v24, 8
+  vmerge.vvm v24, v8, v28, v0
+  vdump v24, 4
+  vor.vi v16, v24, 14
   vdump v16, 4
-  vrgather.vv v12, v8, v22
+  vminu.vx v24, v24, a4
+  vdump v24, 4
+  li a0, 64
+  vsetvli t0, a0, e8, m2, ta, ma
+  vredminu.vs v7, v2, v10
   vnmsac.vx v26, a3, v12, v0.t
   vdump v26, 2
   li a0, 8
   vsetvli t0, a0, e32, m1, ta, ma
-  vadd.vi v12, v17, -12
+  vrsub.vi v12, v17, -9
   vdump v12, 1
-  vadd.vx v17, v11, a2
+  vminu.vx v17, v11, a2
   vdump v17, 1
-  vmin.vv v6, v28, v27
+  vsub.vv v6, v28, v27
   vrgather.vx v24, v1, a2, v0.t
   vdump v24, 1
-  vor.vv v12, v18, v22
+  vminu.vv v12, v18, v22, v0.t
   vmsgt.vx v2, v14, a1, v0.t
   csrwi vxrm, 0
   vaaddu.vx v5, v1, a3
   vsat_read
   vmsne.vx v22, v27, a2, v0.t
   vdump v22, 1
-  vmax.vx v19, v14, a2
+  vsrl.vx v19, v14, a2, v0.t
   vdump v19, 1
-  vdivu.vx v4, v6, a1, v0.t
-  vdump v4, 1
-  vsbc.vvm v11, v2, v5, v0
+  addi t1, s0, 24
+  vse32.v v6, (t1)
+  readback_block s0
+  csrwi vxrm, 2
+  vsaddu.vi v15, v31, 3
+  vsat_read
+  vdump v15, 1
+  vssubu.vv v19, v9, v31
+  vsat_read
+  vdump v19, 1
+  vmadc.vv v11, v13, v18
   vdump v11, 1
-  vnsrl.wv v6, v10, v2, v0.t
-  li a0, 64
-  vsetvli t0, a0, e16, m4, tu, ma
   vnmsac.vx v8, a4, v24, v0.t
-  vrgather.vx v8, v16, a2
-  vmulhsu.vv v4, v8, v16
-  vdump v4, 4
-  vwmaccsu.vv v24, v4, v4, v0.t
-  vcompress.vm v8, v16, v0
-  vadd.vx v28, v8, a1
-  vor.vv v8, v8, v20
-  vdump v8, 4
-  vsll.vi v28, v20, 7
-  vsra.vv v12, v24, v24
-  addi t1, s1, 664
-  vid.v v4
-  vrsub.vi v4, v4, 15
-  vand.vi v4, v4, 15
-  vsll.vi v4, v4, 1
-  vloxei16.v v12, (t1), v4, v0.t
-  vsub.vx v20, v4, a1, v0.t
-  vsra.vi v20, v8, 10
-  vdump v20, 4
-  vmacc.vx v4, a4, v8
-  vsbc.vxm v8, v12, a2, v0
-  li a0, 16
-  vsetvli t0, a0, e16, m1, ta, ma
-  vminu.vv v30, v9, v14, v0.t
-  vdump v30, 1
-  vdiv.vx v14, v28, zero, v0.t
-  vdump v14, 1
-  vwsub.vv v2, v29, v26, v0.t
-  vdump v2, 2
-  vmul.vv v30, v30, v18, v0.t
-  vmin.vx v16, v21, a4
+  vslidedown.vi v7, v15, 10, v0.t
+  vmulhsu.vv v3, v6, v16
+  vdump v3, 1
+  vwmacc.vx v18, a3, v24
+  vdump v18, 2
+  vasub.vv v18, v23, v16, v0.t
+  vsat_read
+  vadd.vv v31, v26, v5, v0.t
+  vdump v31, 1
+  addi t1, s0, 392
+  vid.v v17
+  vsll.vi v17, v17, 2
+  vsoxei32.v v6, (t1), v17
+  readback_block s0
+  vmseq.vv v29, v17, v26, v0.t
+  vsra.vv v11, v21, v22
+  vdump v11, 1
+  vmsle.vx v16, v23, a1
   vdump v16, 1
-  vmaxu.vx v29, v2, a2
-  addi t1, s0, 544
-  csrwi vstart, 3
-  vle16.v v18, (t1)
+  vrsub.vi v18, v30, 6
   vdump v18, 1
-  addi t1, s0, 864
-  vle16.v v3, (t1), v0.t
-  vdiv.vv v8, v24, v17, v0.t
-  vmul.vx v17, v15, a4, v0.t
-  vdiv.vv v7, v30, v16, v0.t
-  vzext.vf2 v16, v17
-  vdump v16, 1
-  vslide1down.vx v12, v30, a3, v0.t
-  vsra.vv v27, v3, v22, v0.t
-  vdump v27, 1
-  vslide1up.vx v25, v3, a3
-  vmsof.m v28, v14
-  addi t1, s1, 568
-  vs8r.v v8, (t1)
+  addi t1, s0, 920
+  addi t1, t1, 1024
+  li t2, 8
+  vsse32.v v13, (t1), t2
+  readback_block s0
+  vmaxu.vv v1, v6, v30
+  vmsne.vv v3, v21, v14
+  vdump v3, 1
+  vrgather.vx v19, v7, a2, v0.t
+  vand.vi v13, v22, 0, v0.t
+  vdump v13, 1
+  vmul.vv v14, v31, v10, v0.t
+  vmand.mm v20, v10, v7
+  addi t1, s1, 744
+  csrwi vstart, 2
+  vse32.v v6, (t1), v0.t
   readback_block s1
-  vmsne.vv v9, v6, v21
-  vdump v9, 1
-  vadd.vi v9, v6, 14, v0.t
-  vdump v9, 1
+  vmul.vv v30, v30, v18, v0.t
+  vsll.vx v16, v21, a4
+  vdump v16, 1
+  addi t1, s0, 632
+  vse32.v v29, (t1)
+  readback_block s0
+  vmulh.vx v28, v27, a4, v0.t
+  li a0, 21
+  vsetvli t0, a0, e32, m2, tu, mu
+  vwmaccu.vv v16, v26, v10
+  vdump v16, 4
+  vwmaccus.vx v16, a3, v22
+  vdiv.vv v8, v30, v16, v0.t
+  vzext.vf4 v20, v18
+  vdump v20, 2
+  vslide1down.vx v12, v30, a4, v0.t
+  vmax.vv v28, v4, v22, v0.t
+  vwmulu.vv v4, v28, v30, v0.t
+  vdump v4, 4
+  vsra.vv v14, v22, v24
+  vwmacc.vx v20, a4, v18, v0.t
+  vmsne.vv v10, v6, v22
+  vdump v10, 1
+  vsra.vi v10, v6, 31
+  vdump v10, 2
   vmulh.vx v28, v8, a2
-  vdump v28, 1
+  vdump v28, 2
   addi t1, s1, 208
   addi t1, t1, 1024
-  li t2, 2
-  vlse16.v v5, (t1), t2
-  vmerge.vvm v31, v26, v20, v0
-  vremu.vx v5, v29, a3, v0.t
-  vdump v5, 1
+  li t2, 4
+  vlse32.v v6, (t1), t2
+  vzext.vf4 v4, v26
+  vremu.vx v6, v30, a3, v0.t
+  vdump v6, 2
   addi t1, s0, 0
-  vsseg5e16.v v16, (t1)
+  vsseg3e32.v v16, (t1)
   readback_block s0
-  vsaddu.vi v31, v8, 11
+  vsaddu.vi v8, v14, 11
   vsat_read
-  vdump v31, 1
-  vsra.vi v2, v5, 28, v0.t
-  vdump v2, 1
-  vmulh.vx v29, v26, a4, v0.t
-  vdump v29, 1
+  vdump v8, 2
+  vsra.vi v2, v6, 30, v0.t
+  vdump v2, 2
+  vmulh.vx v30, v26, a4, v0.t
+  vdump v30, 2
   li a0, 37
   vsetvli t0, a0, e32, m4, ta, mu
   li a0, 16
@@ -476,15 +492,15 @@ main:
   vsll.vi v22, v22, 1
   vsuxei16.v v25, (t1), v22, v0.t
   readback_block s1
-  vmaxu.vv v13, v25, v20, v0.t
+  vmax.vv v13, v25, v20, v0.t
   addi t1, s0, 992
   vsseg2e16.v v5, (t1)
   readback_block s0
   vmv.v.i v25, -13
-  vor.vx v28, v18, a3
-  vadd.vx v3, v18, a2
-  vmin.vv v27, v29, v13
-  vwsub.vx v4, v12, a2
+  vmaxu.vx v28, v18, a1, v0.t
+  vmin.vx v3, v18, a2
+  vsub.vv v27, v29, v13
+  vwmulu.vx v4, v12, a2, v0.t
   vdump v4, 2
   vnsrl.wv v31, v8, v31
   vnmsub.vv v14, v27, v3
@@ -492,190 +508,212 @@ main:
   csrwi vxrm, 0
   vssrl.vx v27, v28, a3, v0.t
   vsat_read
-  vwredsum.vs v20, v3, v14, v0.t
-  vssub.vx v25, v26, a2
-  vsat_read
-  vdump v25, 1
-  vmsle.vv v0, v7, v1
-  vdump v0, 1
-  csrwi vxrm, 0
-  vsmul.vv v23, v23, v3, v0.t
-  vsat_read
-  vsll.vv v17, v7, v11
-  vdump v17, 1
-  vmslt.vx v17, v24, a2
-  vor.vi v13, v29, -12, v0.t
-  vredxor.vs v4, v20, v9, v0.t
-  vaadd.vv v27, v24, v23
-  vsat_read
-  vdump v27, 1
-  addi t1, s0, 1000
-  vle16.v v17, (t1), v0.t
-  vaaddu.vx v25, v1, a3, v0.t
-  vsat_read
-  vzext.vf2 v5, v23
-  vmandn.mm v23, v15, v24
-  vwsub.wv v30, v18, v17, v0.t
-  addi t1, s0, 608
-  vl1re16.v v20, (t1)
+  vwredsum.vs v20, v3, v16
   vdump v20, 1
-  vmnor.mm v16, v14, v24
-  vdump v16, 1
-  vslidedown.vi v3, v25, 3, v0.t
-  vdump v3, 1
-  vsaddu.vx v23, v7, a2, v0.t
-  vsat_read
-  vdump v23, 1
-  vsra.vx v6, v27, a2
-  vmsif.m v11, v25, v0.t
-  vdump v11, 1
-  vmulh.vx v25, v4, a1, v0.t
-  vdump v25, 1
-  vand.vv v30, v26, v6
-  li a0, 16
-  vsetvli t0, a0, e64, m4, ta, ma
-  vasubu.vv v24, v24, v16, v0.t
-  vsat_read
-  vxor.vv v4, v12, v12
-  vdump v4, 4
-  vsadd.vx v20, v12, a4
-  vsat_read
-  vdump v20, 4
-  vdivu.vx v24, v20, a3, v0.t
-  vdump v24, 4
-  vaaddu.vx v4, v20, a1, v0.t
-  vsat_read
-  vdump v4, 4
-  vand.vv v12, v24, v20, v0.t
-  vadc.vvm v16, v4, v24, v0
-  vdump v16, 4
-  vasub.vv v28, v12, v12, v0.t
-  vsat_read
-  vdump v28, 4
-  vmul.vv v28, v28, v20
-  vdump v28, 4
-  vsaddu.vx v12, v16, a2
-  vsat_read
-  vdump v12, 4
-  vmsne.vx v11, v4, a3
-  vnmsac.vv v16, v8, v12, v0.t
-  vssubu.vx v20, v8, a3
-  vsat_read
-  vsll.vx v12, v12, a3
-  vminu.vx v8, v24, a1
+  addi t1, s0, 792
+  vle16ff.v v7, (t1)
+  csrr a5, vl
+  readback_block s0
+  li a0, 128
+  vsetvli t0, a0, e16, m8, ta, ma
+  addi t1, s0, 208
+  vse16.v v24, (t1), v0.t
+  readback_block s0
+  vslide1up.vx v16, v8, a1
+  addi t1, s0, 96
+  vl4re16.v v8, (t1)
   vdump v8, 4
-  vsra.vv v12, v8, v20
-  vmsif.m v21, v15
-  vdump v21, 1
-  vadd.vv v8, v8, v8, v0.t
-  vmacc.vv v4, v8, v16
-  vdump v4, 4
-  csrwi vxrm, 0
-  vasubu.vv v8, v16, v8
+  vnmsub.vx v8, a1, v16, v0.t
+  vredxor.vs v4, v24, v9, v0.t
+  vaadd.vv v24, v24, v16
   vsat_read
-  vnmsub.vv v16, v12, v8
-  vdump v16, 4
-  vasubu.vv v8, v8, v24, v0.t
+  vdump v24, 8
+  addi t1, s0, 1000
+  vle16.v v24, (t1), v0.t
+  vssub.vx v8, v16, a3, v0.t
   vsat_read
-  vmerge.vvm v28, v16, v24, v0
-  vdump v28, 4
-  vsrl.vx v4, v20, a3
-  vmor.mm v14, v7, v12
-  vcompress.vm v12, v8, v0
-  vdump v12, 4
-  vand.vx v24, v8, a1, v0.t
-  vdump v24, 4
-  vmaxu.vv v24, v24, v12
-  vmsltu.vv v8, v20, v12, v0.t
-  vssra.vi v28, v16, 23
+  vzext.vf2 v8, v24
+  vmandn.mm v23, v15, v24
+  vxor.vv v24, v24, v24, v0.t
+  vdump v24, 8
+  addi t1, s0, 664
+  vle16.v v24, (t1), v0.t
+  vdump v24, 8
+  vmsle.vv v7, v8, v24, v0.t
+  vdump v7, 1
+  vadd.vv v24, v24, v8, v0.t
+  vdump v24, 8
+  addi t1, s0, 840
+  vle16.v v16, (t1)
+  vssubu.vx v8, v8, a2
   vsat_read
-  vslide1down.vx v8, v4, a1
-  vdump v8, 4
-  vslide1down.vx v28, v8, a1, v0.t
-  li a0, 13
-  vsetvli t0, a0, e64, m2, tu, mu
-  vsaddu.vi v24, v22, -10
+  vmsif.m v28, v25, v0.t
+  vmnand.mm v1, v29, v7
+  vdump v1, 1
+  addi t1, s0, 832
+  vle16.v v24, (t1)
+  vdump v24, 8
+  addi t1, s0, 680
+  vle16.v v16, (t1)
+  vdump v16, 8
+  vdiv.vx v24, v16, a4, v0.t
+  vdump v24, 8
+  addi t1, s0, 680
+  csrwi vstart, 2
+  vle16.v v16, (t1)
+  vnmsac.vv v24, v24, v16, v0.t
+  vdump v24, 8
+  li a0, 5
+  vsetvli t0, a0, e64, m8, ta, mu
+  addi t1, s1, 200
+  csrwi vstart, 3
+  vse64.v v16, (t1), v0.t
+  readback_block s1
+  addi t1, s1, 216
+  vs1r.v v30, (t1)
+  readback_block s1
+  vasub.vv v24, v8, v16, v0.t
   vsat_read
-  vadd.vv v10, v14, v30, v0.t
-  vslidedown.vi v2, v16, 24, v0.t
-  vremu.vx v20, v4, a3
-  vdump v20, 2
+  vdump v24, 8
+  vmadd.vv v8, v8, v16, v0.t
+  vdump v8, 8
+  vmin.vv v8, v16, v8
+  vsra.vx v16, v16, a1, v0.t
+  vremu.vv v24, v24, v8
+  vdump v24, 8
+  vsext.vf8 v16, v8
+  vdump v16, 8
+  csrwi vxrm, 3
+  vaaddu.vx v8, v24, a1
+  vsat_read
+  vsub.vx v8, v16, a4
+  vzext.vf2 v8, v16
+  vdump v8, 8
+  vredsum.vs v6, v16, v31
+  vdump v6, 1
+  vsrl.vv v16, v8, v24
+  addi t1, s0, 32
+  csrwi vstart, 1
+  vse64.v v24, (t1)
+  readback_block s0
+  vmacc.vv v8, v24, v16
+  vdump v8, 8
+  vnmsub.vx v16, a3, v24, v0.t
+  vdump v16, 8
+  vsra.vv v8, v16, v8
+  vdump v8, 8
+  vsll.vi v16, v24, 20
+  vdump v16, 8
+  vmacc.vx v24, a1, v16, v0.t
+  vadd.vx v24, v16, a1
+  addi t1, s1, 752
+  vle64.v v8, (t1), v0.t
+  vredxor.vs v24, v24, v5, v0.t
+  vdump v24, 1
+  li a0, 2
+  vsetvli t0, a0, e8, mf8, ta, mu
+  vmsne.vv v3, v2, v12, v0.t
+  vmsleu.vx v27, v20, a1, v0.t
+  vdump v27, 1
+  vrem.vv v12, v14, v22, v0.t
+  vdump v12, 1
+  vmsgt.vx v0, v30, a1
+  vdump v0, 1
+  vnmsac.vv v2, v10, v8
+  vdump v2, 1
+  vmsle.vv v6, v19, v1, v0.t
+  vand.vi v14, v23, -10
+  vdump v14, 1
+  vmerge.vim v6, v9, -3, v0
+  vsll.vv v29, v4, v22, v0.t
+  vdump v29, 1
+  addi t1, s1, 744
+  vle8.v v20, (t1)
+  vdump v20, 1
   li a0, 50
   vsetvli t0, a0, e8, m8, tu, mu
   vnmsac.vv v16, v16, v8, v0.t
-  vand.vv v16, v16, v16
+  vmin.vv v16, v16, v16, v0.t
   vdump v16, 8
   vmacc.vv v16, v16, v24
-  vmin.vv v8, v24, v8, v0.t
+  vsrl.vv v8, v24, v8
   vdump v8, 8
-  addi t1, s1, 984
-  addi t1, t1, 1024
-  li t2, 0
-  vlse8.v v8, (t1), t2
-  vmin.vx v8, v8, a1
-  vmadd.vv v24, v24, v24, v0.t
-  vdump v24, 8
-  vsmul.vv v24, v16, v24
-  vsat_read
-  vdump v24, 8
-  vmsle.vv v23, v8, v24, v0.t
-  vredmaxu.vs v13, v8, v3
-  vdump v13, 1
-  addi t1, s1, 424
-  vle8ff.v v8, (t1)
-  csrr a5, vl
-  vslide1down.vx v8, v16, a1, v0.t
-  addi t1, s0, 640
-  vid.v v8
-  vsll.vi v8, v8, 0
-  vsoxei8.v v16, (t1), v8
+  vredor.vs v14, v8, v8, v0.t
+  vdump v14, 1
+  addi t1, s0, 360
+  vse8.v v8, (t1), v0.t
   readback_block s0
-  vsrl.vx v8, v16, a4, v0.t
-  vsra.vi v8, v24, 14, v0.t
-  vssrl.vx v16, v16, a1
+  vmacc.vv v8, v16, v24, v0.t
+  vdump v8, 8
+  vcompress.vm v24, v16, v0
+  vsadd.vv v8, v8, v16, v0.t
   vsat_read
-  vsub.vv v16, v24, v24
-  vrsub.vi v16, v24, 10
+  vsmul.vx v16, v16, a2, v0.t
+  vsat_read
   vdump v16, 8
-  vmsle.vv v23, v24, v8, v0.t
-  vdump v23, 1
-  vsra.vi v24, v16, 22, v0.t
+  vmsif.m v5, v6, v0.t
+  vmulhsu.vx v24, v8, a2, v0.t
   vdump v24, 8
-  vsrl.vi v24, v8, 23
+  vadd.vx v24, v16, a3
+  addi t1, s1, 176
+  addi t1, t1, 1024
+  li t2, 3
+  vlse8.v v24, (t1), t2
   vdump v24, 8
+  vnmsub.vv v16, v16, v24, v0.t
+  vdump v16, 8
+  vsrl.vv v8, v24, v16, v0.t
+  vdump v8, 8
+  vremu.vv v16, v16, v24, v0.t
+  vdump v16, 8
+  addi t1, s0, 280
+  vle8ff.v v24, (t1)
+  csrr a5, vl
+  vdump v24, 8
+  vsadd.vi v16, v16, -9, v0.t
+  vsat_read
+  vdump v16, 8
+  vfirst.m a5, v31, v0.t
+  vasub.vx v16, v8, a4, v0.t
+  vsat_read
+  vdump v16, 8
+  vsll.vi v8, v24, 13, v0.t
+  vdump v8, 8
   vdivu.vv v8, v16, v16
   vdump v8, 8
-  vrsub.vx v16, v8, a2, v0.t
+  vsra.vx v16, v8, a4
   addi t1, s0, 384
   vle8.v v16, (t1), v0.t
   vdump v16, 8
   vmacc.vx v8, a2, v16, v0.t
   vdump v8, 8
-  vand.vi v8, v24, -8
-  vwredsumu.vs v3, v24, v31
-  vslide1up.vx v16, v8, a2, v0.t
-  vmax.vv v24, v16, v24
-  vdump v24, 8
-  vsra.vi v24, v8, 3
-  vdump v24, 8
-  vmsleu.vx v7, v16, a4, v0.t
+  vand.vi v8, v24, -16
+  vwredsumu.vs v3, v24, v8
+  vmv.v.i v16, -10
+  csrwi vxrm, 0
+  vaaddu.vx v16, v8, a4
+  vsat_read
+  vdump v16, 8
+  vasubu.vx v24, v16, a3, v0.t
+  vsat_read
   vcompress.vm v24, v16, v0
   vdump v24, 8
-  vxor.vv v8, v16, v8
+  vor.vv v8, v16, v8
   vdump v8, 8
-  vmsgt.vx v15, v24, a2
-  vdump v15, 1
-  vmseq.vv v2, v8, v16, v0.t
-  addi t1, s1, 888
-  vle8.v v8, (t1), v0.t
-  vsadd.vv v24, v8, v16
-  vsat_read
-  vmsne.vv v14, v24, v16, v0.t
+  vnmsac.vv v24, v16, v24
+  li a0, 21
+  vsetvli t0, a0, e64, m4, tu, mu
+  vsub.vx v4, v24, a4, v0.t
+  vxor.vi v12, v8, 7, v0.t
+  vdump v12, 4
+  vmin.vv v16, v4, v28
+  vmsne.vv v31, v24, v16, v0.t
   li a0, 16
   vsetvli t0, a0, e16, m1, ta, mu
   vnsrl.wi v15, v4, 21
-  vwsubu.wv v22, v2, v6
-  vredand.vs v5, v7, v20, v0.t
+  vwaddu.wv v22, v6, v24, v0.t
+  addi t1, s0, 136
+  vle16.v v20, (t1), v0.t
   addi t1, s1, 888
   addi t1, t1, 1024
   li t2, 2
@@ -683,228 +721,239 @@ main:
   vdump v29, 1
   vmacc.vv v15, v15, v13
   vdump v15, 1
-  vwmul.vx v14, v20, a2
+  vwadd.vx v14, v20, a2, v0.t
   vnclipu.wx v25, v20, a3, v0.t
   vsat_read
   li a0, 37
   vsetvli t0, a0, e32, m4, tu, ma
   li a0, 128
   vsetvli t0, a0, e16, m8, tu, ma
-  vand.vi v24, v8, 1
+  vxor.vi v24, v8, -3
   addi t1, s1, 120
   addi t1, t1, 1024
   li t2, 4
   vlse16.v v8, (t1), t2, v0.t
   vdump v8, 8
-  vor.vi v16, v8, 8, v0.t
+  vsrl.vi v16, v8, 19
   vmsle.vv v1, v8, v24, v0.t
   vssubu.vv v16, v8, v16
   vsat_read
   addi t1, s1, 16
   vle16.v v24, (t1)
   vdump v24, 8
-  vmaxu.vx v24, v8, a3, v0.t
+  vxor.vx v24, v8, a3, v0.t
+  vsub.vx v24, v8, a2, v0.t
+  addi t1, s1, 904
+  vse16.v v24, (t1), v0.t
+  readback_block s1
+  vnmsub.vx v24, a4, v24
+  vmulhu.vx v24, v16, a2, v0.t
   vdump v24, 8
-  vsadd.vi v24, v16, -4
-  vsat_read
-  vsra.vi v8, v8, 22
-  vslide1down.vx v8, v16, a2
-  vand.vi v24, v8, 1, v0.t
-  vand.vx v8, v16, a4
+  vmnor.mm v28, v25, v2
+  vdump v28, 1
+  vmadc.vvm v26, v16, v16, v0
+  vdump v26, 1
+  vnmsub.vx v8, a4, v16, v0.t
   vdump v8, 8
-  vssrl.vv v24, v16, v16
-  vsat_read
-  vsub.vx v8, v24, a4, v0.t
-  vsrl.vi v24, v16, 23, v0.t
-  vdump v24, 8
-  vasub.vx v8, v8, a1, v0.t
-  vsat_read
-  vcpop.m a5, v12
-  vmsle.vv v29, v8, v16
-  vdump v29, 1
-  li a0, 9
-  vsetvli t0, a0, e16, mf4, tu, mu
-  vsrl.vi v6, v16, 29
-  vdump v6, 1
+  vmslt.vv v10, v16, v24, v0.t
+  vdump v10, 1
+  vmulh.vv v16, v24, v16
+  vmslt.vx v26, v16, a1
+  vmv.x.s a5, v8
+  vmv.s.x v24, a2
+  addi t1, s0, 376
+  vle16.v v24, (t1)
+  vsra.vi v8, v16, 0, v0.t
+  vdump v8, 8
   addi t1, s1, 840
-  vle16ff.v v27, (t1)
+  vse16.v v16, (t1)
+  readback_block s1
+  vmsle.vx v1, v8, a4, v0.t
+  vminu.vx v16, v16, a1
+  vsra.vv v8, v8, v8, v0.t
+  vdump v8, 8
+  vmv.x.s a5, v8
+  vmv.s.x v24, a4
+  vand.vv v8, v24, v8
+  addi t1, s1, 1000
+  csrwi vstart, 3
+  vle16.v v24, (t1)
+  vdump v24, 8
+  vremu.vx v8, v8, a3
+  vsadd.vx v24, v24, a1, v0.t
+  vsat_read
+  vslideup.vx v8, v16, a2
+  vmv.v.i v8, -15
+  vminu.vv v24, v24, v16, v0.t
+  vdump v24, 8
+  addi t1, s0, 896
+  vle16.v v24, (t1), v0.t
+  vasubu.vv v8, v8, v8, v0.t
+  vsat_read
+  vdump v8, 8
+  vor.vx v8, v16, a2, v0.t
+  vxor.vx v24, v8, a1, v0.t
+  vrsub.vx v8, v8, a2, v0.t
+  vdump v8, 8
+  li a0, 9
+  vsetvli t0, a0, e64, m1, tu, mu
+  addi t1, s0, 224
+  vid.v v11
+  vsll.vi v11, v11, 3
+  vluxei64.v v3, (t1), v11
+  vadd.vx v28, v21, a4
+  vrgather.vx v20, v21, a2
+  vdump v20, 1
+  addi t1, s0, 752
+  vle64ff.v v6, (t1), v0.t
+  csrr a5, vl
+  readback_block s0
+  vslide1down.vx v4, v25, a4
+  vmv.x.s a5, v17
+  vmv.s.x v5, a3
+  vdump v5, 1
+  vxor.vi v22, v14, -1, v0.t
+  vand.vi v1, v10, 8
+  vdump v1, 1
+  addi t1, s1, 664
+  csrwi vstart, 3
+  vle64.v v4, (t1), v0.t
+  vminu.vx v11, v12, a1
+  vmnor.mm v31, v7, v1
+  vdump v31, 1
+  vssrl.vx v18, v31, a2, v0.t
+  vsat_read
+  addi t1, s1, 696
+  vle64ff.v v5, (t1)
   csrr a5, vl
   readback_block s1
-  vmsle.vx v2, v5, a4, v0.t
-  vsrl.vx v10, v25, a3
-  vdump v10, 1
-  vmsne.vv v9, v2, v11
-  vdump v9, 1
-  vmseq.vv v1, v26, v9, v0.t
-  vxor.vi v7, v26, 12, v0.t
-  vmor.mm v16, v21, v17
-  addi t1, s0, 640
-  vl1re16.v v22, (t1)
-  vdump v22, 1
-  vnmsac.vv v2, v21, v23, v0.t
-  vdump v2, 1
-  vasub.vv v19, v22, v1
+  vssub.vx v15, v10, a1
   vsat_read
-  addi t1, s0, 736
-  vl8re16.v v8, (t1)
-  vdump v8, 8
-  vnmsub.vv v1, v23, v18, v0.t
-  vdump v1, 1
-  addi t1, s1, 112
-  csrwi vstart, 1
-  vse16.v v6, (t1), v0.t
-  readback_block s1
-  vmulhu.vx v15, v12, a1, v0.t
-  vrgather.vx v16, v23, a2
-  vnclip.wv v29, v16, v14
-  vsat_read
-  vsext.vf2 v26, v24
-  vdump v26, 1
-  vnmsub.vx v13, a3, v30
-  vmulhu.vx v30, v24, a1
-  vrsub.vi v28, v9, -15
-  vsaddu.vv v20, v1, v31
-  vsat_read
-  addi t1, s1, 232
-  vse16.v v28, (t1)
-  readback_block s1
-  vwsubu.wv v16, v28, v12
-  vmacc.vx v13, a1, v20, v0.t
-  vdump v13, 1
-  vrgather.vx v23, v22, a2, v0.t
+  vdump v15, 1
+  vmax.vx v27, v30, a3, v0.t
+  vmsne.vx v27, v16, a3
+  vor.vv v23, v3, v1, v0.t
   vdump v23, 1
-  csrwi vxrm, 3
-  vssra.vx v3, v1, a3
-  vsat_read
-  vnclipu.wi v17, v4, 29, v0.t
-  vsat_read
-  vdump v17, 1
-  vadd.vi v20, v7, -3
-  vdump v20, 1
-  vmsgt.vx v13, v4, a4, v0.t
-  vnmsub.vv v17, v28, v23, v0.t
-  vdump v17, 1
-  addi t1, s0, 496
-  vle16.v v11, (t1)
-  vwmacc.vv v22, v2, v28
-  vdump v22, 2
-  li a0, 10
-  vsetvli t0, a0, e16, m1, ta, ma
-  addi t1, s0, 872
-  vle16.v v2, (t1)
-  vdump v2, 1
-  vor.vv v28, v26, v27, v0.t
-  vdump v28, 1
   addi t1, s0, 552
   csrwi vstart, 3
-  vle16.v v2, (t1)
+  vle64.v v2, (t1)
   vdump v2, 1
-  vwsubu.wv v24, v26, v17
-  addi t1, s0, 752
-  vle16ff.v v16, (t1)
-  csrr a5, vl
-  vmulhu.vv v19, v27, v24, v0.t
-  li a0, 24
-  vsetvli t0, a0, e16, m4, ta, ma
-  vmadd.vv v20, v28, v8, v0.t
-  vdump v20, 4
-  vnsrl.wi v4, v24, 20, v0.t
-  vid.v v8, v0.t
-  vremu.vv v4, v8, v24
-  vsra.vx v28, v16, a1, v0.t
-  vdump v28, 4
-  vsmul.vx v24, v16, a4, v0.t
+  vor.vi v24, v20, -1, v0.t
+  vdump v24, 1
+  vsaddu.vv v1, v12, v30, v0.t
   vsat_read
-  vnsrl.wx v24, v16, a4
+  vredmax.vs v19, v1, v14, v0.t
+  vdump v19, 1
+  vsext.vf4 v12, v28, v0.t
+  addi t1, s0, 616
+  vs1r.v v13, (t1)
+  readback_block s0
+  vsbc.vvm v29, v22, v20, v0
+  vdump v29, 1
+  vxor.vi v28, v22, -14, v0.t
+  vdump v28, 1
+  addi t1, s1, 264
+  vid.v v6
+  vsll.vi v6, v6, 3
+  vluxei64.v v13, (t1), v6
+  vrem.vx v12, v12, a4, v0.t
+  vdump v12, 1
+  addi t1, s1, 960
+  vle64ff.v v13, (t1), v0.t
+  csrr a5, vl
+  vdump v13, 1
   li a0, 1
-  vsetvli t0, a0, e64, m8, tu, mu
-  vdivu.vv v24, v24, v16, v0.t
-  vrgather.vv v8, v24, v24, v0.t
-  vdump v8, 8
-  addi t1, s1, 48
-  vl2re64.v v8, (t1)
-  vdump v8, 2
-  vasubu.vx v24, v24, a3
+  vsetvli t0, a0, e16, mf4, tu, mu
+  vdivu.vv v21, v22, v10, v0.t
+  vslide1down.vx v28, v29, a3, v0.t
+  vasub.vx v27, v24, a3
   vsat_read
-  vdump v24, 8
-  vmadd.vx v24, a1, v16
-  vdump v24, 8
-  addi t1, s1, 664
-  vs2r.v v22, (t1)
-  readback_block s1
-  vsadd.vv v16, v24, v16
+  vmadd.vv v22, v21, v17, v0.t
+  addi t1, s0, 616
+  addi t1, t1, 1024
+  li t2, 2
+  vsse16.v v4, (t1), t2, v0.t
+  readback_block s0
+  vnsrl.wi v1, v2, 11, v0.t
+  vdump v1, 1
+  li a0, 1
+  vsetvli t0, a0, e16, mf2, ta, mu
+  addi t1, s0, 344
+  vid.v v11
+  vrsub.vi v11, v11, 15
+  vand.vi v11, v11, 15
+  vsll.vi v11, v11, 1
+  vloxei16.v v4, (t1), v11
+  vdump v4, 1
+  vaadd.vv v11, v29, v24
   vsat_read
-  csrwi vxrm, 1
-  vasubu.vv v8, v16, v16, v0.t
+  vdump v11, 1
+  vrsub.vi v24, v15, 7
+  vdump v24, 1
+  csrwi vxrm, 3
+  vasub.vx v3, v26, a3
   vsat_read
-  vdump v8, 8
-  li a0, 21
-  vsetvli t0, a0, e16, m1, ta, mu
-  vnsra.wi v10, v16, 23
-  vmnand.mm v26, v21, v26
-  addi t1, s1, 40
-  vsseg5e16.v v23, (t1)
-  readback_block s1
-  vor.vi v7, v26, -7
-  addi t1, s0, 312
-  vle16ff.v v16, (t1)
-  csrr a5, vl
-  vdump v16, 1
-  vsub.vv v7, v18, v18, v0.t
-  vdump v7, 1
-  vmulh.vx v7, v18, a1
-  vdump v7, 1
-  vmadd.vx v27, a3, v7, v0.t
-  vwaddu.vx v24, v18, a3, v0.t
-  vsrl.vi v28, v25, 15, v0.t
-  addi t1, s1, 96
-  vle16.v v13, (t1)
-  addi t1, s0, 16
-  vl8re16.v v24, (t1)
-  vdump v24, 8
-  li a0, 37
-  vsetvli t0, a0, e64, m8, tu, mu
+  vwmulsu.vx v30, v23, a2
+  vdump v30, 2
+  addi t1, s1, 792
+  vle16.v v17, (t1)
+  vsub.vv v28, v1, v26
+  vssub.vv v19, v7, v7
+  vsat_read
+  vdump v19, 1
+  vssub.vx v7, v23, a4, v0.t
+  vsat_read
+  vnclip.wx v5, v14, a3, v0.t
+  vsat_read
+  li a0, 64
+  vsetvli t0, a0, e16, m4, ta, mu
+  vmin.vv v24, v28, v16, v0.t
+  vdump v24, 4
+  vmsne.vv v26, v12, v28, v0.t
   addi t1, s0, 496
-  vl2re64.v v22, (t1)
+  vl2re16.v v22, (t1)
   vdump v22, 2
-  vasub.vx v24, v16, a2
+  vasub.vx v24, v12, a2
   vsat_read
-  vdump v24, 8
-  vor.vi v8, v24, 14, v0.t
-  vid.v v8, v0.t
-  vdump v8, 8
+  vdump v24, 4
+  vwmaccus.vx v8, a3, v28
+  vid.v v4, v0.t
+  vdump v4, 4
   vssrl.vx v16, v24, a2, v0.t
   vsat_read
-  vdump v16, 8
-  vmsle.vv v1, v16, v8, v0.t
+  vdump v16, 4
+  vmsle.vv v1, v12, v8, v0.t
   vdump v1, 1
-  vmerge.vim v8, v24, -16, v0
-  vdump v8, 8
-  vdivu.vv v16, v16, v24
-  vdump v16, 8
-  vzext.vf4 v16, v8, v0.t
-  vdump v16, 8
-  vsra.vx v24, v16, a1
-  vdump v24, 8
-  vredmin.vs v8, v8, v9, v0.t
+  vmerge.vim v8, v28, -16, v0
+  vdump v8, 4
+  vdivu.vv v16, v28, v12
+  vdump v16, 4
+  vzext.vf2 v4, v28, v0.t
+  vdump v4, 4
+  vsra.vx v24, v16, a2
+  vdump v24, 4
+  vredsum.vs v8, v4, v9
   vdump v8, 1
-  vnmsub.vv v8, v24, v8, v0.t
-  vmacc.vx v24, a3, v16
-  vmsltu.vx v4, v8, a2
-  vmsleu.vv v0, v24, v8
-  vdump v0, 1
-  vxor.vv v16, v24, v24
-  li a0, 4
-  vsetvli t0, a0, e8, mf8, ta, mu
-  vand.vx v9, v5, a1, v0.t
-  vwmacc.vx v16, a4, v7, v0.t
-  vdump v16, 2
-  vsra.vi v24, v17, 30
-  vdump v24, 1
-  vnclipu.wi v24, v22, 15
-  vsat_read
-  vnmsac.vv v30, v3, v28
+  li a0, 1
+  vsetvli t0, a0, e8, mf4, tu, ma
+  vredor.vs v28, v6, v27
+  li a0, 8
+  vsetvli t0, a0, e16, mf2, tu, mu
+  vslideup.vx v3, v18, a2
+  vwmacc.vx v18, a2, v10
+  vdump v18, 2
+  vmv.x.s a5, v6
+  vmv.s.x v20, a1
+  vdump v20, 1
+  vdivu.vv v8, v16, v13, v0.t
+  vdump v8, 1
+  vmacc.vv v30, v3, v5, v0.t
   vdump v30, 1
+  vwadd.wv v18, v2, v20, v0.t
+  vslide1down.vx v25, v11, a1
+  vdump v25, 1
+  li a0, 4
+  vsetvli t0, a0, e16, mf4, ta, mu
   vdivu.vx v29, v12, a3, v0.t
   li a0, 1
   vsetvli t0, a0, e8, m2, tu, ma
@@ -915,33 +964,39 @@ main:
   addi t1, s1, 400
   vl1re8.v v27, (t1)
   vdump v27, 1
-  vminu.vv v4, v6, v30
+  vsll.vv v4, v6, v30
   vdump v4, 2
-  vcompress.vm v18, v6, v0
-  vwsub.vv v20, v18, v26
+  addi t1, s1, 784
+  csrwi vstart, 3
+  vse8.v v6, (t1), v0.t
+  readback_block s1
+  vwaddu.vv v20, v18, v26, v0.t
   vdump v20, 4
-  addi t1, s0, 784
-  vse8.v v26, (t1)
-  readback_block s0
-  vasubu.vx v22, v12, a3, v0.t
+  vnsrl.wv v2, v20, v30, v0.t
+  vasubu.vx v14, v18, a3, v0.t
   vsat_read
-  viota.m v18, v8
-  vdump v18, 2
-  vadd.vv v12, v30, v28
-  vdump v12, 2
-  vwadd.wv v28, v12, v2, v0.t
-  vdump v28, 4
-  vmax.vx v28, v26, a4
+  vdump v14, 2
+  vredsum.vs v15, v22, v3
+  vdump v15, 1
+  addi t1, s0, 896
+  addi t1, t1, 1024
+  li t2, 2
+  vsse8.v v22, (t1), t2
+  readback_block s0
+  vand.vv v22, v30, v18, v0.t
+  vdump v22, 2
+  vor.vx v28, v26, a1, v0.t
   vid.v v6
   vdump v6, 2
   addi t1, s0, 208
   csrwi vstart, 3
   vle8.v v8, (t1)
-  vmaxu.vv v14, v24, v18
-  vmsne.vv v31, v26, v22, v0.t
+  vsra.vv v14, v24, v18, v0.t
+  vdump v14, 2
+  vwmaccsu.vv v20, v26, v30, v0.t
   li a0, 73
   vsetvli t0, a0, e8, m8, ta, mu
-  vand.vv v16, v16, v24
+  vadd.vv v16, v16, v24, v0.t
   vdump v16, 8
   vmsltu.vv v0, v24, v16
   vdump v0, 1
@@ -951,15 +1006,17 @@ main:
   vdump v16, 1
   li a0, 64
   vsetvli t0, a0, e32, m8, tu, mu
-  vand.vi v16, v24, -16, v0.t
+  vadd.vi v16, v24, 6
   vssrl.vi v8, v8, 10
   vsat_read
   vdump v8, 8
   addi t1, s0, 648
   vs8r.v v16, (t1)
   readback_block s0
-  vmin.vx v8, v16, a2
-  vxor.vi v24, v8, 2
+  vsrl.vx v8, v16, a2
+  vdump v8, 8
+  vssrl.vx v24, v8, a3
+  vsat_read
   vdump v24, 8
   vasubu.vv v24, v8, v16, v0.t
   vsat_read
@@ -969,13 +1026,14 @@ main:
   addi t1, s0, 88
   vle32.v v24, (t1)
   vsra.vv v16, v24, v16, v0.t
-  vmadd.vx v24, a1, v8
+  vdump v16, 8
+  vdivu.vx v8, v8, a1
   vmv.v.v v8, v16
-  vxor.vi v24, v24, -10, v0.t
+  vrsub.vi v24, v24, 3, v0.t
   vmv.x.s a5, v16
   vmv.s.x v24, a3
   vdump v24, 8
-  vand.vv v24, v24, v8, v0.t
+  vmaxu.vv v24, v24, v8, v0.t
   vdump v24, 8
   csrwi vxrm, 0
   vasub.vv v16, v8, v8, v0.t
@@ -984,158 +1042,171 @@ main:
   vdump v7, 1
   addi t1, s0, 944
   vle32.v v24, (t1)
-  vwredsum.vs v23, v8, v12, v0.t
-  vdump v23, 1
-  li a0, 133
-  vsetvli t0, a0, e8, m4, ta, mu
-  vmv.v.v v20, v16
-  vremu.vx v28, v24, a3
-  li a0, 32
-  vsetvli t0, a0, e64, m8, ta, mu
-  vmaxu.vx v16, v16, a1
+  vwredsum.vs v23, v8, v17
+  csrwi vxrm, 3
+  vsmul.vv v16, v24, v16, v0.t
+  vsat_read
+  addi t1, s1, 72
+  vle32.v v8, (t1)
+  vremu.vv v24, v16, v16, v0.t
+  vadd.vi v8, v24, -6, v0.t
+  vdump v8, 8
+  csrwi vxrm, 1
+  vssra.vv v16, v16, v16, v0.t
+  vsat_read
   vdump v16, 8
-  vnmsub.vv v16, v16, v8
-  addi t1, s0, 832
-  addi t1, t1, 1024
-  li t2, 0
-  vsse64.v v8, (t1), t2
-  readback_block s0
-  vssrl.vi v16, v8, 14, v0.t
+  vmsne.vv v0, v8, v16
+  vdump v0, 1
+  vredand.vs v26, v24, v14, v0.t
+  vsaddu.vi v16, v24, -2, v0.t
   vsat_read
   vdump v16, 8
   vssra.vi v24, v16, 29, v0.t
   vsat_read
-  vminu.vv v24, v16, v8, v0.t
+  vmaxu.vv v24, v16, v8
   vdump v24, 8
   vdivu.vv v8, v8, v8, v0.t
-  vredand.vs v31, v16, v11
-  vid.v v16, v0.t
-  vdump v16, 8
-  vminu.vx v24, v16, a3
-  addi t1, s1, 408
-  vid.v v24
-  vrsub.vi v24, v24, 15
-  vand.vi v24, v24, 15
-  vsll.vi v24, v24, 3
-  vid.v v24
-  vsll.vi v24, v24, 3
-  vsuxei64.v v16, (t1), v24
+  vwredsumu.vs v31, v16, v7, v0.t
+  vredminu.vs v1, v24, v31
+  addi t1, s1, 664
+  vs2r.v v24, (t1)
   readback_block s1
-  vasub.vx v16, v24, a4
+  vmulhsu.vv v16, v16, v16
+  addi t1, s1, 360
+  vse32.v v8, (t1), v0.t
+  readback_block s1
+  vaadd.vx v24, v24, a4
   vsat_read
-  vsext.vf8 v16, v8, v0.t
+  vsext.vf4 v16, v8, v0.t
   vdump v16, 8
-  vaadd.vv v24, v16, v24, v0.t
-  vsat_read
-  vdump v24, 8
-  vmv.v.i v8, 11
-  vdump v8, 8
-  vnmsac.vx v8, a1, v24
-  addi t1, s0, 416
-  vle64.v v24, (t1)
-  vfirst.m a5, v4
-  vsra.vx v8, v24, a2
-  vdump v8, 8
-  vnmsac.vv v24, v8, v16
   addi t1, s1, 200
-  csrwi vstart, 1
-  vle64.v v16, (t1)
+  vs8r.v v8, (t1)
+  readback_block s1
+  vand.vi v16, v24, 15, v0.t
   vdump v16, 8
-  viota.m v24, v13, v0.t
+  vssrl.vx v8, v16, a1
+  vsat_read
+  addi t1, s0, 416
+  vle32.v v24, (t1)
+  vcpop.m a5, v4, v0.t
+  vminu.vx v8, v24, a3
+  vmv.v.i v24, -8
+  vasub.vv v24, v16, v16
+  vsat_read
+  vdump v24, 8
+  li a0, 1
+  vsetvli t0, a0, e64, m1, ta, ma
   addi t1, s0, 896
-  vse64.v v8, (t1)
+  vse64.v v3, (t1)
   readback_block s0
-  vmaxu.vx v8, v24, a1, v0.t
-  vdump v8, 8
-  li a0, 2
-  vsetvli t0, a0, e16, mf4, ta, mu
-  vcpop.m a5, v8, v0.t
-  vmaxu.vx v10, v1, a1, v0.t
-  vwmaccu.vx v6, a4, v8
-  addi t1, s1, 104
-  csrwi vstart, 2
-  vle16.v v31, (t1)
-  vmseq.vx v0, v10, a2
+  vmaxu.vx v28, v4, a1, v0.t
+  vand.vv v30, v5, v3, v0.t
+  vasub.vv v18, v4, v21, v0.t
+  vsat_read
+  vdump v18, 1
+  vdivu.vx v10, v10, zero, v0.t
+  vdump v10, 1
+  vor.vv v19, v31, v8
+  vdump v19, 1
+  vmv.x.s a5, v7
+  vmv.s.x v10, a4
+  vdump v10, 1
+  vmand.mm v25, v16, v19
+  vssub.vv v24, v1, v26, v0.t
+  vsat_read
+  vssra.vx v13, v13, a4, v0.t
+  vsat_read
+  vdivu.vv v28, v8, v22
+  vxor.vv v5, v31, v18, v0.t
+  csrwi vxrm, 3
+  vssubu.vx v14, v20, a1
+  vsat_read
+  vssubu.vx v18, v15, a3
+  vsat_read
+  vdump v18, 1
+  addi t1, s1, 800
+  vid.v v16
+  vrsub.vi v16, v16, 15
+  vand.vi v16, v16, 15
+  vsll.vi v16, v16, 3
+  vsoxei64.v v17, (t1), v16, v0.t
+  readback_block s1
+  vmseq.vv v0, v31, v16
   vdump v0, 1
-  vsrl.vi v22, v22, 25, v0.t
-  li a0, 113
-  vsetvli t0, a0, e16, m8, ta, mu
-  vslide1up.vx v16, v8, a1, v0.t
-  vaadd.vv v16, v16, v24
+  vsadd.vi v12, v9, -15
   vsat_read
-  vsaddu.vx v24, v8, a4
+  vfirst.m a5, v5
+  vssra.vx v26, v16, a3, v0.t
   vsat_read
-  addi t1, s0, 752
-  vl1re16.v v16, (t1)
-  vdump v16, 1
-  vmorn.mm v3, v11, v17
-  vdump v3, 1
-  vasub.vv v8, v16, v24, v0.t
+  vdump v26, 1
+  vsrl.vv v19, v12, v16, v0.t
+  vdump v19, 1
+  vaaddu.vx v14, v21, a4
   vsat_read
-  vsadd.vi v16, v16, -15
-  vsat_read
-  vcpop.m a5, v5, v0.t
-  vaaddu.vx v16, v24, a3
-  vsat_read
-  vdump v16, 8
-  vmsgt.vx v1, v16, a4, v0.t
-  vslidedown.vi v16, v24, 12, v0.t
-  vmsleu.vv v0, v16, v24
-  vdump v0, 1
-  addi t1, s0, 48
-  vse16.v v8, (t1), v0.t
-  readback_block s0
-  vadd.vv v16, v24, v16, v0.t
-  vmulhu.vv v24, v24, v8
-  vdump v24, 8
-  vmulh.vx v24, v16, a3, v0.t
-  vdump v24, 8
-  li a0, 15
-  vsetvli t0, a0, e8, m8, tu, mu
-  vsll.vi v16, v16, 2, v0.t
-  vdump v16, 8
-  vaaddu.vx v24, v8, a3
-  vsat_read
-  vnmsub.vx v8, a3, v16
-  li a0, 16
-  vsetvli t0, a0, e32, m8, tu, ma
-  csrwi vxrm, 2
-  vssrl.vi v16, v16, 12
-  vsat_read
-  vdump v16, 8
-  vsmul.vv v16, v16, v24
-  vsat_read
-  vid.v v24
-  vdump v24, 8
-  vmulh.vx v8, v16, a4
-  addi t1, s0, 552
-  vle32ff.v v8, (t1), v0.t
+  addi t1, s0, 984
+  vl4re64.v v16, (t1)
+  vdump v16, 4
+  addi t1, s1, 360
+  vle64ff.v v5, (t1)
   csrr a5, vl
-  readback_block s0
-  vxor.vv v8, v8, v16
-  vdump v8, 8
-  vmslt.vx v16, v8, a2, v0.t
-  vmslt.vv v1, v8, v16
-  li a0, 96
-  vsetvli t0, a0, e8, m8, tu, mu
-  vredminu.vs v15, v24, v25, v0.t
-  vssub.vv v16, v16, v8
+  vdump v5, 1
+  vsll.vx v20, v1, a3, v0.t
+  vdump v20, 1
+  vmv.v.v v13, v29
+  vdump v13, 1
+  vasub.vv v3, v18, v7
   vsat_read
-  vmulhu.vv v8, v8, v24, v0.t
+  vdump v3, 1
+  vsrl.vx v29, v7, a1
+  addi t1, s0, 888
+  vle64.v v15, (t1), v0.t
+  vssubu.vx v30, v16, a4, v0.t
+  vsat_read
+  vdump v30, 1
+  vmadd.vv v30, v5, v27, v0.t
+  addi t1, s0, 752
+  vle64.v v30, (t1)
+  vmsle.vx v13, v11, a2
+  vdump v13, 1
+  addi t1, s1, 128
+  vle64ff.v v26, (t1)
+  csrr a5, vl
+  readback_block s1
+  vsrl.vv v29, v31, v6, v0.t
+  vredxor.vs v15, v6, v6, v0.t
+  vsub.vv v28, v15, v25
+  vdump v28, 1
+  li a0, 256
+  vsetvli t0, a0, e8, m8, tu, ma
+  addi t1, s0, 296
+  csrwi vstart, 2
+  vle8.v v16, (t1), v0.t
+  vdump v16, 8
+  csrwi vxrm, 0
+  vssub.vv v16, v8, v24
+  vsat_read
+  vdump v16, 8
+  addi t1, s0, 888
+  addi t1, t1, 1024
+  li t2, -3
+  vlse8.v v8, (t1), t2, v0.t
   vdump v8, 8
+  csrwi vxrm, 2
+  vssra.vi v24, v24, 28, v0.t
+  vsat_read
+  vasub.vv v8, v16, v16
+  vsat_read
+  vmulhsu.vx v16, v8, a4, v0.t
+  vdump v16, 8
   vdivu.vv v24, v8, v8
   vdump v24, 8
-  vxor.vv v24, v24, v24
+  vsub.vv v24, v24, v24
   vdump v24, 8
-  addi t1, s0, 64
-  csrwi vstart, 3
-  vse8.v v24, (t1), v0.t
-  readback_block s0
-  csrwi vxrm, 1
-  vsaddu.vv v8, v24, v8, v0.t
-  vsat_read
+  vslideup.vx v16, v24, a2, v0.t
+  vdump v16, 8
+  vmulhsu.vv v8, v8, v8, v0.t
   vdump v8, 8
-  vand.vv v16, v8, v24
+  vsub.vv v16, v8, v24, v0.t
   vaaddu.vv v16, v16, v8
   vsat_read
   vsaddu.vx v16, v24, a1, v0.t
@@ -1149,31 +1220,23 @@ main:
   vdump v30, 1
   vmnand.mm v11, v2, v14
   vdump v11, 1
-  vsrl.vx v11, v23, a1
-  vdump v11, 1
-  vor.vi v26, v23, 14
-  vdump v26, 1
-  li a0, 16
-  vsetvli t0, a0, e64, m4, tu, mu
-  vmxor.mm v26, v25, v4
-  addi t1, s0, 760
-  vlseg2e64.v v12, (t1), v0.t
-  vdump v12, 1
-  vdump v13, 1
-  vdump v14, 1
-  vdump v15, 1
-  vdump v16, 1
-  vdump v17, 1
-  vdump v18, 1
-  vdump v19, 1
-  vsext.vf8 v4, v24
-  vmax.vx v16, v16, a4, v0.t
-  vdump v16, 4
-  vmslt.vv v25, v12, v16
-  vslidedown.vi v28, v24, 22
-  vsadd.vv v12, v12, v16, v0.t
+  vsub.vx v11, v23, a3
+  vxor.vv v23, v13, v21, v0.t
+  vdump v23, 1
+  vmsbf.m v16, v26, v0.t
+  vxor.vv v4, v21, v19
+  vdump v4, 1
+  vwsubu.wv v18, v12, v9, v0.t
+  vdump v18, 2
+  vmerge.vvm v27, v23, v20, v0
+  vdump v27, 1
+  vasub.vx v5, v13, a3, v0.t
   vsat_read
-  vdump v12, 4
+  vdump v5, 1
+  vnmsub.vv v13, v15, v28, v0.t
+  vdump v13, 1
+  vmsne.vx v12, v8, a4
+  vdump v12, 1
   li a0, 1
   vsetvli t0, a0, e8, mf8, ta, ma
   vmulh.vv v27, v6, v24
@@ -1182,54 +1245,56 @@ main:
   vs1r.v v10, (t1)
   readback_block s0
   vmandn.mm v5, v5, v31
-  vsrl.vv v27, v29, v2
-  vdump v27, 1
-  vmax.vx v7, v23, a3
-  vwmul.vv v18, v2, v30
-  csrwi vxrm, 0
-  vasubu.vx v28, v2, a3
-  vsat_read
-  addi t1, s0, 56
-  vse8.v v10, (t1)
-  readback_block s0
-  addi t1, s0, 792
-  vle8.v v10, (t1)
-  vdump v10, 1
+  vor.vv v27, v29, v2
+  vmin.vx v23, v10, a4, v0.t
+  vdump v23, 1
+  vor.vx v7, v10, a3
+  vdump v7, 1
+  vmax.vv v13, v4, v13, v0.t
+  vdump v13, 1
+  vmul.vv v25, v4, v10
+  vdump v25, 1
+  addi t1, s1, 792
+  vle8.v v22, (t1)
+  vdump v22, 1
   vmsleu.vv v25, v23, v30
   vdump v25, 1
-  vwmul.vx v14, v28, a2, v0.t
-  vdump v14, 2
-  vand.vx v6, v19, a1
-  addi t1, s1, 792
-  addi t1, t1, 1024
-  li t2, 1
-  vsse8.v v27, (t1), t2, v0.t
-  readback_block s1
-  vaadd.vv v18, v16, v4
+  vwmulu.vx v14, v28, a2
+  vssubu.vx v25, v6, a4
   vsat_read
-  vaaddu.vv v17, v15, v10, v0.t
+  vrgather.vx v26, v25, a2
+  vdump v26, 1
+  vaadd.vx v28, v28, a1, v0.t
   vsat_read
-  vslide1up.vx v14, v28, a3, v0.t
-  vdump v14, 1
-  vwmul.vv v22, v15, v20
-  vwmaccsu.vv v16, v30, v26
-  vwredsum.vs v10, v18, v21
-  addi t1, s1, 320
-  addi t1, t1, 1024
-  li t2, 1
-  vlse8.v v13, (t1), t2
-  vsll.vv v25, v11, v28, v0.t
-  vand.vi v10, v17, -11, v0.t
+  vmaxu.vv v27, v3, v11, v0.t
+  vdump v27, 1
+  addi t1, s1, 832
+  vlseg4e8.v v6, (t1), v0.t
+  vdump v6, 1
+  vdump v7, 1
+  vdump v8, 1
+  vdump v9, 1
+  vsmul.vx v4, v16, a3, v0.t
+  vsat_read
+  vdump v4, 1
+  vsmul.vv v18, v31, v15
+  vsat_read
+  vwredsum.vs v10, v18, v5
+  vssra.vi v18, v20, 10
+  vsat_read
+  vsrl.vv v25, v11, v28, v0.t
+  vmorn.mm v17, v18, v22
   vmadd.vx v7, a4, v4, v0.t
   li a0, 1
   vsetvli t0, a0, e8, mf8, ta, ma
   vnmsub.vv v15, v14, v20
   addi t1, s1, 272
   vle8.v v19, (t1), v0.t
-  vrsub.vx v1, v8, a3, v0.t
+  vand.vx v1, v8, a3, v0.t
   vdump v1, 1
-  vmacc.vx v22, a2, v30, v0.t
-  vdump v22, 1
+  vsmul.vv v30, v5, v22, v0.t
+  vsat_read
+  vdump v30, 1
   addi t1, s0, 952
   vid.v v25
   vrsub.vi v25, v25, 15
@@ -1255,7 +1320,7 @@ main:
   vdump v19, 1
   vnmsub.vv v29, v1, v12, v0.t
   vdump v29, 1
-  vsrl.vx v1, v13, a3, v0.t
+  vsrl.vx v1, v13, a4, v0.t
   vdump v1, 1
   vmsleu.vx v17, v16, a1, v0.t
   vdump v17, 1
@@ -1265,7 +1330,7 @@ main:
   vmseq.vv v0, v28, v26
   vsaddu.vv v22, v28, v28, v0.t
   vsat_read
-  vsub.vv v20, v8, v16
+  vminu.vv v20, v8, v16
   vdump v20, 2
   vmadd.vx v16, a2, v20, v0.t
   addi t1, s1, 376
@@ -1273,29 +1338,31 @@ main:
   vdump v8, 8
   li a0, 21
   vsetvli t0, a0, e16, m1, tu, ma
-  vadd.vv v8, v7, v15, v0.t
-  vmul.vx v28, v17, a3, v0.t
-  vrsub.vi v2, v18, 12, v0.t
-  vdump v2, 1
+  vsrl.vv v8, v7, v15
+  vdump v8, 1
+  vnclip.wv v30, v22, v17
+  vsat_read
+  vdump v30, 1
+  vand.vv v1, v31, v23, v0.t
+  vdump v1, 1
   addi t1, s1, 672
   vle16ff.v v4, (t1), v0.t
   csrr a5, vl
   vslide1down.vx v4, v30, a2
-  vmax.vv v23, v25, v21
+  vsrl.vv v23, v25, v21, v0.t
   vdump v23, 1
-  vwsub.vx v28, v31, a3, v0.t
-  vssub.vv v13, v11, v2, v0.t
+  vcompress.vm v30, v27, v0
+  vdump v30, 1
+  vcompress.vm v12, v11, v0
+  vdump v12, 1
+  vasub.vv v28, v7, v20, v0.t
   vsat_read
-  vdump v13, 1
-  vminu.vx v20, v2, a2, v0.t
+  vdump v28, 1
+  vminu.vx v20, v2, a3
   vdump v20, 1
-  vwmul.vv v12, v3, v6, v0.t
+  vwadd.vx v12, v3, a4
   vdiv.vv v26, v29, v14
   vrem.vv v11, v28, v3, v0.t
-  addi t1, s1, 64
-  vle16.v v31, (t1), v0.t
-  vdump v31, 1
-  vzext.vf2 v15, v29
 
   # Every register at the end
   csrwi vstart, 0
