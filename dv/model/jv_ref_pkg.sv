@@ -144,7 +144,8 @@ package jv_ref_pkg;
       end
       part[0].valid     = 1'b1;
       part[0].bank_log2 = 3'($clog2(n_nodes));
-      for (int b = 0; b < MAX_NODES; b++) begin
+      // Entries beyond the node count read 0, as PART_BANKS0/1 reset
+      for (int b = 0; b < int'(n_nodes); b++) begin
         part[0].bank_list[b] = BANK_W'(b);
       end
       part[0].dram_en   = 1'b1;
@@ -445,7 +446,7 @@ package jv_ref_pkg;
       cfg.valid     = 1'b1;
       cfg.part      = '0;
       cfg.bank_log2 = 3'($clog2(n_nodes));
-      for (int b = 0; b < MAX_NODES; b++) begin
+      for (int b = 0; b < int'(n_nodes); b++) begin
         cfg.bank_list[b] = BANK_W'(b);
       end
       cfg.dram_en   = 1'b1;

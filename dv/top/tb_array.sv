@@ -316,6 +316,23 @@ module tb_array
   end
 
   // ==========================================================================
+  // Host valids at the first edge out of array reset
+  // ==========================================================================
+  bit   rst_eff_q = 1'b0;
+  logic first_arvalid;
+  logic first_awvalid;
+  logic first_wvalid;
+
+  always @(posedge clk) begin
+    if (rst_eff && !rst_eff_q) begin
+      first_arvalid = s_axil_arvalid;
+      first_awvalid = s_axil_awvalid;
+      first_wvalid  = s_axil_wvalid;
+    end
+    rst_eff_q = rst_eff;
+  end
+
+  // ==========================================================================
   // Watchdog
   // ==========================================================================
   longint unsigned max_cycles;
@@ -795,6 +812,7 @@ module tb_array
     load_program(program_name);
     start_tiles();
     wait_word_above(W_COUNT, 20, 100000, "victim loop");
+    if (ctrl_word(W_TCM_KEPT) != 0) fail("victim finds its TCM mark before writing it");
 
     // Commit with a reset request for the victim, the table otherwise unchanged
     $display("tb: tile %0d reset requested at cycle %0d", VICTIM, cycle);
@@ -826,7 +844,59 @@ module tb_array
       if (ctrl_word(W_ENTRIES) != 2) fail($sformatf("victim entered main %0d times",
                                                    ctrl_word(W_ENTRIES)));
       if (ctrl_word(W_TCM_KEPT) != 1) fail("victim TCM not kept over its reset");
+      count = ctrl_word(W_COUNT);
+      wait_word_above(W_COUNT, count + 20, 100000, "victim loop after the restart");
+
+      // Halted and drained, so that no access is open at the end
+      tile_action(VICTIM, TCTRL_HALT, AXI_OKAY, "HALT of the victim");
+      wait_status(VICTIM, 32'h3, 4000, "HALTED and QUIESCED at the end");
     end
+    if (u_dram.tohost_seen[VICTIM]) begin
+      fail($sformatf("victim exits with code 0x%0h", u_dram.tohost[VICTIM] >> 1));
+    end
+  endtask
+
+  // ==========================================================================
+  // Reset of a tile in the middle of a vector program
+  // ==========================================================================
+  // The program runs again from the start after the reset and must reach its
+  // end. The vector trace monitor has to restart its ids with the tile.
+  localparam int VEC_RESET_TILE  = 0;
+  localparam int VEC_RESET_AFTER = 40000;
+
+  task automatic test_top_vec_tile_reset();
+    logic [31:0] data;
+    longint unsigned start;
+    bit ok;
+
+    load_program(program_name);
+    start_tiles();
+    repeat (VEC_RESET_AFTER) @(posedge clk);
+    if (u_dram.tohost_seen[VEC_RESET_TILE]) begin
+      fail("program ended before the reset");
+      return;
+    end
+
+    $display("tb: tile %0d reset requested at cycle %0d", VEC_RESET_TILE, cycle);
+    part_write(PART_SHADOW_LOAD, 32'h1, ok);
+    if (ok) part_write(PART_TILE_CFG + REG_AW'(4 * VEC_RESET_TILE),
+                       32'((1 << TILE_CFG_RESET) | (1 << TILE_CFG_HALT)), ok);
+    if (ok) part_write(PART_COMMIT, 32'h1, ok);
+    if (!ok) return;
+    start = cycle;
+    do begin
+      u_host.read_ok(PART_STATUS, data);
+    end while (data[0] && cycle - start < 20000);
+    if (data[0]) begin
+      fail("commit still busy after 20000 cycles");
+      return;
+    end
+    if (data[6:4] != 3'd0) fail($sformatf("commit result %0d", data[6:4]));
+    expect_status(VEC_RESET_TILE, 32'h3, "after its reset");
+
+    u_dram.clear_tohost();
+    start_tile(VEC_RESET_TILE, 64'(TILE_ADDR_DRAM));
+    wait_tohost();
   endtask
 
   // ==========================================================================
@@ -903,6 +973,73 @@ module tb_array
         gap_now[n]++;
         if (gap_watch && gap_now[n] > gap_max[n]) gap_max[n] = gap_now[n];
       end
+    end
+  end
+
+  // Vector memory port of one tile, as the NI sees it
+  int              vport_tile = -1;
+  int unsigned     vport_requests;
+  int unsigned     vport_writes;
+  int unsigned     vport_responses;
+  int unsigned     vport_refused;
+  int unsigned     vport_peak;
+  int unsigned     vport_active;
+  longint unsigned vport_latency_sum;
+  longint unsigned vport_sent[$];
+
+  task automatic vport_clear();
+    vport_requests    = 0;
+    vport_writes      = 0;
+    vport_responses   = 0;
+    vport_refused     = 0;
+    vport_peak        = 0;
+    vport_active      = 0;
+    vport_latency_sum = 0;
+    vport_sent.delete();
+  endtask
+
+  for (genvar n = 0; n < N_TILES; n++) begin : g_vport
+    always @(posedge clk) begin
+      if (rst_eff && vport_tile == n) begin
+        if (dut.g_node[n].u_node.u_tile.vlsu_mem.req_valid) begin
+          if (dut.g_node[n].u_node.u_tile.vlsu_mem.req_ready) begin
+            vport_requests++;
+            if (dut.g_node[n].u_node.u_tile.vlsu_mem.req_op == OP_WRITE) vport_writes++;
+            vport_sent.push_back(cycle);
+          end else begin
+            vport_refused++;
+          end
+        end
+        if (dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_valid
+            && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_ready
+            && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_last && vport_sent.size() != 0) begin
+          vport_responses++;
+          vport_latency_sum += cycle - vport_sent.pop_front();
+        end
+        if (vport_sent.size() > vport_peak) vport_peak = vport_sent.size();
+        if (vport_sent.size() != 0 || dut.g_node[n].u_node.u_tile.vlsu_mem.req_valid) begin
+          vport_active++;
+        end
+      end
+    end
+  end
+
+  // Open vector requests of the probed tile when a COMMIT write is accepted
+  int commit_open = -1;
+
+  always @(posedge clk) begin
+    if (rst_eff && vport_tile >= 0 && model_ref != null && s_axil_awvalid && s_axil_awready
+        && {s_axil_awaddr[REG_AW-1:2], 2'b00} == REG_COMMIT) begin
+      commit_open = int'(model_ref.outstanding(vport_tile, jv_ref_pkg::PORT_VLSU));
+    end
+  end
+
+  // Fullest the first mailbox of P0 gets while the gap window is open
+  int unsigned mbox_fill_max;
+
+  always @(posedge clk) begin
+    if (gap_watch && model_ref != null && model_ref.mbox_word[0].size() > mbox_fill_max) begin
+      mbox_fill_max = model_ref.mbox_word[0].size();
     end
   end
 
@@ -1701,6 +1838,76 @@ module tb_array
       finish_part_test();
     endtask
 
+    // A clock-gated and a power-gated tile move into P0 while gated, and a
+    // later commit wakes both there
+    static task automatic test_gated_move();
+      localparam int CLOCK_TILE = P1_FIRST;
+      localparam int POWER_TILE = LAST_TILE;
+      logic [N_TILES-1:0] gated;
+      logic [N_TILES-1:0] others;
+      longint unsigned    cycles;
+      logic [63:0]        frozen;
+      logic [31:0]        data;
+      int                 bank;
+      int                 row;
+      jv_ref_pkg::word_t  word;
+      jv_ref_pkg::wmask_t known;
+      gated  = tile_bit(CLOCK_TILE) | tile_bit(POWER_TILE);
+      others = ~gated;
+      begin_part_test("top_reconfig");
+      layout_three();
+
+      // The clock-gated tile keeps its loop across the move, so its AMO
+      // counter cannot be checked in the new bank
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == CLOCK_TILE ? MODE_FREE : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      // Gating in their own partitions
+      tile_config(CLOCK_TILE, PWR_CLOCK);
+      tile_config(POWER_TILE, PWR_POWER);
+      commit_watched(PRES_OK, others, cycles);
+      running[POWER_TILE] = 1'b0;
+      frozen = progress(CLOCK_TILE);
+
+      // Move while gated
+      part_members(0, P0_TILES | gated);
+      part_members(1, P1_TILES & ~gated);
+      part_members(2, P2_TILES & ~gated);
+      commit_watched(PRES_OK, others, cycles);
+      $display("tb: move of two gated tiles took %0d cycles", cycles);
+      read_table();
+      reg_read(tile_reg(CLOCK_TILE, TREG_STATUS), data);
+      if (data != 32'h13) fail($sformatf("moved clock-gated tile STATUS %h, expected 13", data));
+      reg_read(tile_reg(POWER_TILE, TREG_STATUS), data);
+      if (data != 32'h27) fail($sformatf("moved power-gated tile STATUS %h, expected 27", data));
+      if (!tile_pwr_req_o[POWER_TILE]) fail("power request dropped by the move");
+      repeat (2000) @(posedge clk);
+      if (progress(CLOCK_TILE) != frozen) fail("moved clock-gated tile makes progress");
+
+      // Wake in P0
+      tile_config(CLOCK_TILE, PWR_ON);
+      tile_config(POWER_TILE, PWR_ON);
+      commit_watched(PRES_OK, others, cycles);
+      reg_read(tile_reg(POWER_TILE, TREG_STATUS), data);
+      if (data != 32'h3) fail($sformatf("powered-up tile STATUS %h, expected 3", data));
+      wait_progress(tile_bit(CLOCK_TILE), frozen + 20, 50000, "clock-gated tile woken in P0");
+      set_role(POWER_TILE, MODE_CHECKED);
+      start_roles(tile_bit(POWER_TILE));
+      wait_progress(tile_bit(POWER_TILE), 20, 100000, "power-gated tile started in P0");
+
+      // Their slots are written in P0's banks
+      for (int t = 0; t < N_TILES; t++) begin
+        if (!gated[t]) continue;
+        shared_location(32'h1000 + 32'(256 * t), bank_run(0, QUARTER), QUARTER_LOG2, bank, row);
+        model_ref.smem_read(bank, row, word, known);
+        if (known == '0) fail($sformatf("tile %0d wrote nothing to bank %0d row %0d of P0", t,
+                                        bank, row));
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
     // Array reset while a commit waits in its drain
     static task automatic test_top_reset_mid_commit();
       logic [31:0]     data;
@@ -2031,11 +2238,20 @@ module tb_array
       gap_begin();
       repeat (3000) @(posedge clk);
       gap_end(base);
-      gap_begin();
+
+      // The window opens once both mailbox tiles run, so that their program
+      // start is left out of it
       start_roles(tile_run(0, 2));
+      wait_progress(tile_run(0, 2), 0, 100000, "mailbox tiles start");
+      if (progress(0) >= WORDS || progress(1) > 2) fail("mailbox traffic over before the window");
+      mbox_fill_max = 0;
+      gap_begin();
       wait_progress(N_TILES'(2), WORDS + 5, 400000, "slow receiver");
       gap_end(during);
+      $display("tb: mailbox holds up to %0d words in the window", mbox_fill_max);
+      if (mbox_fill_max < MBOX_WORDS) fail("mailbox never full while the window is open");
       for (int t = HALF; t < N_TILES; t++) begin
+        $display("tb: barrier tile %0d longest gap %0d cycles, %0d before", t, during[t], base[t]);
         if (during[t] > base[t] + STALL_MARGIN) begin
           fail($sformatf("barrier tile %0d stalls %0d cycles, %0d before", t, during[t], base[t]));
         end
@@ -2378,12 +2594,16 @@ module tb_array
       finish_part_test();
     endtask
 
-    // Ends an open barrier loop of the tiles of mask at one common generation.
-    // Result minus progress is fixed while a tile stays in its partition.
+    // Ends an open barrier loop of the tiles of mask at one common generation
+    // and waits until every loop has returned there. Result minus progress is
+    // fixed while a tile stays in its partition. STOP must not be written
+    // before the loops have returned, because a tile that reads a count of 0
+    // and then STOP leaves early and strands the others at the barrier.
     static task automatic stop_barrier_loop(logic [N_TILES-1:0] mask);
-      longint offset[N_TILES];
-      longint target;
-      target = 0;
+      longint          offset[N_TILES];
+      longint          target;
+      longint unsigned start;
+      bit              done;
       for (int t = 0; t < N_TILES; t++) begin
         if (!mask[t]) continue;
         forever begin
@@ -2393,11 +2613,33 @@ module tb_array
           offset[t] = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
           if (offset[t] == first) break;
         end
-        if (longint'(role_word(t, R_RESULT)) > target) target = longint'(role_word(t, R_RESULT));
+      end
+
+      // Target taken and counts written in one time step
+      target = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t] && longint'(role_word(t, R_RESULT)) > target) begin
+          target = longint'(role_word(t, R_RESULT));
+        end
       end
       target += 4;
       for (int t = 0; t < N_TILES; t++) begin
         if (mask[t]) u_dram.poke64(role_addr(t, R_COUNT), 64'(target - offset[t]));
+      end
+
+      start = cycle;
+      do begin
+        repeat (32) @(posedge clk);
+        done = 1'b1;
+        for (int t = 0; t < N_TILES; t++) begin
+          if (mask[t] && longint'(progress(t)) != target - offset[t]) done = 1'b0;
+        end
+      end while (!done && cycle - start < 100000);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t] && longint'(role_word(t, R_RESULT)) != target) begin
+          fail($sformatf("tile %0d leaves its barrier loop at generation %0d, expected %0d", t,
+                         role_word(t, R_RESULT), target));
+        end
       end
     endtask
 
@@ -2444,7 +2686,19 @@ module tb_array
     endfunction
 
     static task automatic write_table(table_t tbl);
+      logic [N_TILES-1:0] listed;
+      listed = '0;
       for (int p = 0; p < int'(n_partitions(N_TILES)); p++) begin
+        if (p < tbl.parts) begin
+          $display("tb: table P%0d banks %h (log2 %0d) members %h", p, tbl.banks[p],
+                   tbl.bank_log2[p], tbl.members[p]);
+          for (int i = 0; i < (1 << tbl.bank_log2[p]); i++) begin
+            if (listed[tbl.banks[p][4*i+:4]]) begin
+              fail($sformatf("random table lists bank %0d twice", tbl.banks[p][4*i+:4]));
+            end
+            listed[tbl.banks[p][4*i+:4]] = 1'b1;
+          end
+        end
         part_define(p, p < tbl.parts, tbl.bank_log2[p], tbl.banks[p], tbl.members[p]);
       end
       for (int t = 0; t < N_TILES; t++) tile_config(t, tbl.pwr[t], 1'b0, tbl.reset[t]);
@@ -2512,7 +2766,10 @@ module tb_array
         end
       end
 
-      // Back to the layout with every tile on, then every tile stops
+      // Back to the layout with every tile on, then every tile stops. The
+      // partitions above P2 are cleared first, because layout_three leaves
+      // them as the last random table wrote them.
+      for (int p = 3; p < int'(N_PARTS); p++) part_define(p, 1'b0, 0, '0, '0);
       layout_three();
       for (int t = 0; t < N_TILES; t++) begin
         if (active_pwr[t] == PWR_POWER) begin
@@ -2528,29 +2785,65 @@ module tb_array
     // Vector corner case and the move target
     // =========================================================================
     // A move lands while the first tile of P1 has at least 16 indexed-store
-    // writes in flight
+    // writes in flight. A tile alone on its own bank peaks at 8 writes in
+    // flight, so P1 takes one far bank and its other tiles stream loads from
+    // it, which holds up the acknowledges of the stores.
     static task automatic test_top_move_vec_store();
       localparam int VECTOR_TILE = P1_FIRST;
-      longint unsigned cycles;
-      longint unsigned start;
+      localparam int SHARED_BANK = P2_FIRST;
+      localparam int MODE_STORE  = 0;
+      localparam int MODE_LOAD   = 1;
+      logic [N_TILES-1:0] p1_tiles;
+      longint unsigned    cycles;
+      longint unsigned    start;
+      logic [31:0]        status;
+      p1_tiles = ~P0_TILES;
       begin_part_test("top_move_vec_store");
-      layout_three();
-      start_roles(tile_bit(VECTOR_TILE));
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P0_TILES);
+      part_define(1, 1'b1, 0, bank_run(SHARED_BANK, 1), p1_tiles);
+      part_define(2, 1'b0, 0, '0, '0);
+      for (int t = 0; t < N_TILES; t++) tile_config(t, PWR_ON);
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, t == VECTOR_TILE ? MODE_STORE : MODE_LOAD);
+      start_roles(p1_tiles);
+      wait_progress(p1_tiles, 4, 100000, "vector stores and loads");
+
+      // Port-level view of the stores before the move
+      vport_clear();
+      vport_tile = VECTOR_TILE;
+      repeat (5000) @(posedge clk);
+      $display("tb: vector port of tile %0d in 5000 cycles: %0d requests, %0d of them writes",
+               VECTOR_TILE, vport_requests, vport_writes);
+      $display("tb: %0d responses, %0d cycles refused, %0d cycles busy, peak %0d in flight",
+               vport_responses, vport_refused, vport_active, vport_peak);
+      $display("tb: mean latency %0.1f cycles",
+               real'(vport_latency_sum) / real'(vport_responses == 0 ? 1 : vport_responses));
+
+      // COMMIT written as soon as 16 writes are open
       part_members(0, P0_TILES | tile_bit(VECTOR_TILE));
-      part_members(1, P1_TILES & ~tile_bit(VECTOR_TILE));
+      part_members(1, p1_tiles & ~tile_bit(VECTOR_TILE));
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      commit_open = -1;
       start = cycle;
       while (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16
              && cycle - start < 100000) begin
         @(posedge clk);
       end
-      if (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16) begin
-        fail("never 16 vector writes in flight");
-      end else begin
-        $display("tb: move with %0d vector writes in flight",
-                 model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU));
-        commit(PRES_OK, cycles);
-        expect_progress(N_TILES'(1) << VECTOR_TILE, 50000, "vector stores after the move");
+      reg_write(REG_COMMIT, 32'h1);
+      vport_tile = -1;
+      $display("tb: COMMIT written with %0d vector writes of tile %0d in flight", commit_open,
+               VECTOR_TILE);
+      if (commit_open < 16) fail($sformatf("COMMIT written with %0d vector writes in flight",
+                                           commit_open));
+      start = cycle;
+      while (!irq_o && cycle - start < COMMIT_LIMIT) @(posedge clk);
+      repeat (4) @(posedge clk);
+      read_status(status);
+      if (status[0] || status[6:4] != 3'(PRES_OK)) begin
+        fail($sformatf("PART_STATUS %h after the move", status));
       end
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      expect_progress(p1_tiles, 50000, "vector stores after the move");
       stop_roles();
       finish_part_test();
     endtask
@@ -2583,6 +2876,7 @@ module tb_array
       join
       blocks = 0;
       for (int t = 8; t < N_TILES; t++) blocks += progress(t) - earlier[t];
+      $display("tb: %0d FIR blocks in the window, move %0d cycles", blocks, move_cycles);
       stop_roles();
     endtask
 
@@ -2592,6 +2886,7 @@ module tb_array
       longint unsigned move_cycles;
       longint unsigned unused;
       perf_run(1'b0, base_blocks, unused);
+      $display("tb: FIGURE fir_blocks %0d without the move", base_blocks);
       apply_reset(8);
       perf_run(1'b1, move_blocks, move_cycles);
       $display("tb: FIGURE move_cycles %0d limit %0d", move_cycles, MOVE_LIMIT);
@@ -2675,6 +2970,14 @@ module tb_array
     wait (dispatched);
     if (test_name == "tile_reset") begin
       test_tile_reset();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_vec_tile_reset") begin
+      test_top_vec_tile_reset();
       test_done = 1'b1;
     end
   end
@@ -2771,6 +3074,22 @@ module tb_array
     wait (dispatched);
     if (test_name == "top_tile_reset_traffic") begin
       sys_tests::test_top_tile_reset_traffic();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "partctrl_gated_move") begin
+      sys_tests::test_gated_move();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_reset_dma") begin
+      sys_tests::test_top_reset_dma();
       test_done = 1'b1;
     end
   end
@@ -2991,13 +3310,14 @@ module tb_array
 
     dispatched = 1'b1;
     named = test_name inside {"axil_regs", "reset_array", "latency_far_bank", "isa_icache",
-                             "tile_ctrl", "tile_reset"};
+                             "tile_ctrl", "tile_reset", "top_vec_tile_reset"};
     named = named || (test_name inside {"top_move_one", "top_move_four", "top_bank_change",
                                         "top_amo_bank_reassign", "top_clock_gate",
                                         "top_power_gate", "top_drain_timeout", "top_host_abort",
                                         "partctrl_pwrup_timeout", "top_commit_invalid",
                                         "top_commit_busy", "top_tile_reset_traffic",
                                         "top_reset_mid_commit", "top_rsp_during_gate",
+                                        "partctrl_gated_move", "top_reset_dma",
                                         "top_reconfig_random", "top_move_vec_store",
                                         "top_perf_move", "partctrl_abort_gated",
                                         "partctrl_epoch_wrap", "sync_barrier_sizes", "sync_mbox",

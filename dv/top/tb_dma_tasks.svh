@@ -399,6 +399,144 @@
     endtask
 
     // =========================================================================
+    // Array reset under DMA and tile traffic
+    // =========================================================================
+    static task automatic test_top_reset_dma();
+      localparam int          WORDS  = 1000;
+      localparam logic [31:0] SHARED = 32'h0001_0000;
+      logic [31:0]  status;
+      logic [31:0]  data;
+      logic [1:0]   resp;
+      logic [1:0]   start_resp;
+      logic [31:0]  src;
+      logic [31:0]  dst;
+      int unsigned  bursts_at_release;
+      int unsigned  reads_at_release;
+      int unsigned  writes_at_release;
+      int unsigned  waited;
+      string        first_access;
+      jv_ref_regmap shadow;
+      begin_part_test("top_reconfig");
+      dma_layout();
+      for (int t = 0; t < N_TILES; t++) set_role(t, (t % 4 == 3) ? MODE_DRAM : MODE_CHECKED);
+      start_roles('1);
+      wait_progress('1, 20, 100000, "start");
+
+      // Channels 0 and 1 in, 2 and 3 out, each long enough to be cut
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        src = 32'h0100_0000 + 32'(c * 'h10_0000);
+        dma_fill(src, WORDS, 32 + c);
+        dma_setup(c, c % 3, 1'(c / 2), src, SHARED, WORDS);
+      end
+      for (int c = 0; c < DMA_CHANNELS; c++) dma_start(c);
+      waited = 0;
+      while ((dma_bursts_seen[0] == 0 || dma_bursts_seen[1] == 0 || dma_bursts_seen[2] == 0
+              || dma_bursts_seen[3] == 0) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) fail("a channel issued no burst before the reset");
+      repeat ($urandom_range(400)) @(posedge clk);
+      while (u_dram.ar_q.size() + u_dram.wr_out.size() + int'(u_dram.r_busy) == 0
+             && waited < 40000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("tb: reset at cycle %0d, %0d reads and %0d writes open, bursts %0d %0d %0d %0d",
+               cycle, u_dram.ar_q.size() + int'(u_dram.r_busy), u_dram.wr_out.size(),
+               dma_bursts_seen[0], dma_bursts_seen[1], dma_bursts_seen[2], dma_bursts_seen[3]);
+      if (u_dram.ar_q.size() + u_dram.wr_out.size() + int'(u_dram.r_busy) == 0) begin
+        fail("no AXI traffic in flight to reset into");
+      end
+
+      rst_ni <= 1'b0;
+      repeat (4 + $urandom_range(8)) @(posedge clk);
+      rst_ni <= 1'b1;
+
+      // Any DMA burst from here on lies outside every block
+      for (int c = 0; c < DMA_CHANNELS; c++) begin
+        dma_window_lo[c] = '0;
+        dma_window_hi[c] = '0;
+      end
+      @(posedge clk);
+      @(posedge clk);
+      bursts_at_release = dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] +
+          dma_bursts_seen[3];
+      reads_at_release  = u_dram.n_reads;
+      writes_at_release = u_dram.n_writes;
+
+      // First cycle after the reset ends: a status read and a start of the
+      // channel's reset block, which has no words. +first_access=read or
+      // write presents only that one in the first cycle, and late presents
+      // both together 200 cycles later, for triage.
+      if (!$value$plusargs("first_access=%s", first_access)) first_access = "both";
+      if (first_access == "late") repeat (200) @(posedge clk);
+      if (first_access == "read") begin
+        u_host.read(dma_reg(1, DREG_STATUS), data, resp);
+        u_host.write(dma_reg(0, DREG_CTRL), 32'h1, start_resp);
+      end else if (first_access == "write") begin
+        u_host.write(dma_reg(0, DREG_CTRL), 32'h1, start_resp);
+        u_host.read(dma_reg(1, DREG_STATUS), data, resp);
+      end else begin
+        fork
+          u_host.read(dma_reg(1, DREG_STATUS), data, resp);
+          u_host.write(dma_reg(0, DREG_CTRL), 32'h1, start_resp);
+        join
+      end
+      if ((first_access == "both" || first_access == "read") && !first_arvalid) begin
+        fail("status read not presented in the first cycle after reset");
+      end
+      if ((first_access == "both" || first_access == "write")
+          && (!first_awvalid || !first_wvalid)) begin
+        fail("DMA start not presented in the first cycle after reset");
+      end
+      if (resp != AXI_OKAY || data != '0) begin
+        fail($sformatf("DMA_STATUS[1] after reset: resp %0d data %h", resp, data));
+      end
+      if (start_resp != AXI_OKAY) fail($sformatf("DMA start after reset answered %0d", start_resp));
+      dma_wait(0, status);
+      dma_expect_end(0, status, CAUSE_NONE, '0);
+      dma_clear_irq(4'b0001);
+
+      // Reset values, the started channel's STATUS aside, and the table
+      shadow = new(MESH_COLS, MESH_ROWS);
+      for (int offset = 0; offset < 'h5000; offset += 4) begin
+        reg_desc_t d;
+        d = shadow.describe(16'(offset));
+        if (d.access == ACC_OTHER || 16'(offset) == dma_reg(0, DREG_STATUS)) continue;
+        regmap_access(shadow, 16'(offset), 1'b0, '0, '0);
+      end
+      read_table();
+
+      // Nothing of the old transfers or tile programs reaches the AXI port
+      if (dma_bursts_seen[0] + dma_bursts_seen[1] + dma_bursts_seen[2] + dma_bursts_seen[3]
+          != bursts_at_release) begin
+        fail("DMA bursts after the reset without a block");
+      end
+      if (u_dram.n_reads != reads_at_release || u_dram.n_writes != writes_at_release) begin
+        fail($sformatf("%0d AXI reads and %0d writes after the reset before any start",
+                       u_dram.n_reads - reads_at_release, u_dram.n_writes - writes_at_release));
+      end
+
+      // The reset table has one partition over every bank
+      dma_part_banks[0] = bank_run(0, N_TILES);
+      dma_part_log2[0]  = NODES_LOG2;
+      begin_part_test("top_reconfig");
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_CHECKED);
+      start_roles('1);
+      src = 32'h0600_0000;
+      dst = 32'h0680_0000;
+      dma_fill(src, 300, 40);
+      dma_run(2, 0, 1'b0, src, 32'h0004_0000, 300, CAUSE_NONE);
+      dma_compare_shared(0, 32'h0004_0000, src, 300, "block in after the reset");
+      dma_run(3, 0, 1'b1, dst, 32'h0004_0000, 300, CAUSE_NONE);
+      dma_compare_dram(src, dst, 300, "block out after the reset");
+      wait_progress('1, 20, 100000, "tiles after the reset");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
     // Register map
     // =========================================================================
     static task automatic regmap_access(jv_ref_regmap shadow, logic [15:0] addr, bit write,

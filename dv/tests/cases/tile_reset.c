@@ -1,9 +1,6 @@
 /* ============================================================================
  * tile_reset.c : One tile looping while the others check shared memory
- * ============================================================================
- * The testbench resets tile 1 through a commit while it loops, and starts it
- * again afterwards. The other harts check their own shared-memory words and
- * report through tohost. */
+ * ============================================================================ */
 
 #include "jv_test.h"
 
@@ -21,10 +18,10 @@ int main(uint64_t hart)
   volatile uint64_t *slot = JV_SMEM(uint64_t, 0x1000 + 64 * hart);
 
   if (hart == VICTIM) {
+    /* The flag lands before the entry count, which the testbench polls */
+    WORDS[W_TCM_KEPT] = *TCM_MARK == MAGIC;
+    asm volatile("fence" ::: "memory");
     WORDS[W_ENTRIES] = WORDS[W_ENTRIES] + 1;
-    if (*TCM_MARK == MAGIC) {
-      WORDS[W_TCM_KEPT] = 1;
-    }
     *TCM_MARK = MAGIC;
     asm volatile("fence" ::: "memory");
     for (uint64_t i = 0;; i++) {

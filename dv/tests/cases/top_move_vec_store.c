@@ -7,8 +7,12 @@
 #include "jv_test.h"
 
 #define CTRL(h)      ((volatile uint64_t *)(JV_HOST_ARGS + 0x400 + 64 * (h)))
+#define C_MODE       0
 #define C_STOP       1
 #define C_PROGRESS   2
+
+#define MODE_STORE   0
+#define MODE_LOAD    1
 
 #define ELEMENTS     32
 #define INDEX_TCM    JV_TCM(uint64_t, 0x2000)
@@ -31,6 +35,21 @@ int main(uint64_t hart)
                : "=&r"(vl)
                : "r"(ELEMENTS), "r"(INDEX_TCM)
                : "memory");
+
+  /* Unit-stride loads of the same bank, whose responses hold up the
+   * acknowledges of the stores */
+  if (c[C_MODE] == MODE_LOAD) {
+    for (uint64_t i = 0;; i++) {
+      asm volatile("vle64.v v0, (%0)" : : "r"(base) : "memory");
+      c[C_PROGRESS] = i + 1;
+      if ((i & 3) == 3 && c[C_STOP]) {
+        break;
+      }
+    }
+    asm volatile("fence" ::: "memory");
+    return 0;
+  }
+
   for (uint64_t i = 0;; i++) {
     asm volatile("vadd.vx v24, v16, %0\n\t"
                  "vsuxei64.v v24, (%1), v8"
