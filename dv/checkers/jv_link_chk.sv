@@ -3,7 +3,8 @@
 // ============================================================================
 
 module jv_link_chk #(
-    parameter string KIND = "link"
+    parameter string       KIND  = "link",
+    parameter int unsigned DEPTH = jv_pkg::VC_DEPTH
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,7 +25,6 @@ module jv_link_chk #(
 );
 
   localparam int unsigned N_VC = jv_pkg::N_VC;
-  localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -47,7 +47,7 @@ module jv_link_chk #(
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || reload_i) begin
-        shadow_q[v] <= VC_DEPTH;
+        shadow_q[v] <= DEPTH;
         in_pkt_q[v] <= 1'b0;
       end else begin
         shadow_q[v] <= shadow_next;
@@ -68,8 +68,8 @@ module jv_link_chk #(
 
     // Credits never exceed the receiver's buffer
     a_credit_bound :
-    assert property (disable iff (!rst_ni || reload_i) shadow_next <= VC_DEPTH)
-    else $error("%s %0d/%0d: VC %0d credits above VC_DEPTH", KIND, node_i, slot_i, v);
+    assert property (disable iff (!rst_ni || reload_i) shadow_next <= DEPTH)
+    else $error("%s %0d/%0d: VC %0d credits above %0d", KIND, node_i, slot_i, v, DEPTH);
 
     // Framing: a packet opens with a head and closes with a tail
     a_head_first :

@@ -82,7 +82,8 @@ module jv_router_chk
       // Link rules on both directions
       // ======================================================================
       jv_link_chk #(
-          .KIND("router input")
+          .KIND ("router input"),
+          .DEPTH(jv_router_pkg::LINK_DEPTH)
       ) u_in_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
@@ -98,7 +99,8 @@ module jv_router_chk
       );
 
       jv_link_chk #(
-          .KIND("router output")
+          .KIND ("router output"),
+          .DEPTH((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : jv_router_pkg::LINK_DEPTH)
       ) u_out_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),

@@ -46,7 +46,8 @@ module jv_stop_inject_chk #(
   // Router side
   // ==========================================================================
   jv_link_chk #(
-      .KIND("stop injection")
+      .KIND ("stop injection"),
+      .DEPTH(jv_router_pkg::LINK_DEPTH)
   ) u_link (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
