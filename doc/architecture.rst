@@ -59,13 +59,12 @@ last column names what a unit does not yet do as specified.
      - ``jv_sys_port``
      - 1
      - DRAM path, register map and four DMA channels built
-     - One DMA burst outstanding in total. DMA traffic bypasses the
-       same-address order table
+     - Overlapping DMA transfers run one after the other as a whole
    * - Partition controller
      - ``jv_part_ctrl``
      - 1
      - Built
-     - A queued request of a bank's old owner is answered with an error
+     -
    * - Vector sequencer
      - ``jv_vseq``
      - 16
@@ -85,7 +84,7 @@ last column names what a unit does not yet do as specified.
      - ``jv_vlsu``
      - 16
      - Built
-     - Strided and indexed accesses at one element per cycle
+     - Segment and mask-layout elements at one per cycle
    * - Synchronization unit
      - ``jv_sync``
      - 1
@@ -102,6 +101,9 @@ joins the local ports of both routers to the endpoints of its node. It
 arbitrates injection per network by packet (round robin, never splitting a
 packet) and steers each ejected packet to the endpoint named in its head, with
 a buffer per endpoint so that one stalled endpoint does not block another.
+The buffers exist only on the VCs an endpoint can receive: requests to the
+bank and the synchronization unit use VC 0 and requests to the system port
+VC 1.
 
 Each tile is one power domain, gated as a whole. The node domain (routers,
 stop, bank) is always on, because traffic for other tiles crosses the node and
@@ -141,8 +143,10 @@ Requests and responses travel on two physical networks built from the same
 router. A link (``jv_link_if``) carries per flit a valid bit, the VC, head and
 tail flags, the destination and a payload, and returns one credit pulse per
 VC. A flit is transferred in every cycle in which ``valid`` is high. The
-sender must hold a credit for the flit's VC, and it holds ``VC_DEPTH`` (4)
-credits per VC after reset. The receiver returns one credit when it frees a
+sender must hold a credit for the flit's VC, and it holds as many credits per
+VC as the receiver buffers after reset: ``LINK_DEPTH`` (3) on a link into a
+router input, which covers the router's credit round trip of three cycles,
+and ``VC_DEPTH`` (4) on every other link. The receiver returns one credit when it frees a
 buffer entry. A one-flit packet has both ``head`` and ``tail`` set, and the
 destination is repeated in every flit.
 
@@ -310,7 +314,11 @@ no lower-numbered PMP entry overlaps it, it neither wraps nor leaves the low
 at dispatch. Every other vector memory instruction holds back younger
 instructions until the VLSU reports that all its elements passed, or reports
 the first faulting element. The VLSU applies the range rule to strided
-accesses and otherwise checks element by element.
+accesses and otherwise checks element by element. The report follows the
+address checks and does not wait for the responses, so the core is not held
+for a round trip through the mesh. An error response that returns before
+the report is a precise fault at its element, and one that returns later
+finds its instruction retired.
 
 On a fault at element i, elements below i are completed, later elements are
 untouched, and the core traps with ``vstart = i``, ``mepc`` at the instruction
@@ -384,10 +392,10 @@ Scoreboard identifiers are given out in dispatch order and come back in
 program order, and an instruction is accepted from the core only once its
 identifier has come back. An instruction with no body element (vl of zero, or
 ``vstart`` not below vl) passes through the lanes as one empty micro-op, so its
-completion is seen like that of any other. A masked load or store that also
-uses v0 as data or index needs v0 in two layouts. v0 is rearranged to the mask
-layout before the command goes to the VLSU, which takes the mask with the
-command, and back to the data layout before the VRF grant.
+completion is seen like that of any other. A masked instruction never reads v0
+as data or index, because such an encoding reads v0 at two element widths and
+is illegal in D. v0 is rearranged to the mask layout before a masked memory
+command goes to the VLSU, which takes the mask with the command.
 
 5.4 Vector lanes and cross-lane unit
 ------------------------------------
@@ -420,7 +428,10 @@ The cross-lane unit (``jv_vxlane``) handles slides, ``vrgather``,
 ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``,
 whole-register moves and the layout rearrangement. It loads its source groups
 into operand buffers in memory byte order and produces one element per cycle.
-Gather indices are read from the VRF one cycle ahead of each element.
+Gather indices are read from the VRF one cycle ahead of each element. A
+reduction or ``vmv.s.x`` reads its old destination in the layout it holds and
+writes the whole register back in the new layout, so a destination that is
+also part of a source group needs no rearrangement of its own.
 
 5.5 Vector load-store unit and TCM
 ----------------------------------
@@ -481,8 +492,10 @@ per cycle and the array at 256.
 All RV64A AMOs in ``.w`` and ``.d`` form execute at the bank, with ``.w``
 chosen by size 4. The bank keeps one reservation per tile on a 64-byte word
 (section 5.2 of the interface specification). It compares the partition of
-each request with its owner and answers a mismatch, or any request while it
-has no owner, with ``ST_ERR`` and no effect. The epoch in the head is not
+each request with its owner when the request's head arrives at the bank, so
+a request already queued when the owner changes completes under the old
+owner. A mismatch, or any request that arrives while the bank has no owner,
+is answered with ``ST_ERR`` and no effect. The epoch in the head is not
 compared. An assertion flags an ownership error, because correct sequencing
 never causes one.
 

@@ -157,9 +157,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - ``make model`` run ``reconfig_gating`` (gating and wake, invariants
        hold, run without the progress check, moves of a gated tile not
        modelled). ``partctrl_power_cycle`` (gate and wake, configuration
-       loaded after the power-up reset) and ``top_power_gate``. A move of a
-       gated tile has no test of its own (``partctrl_gated_move``, not yet
-       built)
+       loaded after the power-up reset), ``top_power_gate``, and
+       ``partctrl_gated_move`` (a commit that moves a gated tile)
    * - 15
      - DMA read data waits for request-network space while tile DRAM reads
        share the AXI R channel, so RREADY low couples tile reads to DMA.

@@ -133,11 +133,12 @@ against that clock, as listed below.
 A path that runs through a unit from an input to an output without a register
 therefore has 450 ps at the slow corner.
 
-2.1 Timing Exception
---------------------
+2.1 Timing Exceptions
+---------------------
 
-The constraint file contains one timing exception. It applies only where the
-ports below exist, which is at ``jv_mesh_stop``.
+The constraint file contains two timing exceptions. Each applies only where
+its ports exist. The first is the input delay of the ejection links at
+``jv_mesh_stop``.
 
 .. list-table:: Timing exception
    :header-rows: 1
@@ -158,6 +159,12 @@ The outputs of the stop keep their 1,000 ps, because ``tile_rsp_o`` and the
 system port links feed logic in other blocks. The minimum delay stays at
 50 ps. The whole path from the router flip-flop through the stop into the bank
 is timed without port budgets by the ``jv_node`` run of section 4.
+
+The second is a false path from the position straps (``x_i``, ``y_i`` and
+``node_i``) of ``jv_node``, ``jv_router``, ``jv_mesh_stop`` and ``jv_tile``.
+``jv_array`` ties every strap to a constant, so no path starts at them in the
+array. A block synthesized alone sees them as plain inputs, and they would
+otherwise be timed as if they could change in every cycle.
 
 3 Synthesis Results
 ===================
@@ -206,21 +213,21 @@ and without wire load, so it is optimistic for long nets.
      - ``scalar.req_ready`` (``scalar.req_addr[7]``)
      - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
    * - ``jv_vseq``
-     - 57,762
+     - 39,026
      - 30,000
-     - 3,792
+     - 3,800
      - 0
-     - -148
-     - ``disp.ready`` (``u_queue/stage_instr_q[14]``)
-     - ``syn/run_flow.sh synth build/flow jv_vseq rtl/vseq/vseq.f``
-   * - ``jv_vlane``
-     - not finished
+     - -42
+     - ``vmem.sr_gnt`` (``vmem.sr_id[0]``)
+     - ``syn/run_flow.sh synth build/h_vseq/flow2 jv_vseq rtl/vseq/vseq.f``
+   * - ``jv_vlane``, run A
+     - 79,411
      - 40,000
-     - 
-     - 
-     - 
-     - Stopped at 8.7 GiB, see below
-     - ``syn/run_flow.sh synth build/flow jv_vlane rtl/vlane/vlane.f``
+     - 4,090
+     - 0
+     - +113
+     - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
+     - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
    * - ``jv_vxlane``
      - 30,323
      - 30,000
@@ -229,7 +236,7 @@ and without wire load, so it is optimistic for long nets.
      - +342
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
-   * - ``jv_vlsu``
+   * - ``jv_vlsu``, older RTL
      - 72,963
      - 40,000 with ``jv_tcm``
      - 8,281
@@ -237,85 +244,269 @@ and without wire load, so it is optimistic for long nets.
      - -623
      - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
      - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
-   * - ``jv_router``, ``X 1 Y 1``
-     - 43,949
+   * - ``jv_router``, five ports
+     - 27,607
      - 20,000
-     - 7,870
+     - 5,600
      - 0
-     - +220
-     - VC 0 buffer of input 4 (``north_i.head``)
-     - ``syn/run_flow.sh synth build/flow jv_router rtl/router/router.f "X 1 Y 1"``
-   * - ``jv_mesh_stop``, ``NODE 0 HAS_SYS 1``
-     - 56,411
+     - +284
+     - Input 4 ``count_q[1]`` (``north_i.dst[5]``)
+     - ``syn/run_flow.sh synth build/h_impl/unit jv_router rtl/router/router.f``
+   * - ``jv_mesh_stop``, ``HAS_SYS 1``
+     - 43,240
      - none
-     - 10,049
+     - 8,183
      - 0
-     - +74
-     - ``sys_req_o.dst[0]`` (``sys_req_o.credit[1]``)
+     - not timed alone
+     - Counted inside the system node run of section 4.2
+     - ``syn/synth_stat.py build/h_impl/node_sys2/jv_node/reports/asap7/jv_node/jv/synth_stat.txt stop``
+   * - ``jv_smem_bank``
+     - 58,650
+     - 20,000
+     - 7,583
+     - 16
+     - +301
+     - Macro ``u_array/g_depth[0].g_col[0].u_sram`` (``req_in.valid``)
+     - ``syn/run_flow.sh synth build/h_reconfig/flow jv_smem_bank rtl/smem/smem.f``
+   * - ``jv_part_ctrl``
+     - 48,518
+     - 20,000
+     - 6,840
+     - 0
+     - +846
+     - ``u_regs/shadow_members_o[8]`` (``reg_bus.req_addr[5]``)
+     - ``syn/run_flow.sh synth build/h_reconfig/flow jv_part_ctrl rtl/partctrl/partctrl.f``
+   * - ``jv_sync``
+     - 26,967
+     - 20,000
+     - 3,094
+     - 1
+     - +296
+     - ``req_in.credit[0]`` (``rst_ni``)
+     - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
+   * - ``jv_sys_port``
+     - 82,167
+     - 40,000
+     - 12,401
+     - 1
+     - -200
+     - ``u_req_rx/pkt_o[491]`` (``u_dram/tbl_rd_out_o[7]``)
+     - ``syn/run_flow.sh synth build/h_sys/flow jv_sys_port rtl/sysport/sysport.f``
+
+Each row was run on the tree as it stood at the time of the run, except the
+lane row, which is described below. The sources of the sequencer, partition
+controller, bank, sync unit and system port were edited again after their
+runs, and those of the core, NI and cross-lane unit after their earlier runs,
+so a repeat run of these units can differ. The router row was run on the RTL
+of section 3.3, with all five ports and the position on its straps.
+
+The second area attempt changed the units below. The earlier figures are
+those of the runs named in the last column, and the later ones are the rows
+above.
+
+.. list-table:: Cells before and after the second area attempt
+   :header-rows: 1
+   :widths: 14 10 10 10 10 46
+
+   * - Unit
+     - Cells before
+     - Cells after
+     - Flip-flops before
+     - Flip-flops after
+     - Earlier command
+   * - ``jv_vseq``
+     - 57,762
+     - 39,026
+     - 3,792
+     - 3,800
+     - ``syn/run_flow.sh synth build/flow jv_vseq rtl/vseq/vseq.f``
+   * - ``jv_vlane``
+     - not finished
+     - 79,411
+     - not finished
+     - 4,090
+     - ``syn/run_flow.sh synth build/flow jv_vlane rtl/vlane/vlane.f``
+   * - ``jv_router``
+     - 43,949
+     - 27,607
+     - 7,870
+     - 5,600
+     - ``syn/run_flow.sh synth build/flow jv_router rtl/router/router.f "X 1 Y 1"``
+   * - ``jv_mesh_stop`` (after: inside the system node run)
+     - 56,411
+     - 43,240
+     - 10,049
+     - 8,183
      - ``syn/run_flow.sh synth build/flow jv_mesh_stop rtl/router/router.f "NODE 0 HAS_SYS 1"``
    * - ``jv_smem_bank``
      - 58,941
-     - 20,000
+     - 58,650
      - 7,615
-     - 16
-     - +156
-     - Macro ``u_array/g_depth[0].g_col[0]`` (``rst_ni``)
+     - 7,583
      - ``syn/run_flow.sh synth build/flow jv_smem_bank rtl/smem/smem.f``
    * - ``jv_part_ctrl``
      - 52,618
-     - 20,000
+     - 48,518
      - 7,816
-     - 0
-     - +849
-     - ``u_regs/shadow_part_o[564]`` (``reg_bus.req_addr[2]``)
+     - 6,840
      - ``syn/run_flow.sh synth build/flow jv_part_ctrl rtl/partctrl/partctrl.f``
    * - ``jv_sync``
      - 30,651
-     - 20,000
+     - 26,967
      - 3,606
-     - 1
-     - +647
-     - ``u_exec/u_barrier/arrived_q[212]`` (``u_exec/epoch_d2_q[7]``)
+     - 3,094
      - ``syn/run_flow.sh synth build/flow jv_sync rtl/sync/sync.f``
    * - ``jv_sys_port``
      - 86,199
-     - 40,000
+     - 82,167
      - 13,018
-     - 0
-     - +65
-     - ``m_axi_wdata[27]`` (``rst_ni``)
+     - 12,401
      - ``syn/run_flow.sh synth build/flow jv_sys_port rtl/sysport/sysport.f``
 
-The rows of the sequencer, lane, VLSU, mesh stop, partition controller, sync
-unit and system port were run on one copy of ``rtl/`` taken before the last
-RTL changes of the vector unit, partition controller and DMA engine, so a
-later run can differ. The other rows are from earlier runs and were not
-repeated.
+The sequencer was reduced in two steps. In the first, ``disp.ready`` is
+driven by a flip-flop in front of a two-entry dispatch buffer, and the
+scoreboard keeps only the fields that hazard checks need. The operands of
+arithmetic and cross-lane instructions and those of memory instructions wait
+in program order in two four-entry FIFOs. That step gave 54,348 cells and
+3,288 flip-flops (``syn/run_flow.sh synth build/h_vseq/flow jv_vseq
+rtl/vseq/vseq.f``), of which the scoreboard (``u_sb``) took 30,126. In the
+second step every scoreboard entry holds its pending read and write registers
+in flip-flops. They are set at allocation and cleared by one group mask per
+event (write-back, lane issue and load grant) that all entries share, where
+before eight group masks were formed again for every entry in every cycle.
+The scoreboard fell to 14,622 cells. The rest is the instruction queue
+(``u_queue``, 7,697 with 1,338 in the decoder), the top with the arithmetic
+operand FIFO (5,771), the memory operand FIFO (5,125) and ``u_mem`` (4,473).
+The largest items left are the 8 by 8 by 32 busy matrices of ``u_sb``, the
+64-bit pc, rs1 and rs2 of each dispatch buffer entry, and the 64-bit base,
+stride and pc fields of the memory operand FIFO.
 
-The VLSU budget covers the VLSU together with the TCM control. ``jv_tcm`` is
-a separate instance in the tile and is not part of ``jv_vlsu``, so the two
-rows are added and give 92,502 cells against 40,000. The VLSU was run with
-the full array file list because ``rtl/vlsu/vlsu.f`` does not contain
-``jv_pmp_check``, which the issue stage instantiates.
+The lane now synthesizes. Its row is run A, which was made on a copy of
+``rtl/`` with the changes below and the earlier divider. The earlier run grew
+to 8.7 GiB (9,167,032 KiB) within 7 minutes and was stopped during the
+technology mapping of the fine stage, because the limit for one run on the
+shared machine is about 8 GB. The growth came from dividers. The function ``simd_add`` of ``jv_vlane_pkg`` and
+the element compare of the ALU located each element with ``/`` and ``%`` by a
+byte count that depends on the element width, so every call elaborated
+32-bit dividers. Generic Yosys runs of the submodules, made outside the flow,
+found ``$div`` and ``$mod`` cells in the coarse netlists of ``jv_vlane_alu``,
+``jv_vlane_fxp`` and ``jv_vlane_mac``. Both are now written as cases on the
+element width with constant loops, after which ``jv_vlane_fxp`` elaborated
+without a divider. The ALU and the fixed-point unit also share one
+adder and one logarithmic shifter. Yosys peaked at 316,316 KB in run A
+(``1_2_yosys.log``).
 
-The system port now contains the DMA engine. Of its 86,199 cells the mover
-(``jv_sys_dma_move``) takes 38,844 and the DMA registers
-(``jv_sys_dma_regs``) 9,179. The earlier run of the port gave 38,612 cells.
-The partition controller has grown from 15,046 cells in its earlier run to
-52,618.
+The RTL in the tree is that of run A with a reworked divider, in which each
+element moves down ``a_q`` and ``b_q`` and no shift has a variable index. This
+combination has not been synthesized. Run B
+(``syn/run_flow.sh synth build/h_vlane/flow_b jv_vlane rtl/vlane/vlane.f``)
+used the reworked divider together with a register file that selects its read
+ports by a one-hot AND-OR and merges its writes by OR. That register file is
+not in the tree, because it has not been simulated in the array. The table
+below compares the two runs by module. Both ran on a loaded machine.
 
-The mesh stop row is taken with the timing exception of section 2.1. The
-same netlist without it misses setup by 91 ps, as described in section 3.2.
-Its worst path is now a through path from a credit of the system port to the
-flit it releases, which meets its 450 ps.
+.. list-table:: Lane runs by module
+   :header-rows: 1
+   :widths: 46 27 27
 
-The lane synthesis did not finish. Yosys grew to a resident set of 8.7 GiB
-(9,167,032 KiB) within 7 minutes and was stopped during the technology
-mapping of the fine stage (``techmap``, step 7.4 of ``1_2_yosys.log``),
-because the limit for one run on the shared machine is about 8 GB. No
-netlist or timing exists for ``jv_vlane``. The module that causes the growth
-was not isolated. A run with ``BLACKBOXES=jv_vlane_fxp`` is the next step to
-find it.
+   * - Module
+     - Run A
+     - Run B
+   * - ``jv_vlane_vrf``, register file slice
+     - 39,452
+     - 21,583
+   * - ``jv_vlane_mac``
+     - 21,479
+     - 22,033
+   * - ``jv_vlane_alu``
+     - 6,120
+     - 6,170
+   * - ``jv_vlane``, pipeline
+     - 6,005
+     - 6,005
+   * - ``jv_vlane_div``
+     - 4,599
+     - 4,665
+   * - ``jv_vlane_fxp``
+     - 1,756
+     - 1,756
+   * - Cells
+     - 79,411
+     - 62,212
+   * - Flip-flops
+     - 4,090
+     - 4,090
+   * - Slack (ps)
+     - +113
+     - +74
+   * - Worst endpoint (start)
+     - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
+     - ``vxl.rd_data[50]`` (``vxl.rd_reg[1]``)
+   * - Yosys peak memory
+     - 316,316 KB
+     - 344,792 KB
+   * - Yosys time
+     - 46 min
+     - 42 min
+
+The reworked divider saves nothing (4,665 cells against 4,599), so the tree
+is expected to come close to run A. The whole saving of run B is in the
+register file. The worst path of both runs goes from an input to an output of
+the lane without a register.
+
+The partition controller no longer keeps its own copy of the start addresses
+for ``TILE_START`` (``start_pc_q``, 16 by 64 flip-flops). ``start_pc`` is
+driven from the start address register, bits 1 and 0 of the register address
+are ignored, and isolation is held by the reset hold of the power
+acknowledge. Of the 48,518 cells the sequencer (``jv_part_seq``) takes 23,708
+and the registers (``jv_part_regs``) 16,960. The budget is still missed.
+
+The bank no longer gates the link valid with ``rst_ni`` ahead of the bypass
+into issue, which takes the reset off the worst path. Ownership is decided
+when a head flit arrives, and one bit per header entry replaces the 3-bit
+partition field. The bank stays far above its budget. Its 7,583 flip-flops
+hold the request, write data and response queues that the link protocol and
+the bank throughput need, and every stored bit also costs a multiplexer
+(section 3.3). The ingress (``jv_smem_ingress``, with two VC flit buffers, a
+16-entry header queue and a four-entry 576-bit write data queue) takes 25,426
+cells, the egress response FIFO (four entries of 526 bits) 10,931, and the
+bank top 10,024, most of them for the 512-bit read and write-back words.
+
+The sync unit has lost its 512 barrier arrival flip-flops. A tile has arrived
+exactly while its entry in the pending table is parked on the barrier, so
+arrivals are now decoded from that table, and the withdraw decode is no
+longer needed. The endpoint of the earlier worst path
+(``u_exec/u_barrier/arrived_q``) no longer exists. The credits and the host
+register handshake are gated with ``rst_ni``, so the new worst path starts
+at the reset.
+
+The DMA burst buffers of the system port have moved from 16,384 flip-flops
+into one 64 by 256 RAM (``jv_sys_dma_bank``, ``fakeram7_64x256``). The mover
+and its buffer now take 21,224 cells, where the mover alone took 38,844. The
+DMA registers (``jv_sys_dma_regs``) have grown from 9,179 to 20,928 cells,
+because the transfer order logic (channel claims and predecessor checks) was
+added there. The DRAM table (``u_dram``) takes 23,245 cells and also compares
+channel claims. The earlier run met setup with +65 ps, and this run misses it
+by 200 ps on the path listed in section 3.1.
+
+The router and the stop were reduced by the changes of section 3.3. The mesh
+stop row adds the four parts of the stop (two injection and two ejection
+blocks) in the system node run. A separate run of the stop on this RTL has
+not been made because no synthesis slot was free, so the row has no timing of
+its own. The earlier unit run of the stop gave +74 ps. That netlist was timed
+with the exception of section 2.1, and without it missed setup by 91 ps, as
+described in section 3.2. No budget is given for the mesh stop.
+
+The VLSU row is from older RTL. The VLSU has not been synthesized since its
+latest changes: registered TCM and network requests, a PMP stage of its own
+with one PMP check per lane, element groups of up to four, a 36-entry return
+queue and a five-row TCM data queue. Its present area and slack are therefore
+not known. The new registers are expected to raise the flip-flop count. The
+VLSU budget covers the VLSU together with the TCM control. ``jv_tcm`` is a
+separate instance in the tile and is not part of ``jv_vlsu``, so the two rows
+are added and give 92,502 cells against 40,000. The VLSU was run with the
+full array file list because ``rtl/vlsu/vlsu.f`` does not contain
+``jv_pmp_check``.
 
 The cross-lane unit was synthesized twice. The first netlist had 39,376 cells
 and missed setup by 321 ps on a path from the mask input through the output
@@ -324,97 +515,154 @@ gather indices from the VRF one cycle ahead of each element, instead of
 holding the whole index group in flip-flops, gave the figure above. Both runs
 read only the two cross-lane files of ``rtl/vlane/vlane.f``.
 
-No budget is given for the mesh stop.
-
 3.1 Known Failures
 ------------------
 
 The failures below are open. A budget miss counts every cell above the
-budget, and a setup failure is any negative slack.
+budget, and a setup failure is any negative slack. Every result is taken
+from the runs of section 3 and section 4.2. The last column gives the area
+attempt that the result follows.
 
 .. list-table:: Open synthesis failures
    :header-rows: 1
-   :widths: 26 22 26 26
+   :widths: 22 18 16 16 28
 
    * - Unit
      - Check
      - Result
      - Target
+     - Attempt
    * - ``jv_core``
      - Cells
      - 101,998
      - 60,000
-   * - ``jv_vseq``
-     - Cells
-     - 57,762
-     - 30,000
-   * - ``jv_vseq``
-     - Setup slack at WC
-     - -148 ps
-     - 0 ps or more
-   * - ``jv_vlane``
-     - Synthesis
-     - Not finished, 8.7 GiB
-     - A netlist within about 8 GB
-   * - ``jv_vxlane``
-     - Cells
-     - 30,323
-     - 30,000
-   * - ``jv_vlsu`` with ``jv_tcm``
-     - Cells
-     - 92,502
-     - 40,000
-   * - ``jv_vlsu``
-     - Setup slack at WC
-     - -623 ps
-     - 0 ps or more
+     - Second, in earlier runs
    * - ``jv_ni``
      - Cells
      - 38,861
      - 30,000
+     - Not run again
+   * - ``jv_vseq``
+     - Cells
+     - 39,026
+     - 30,000
+     - Second
+   * - ``jv_vseq``
+     - Setup slack at WC
+     - -42 ps
+     - 0 ps or more
+     - Second
+   * - ``jv_vlane``
+     - Cells
+     - 79,411
+     - 40,000
+     - Second, run A
+   * - ``jv_vxlane``
+     - Cells
+     - 30,323
+     - 30,000
+     - Second, in an earlier run
+   * - ``jv_vlsu`` with ``jv_tcm``
+     - Cells
+     - 92,502
+     - 40,000
+     - Older RTL, not run again
+   * - ``jv_vlsu``
+     - Setup slack at WC
+     - -623 ps
+     - 0 ps or more
+     - Older RTL, not run again
    * - ``jv_router``
      - Cells
-     - 43,949
+     - 27,607
      - 20,000
+     - Second
    * - ``jv_smem_bank``
      - Cells
-     - 58,941
+     - 58,650
      - 20,000
+     - Second
    * - ``jv_part_ctrl``
      - Cells
-     - 52,618
+     - 48,518
      - 20,000
+     - Second
    * - ``jv_sync``
      - Cells
-     - 30,651
+     - 26,967
      - 20,000
+     - Second
    * - ``jv_sys_port``
      - Cells
-     - 86,199
+     - 82,167
      - 40,000
+     - Second
+   * - ``jv_sys_port``
+     - Setup slack at WC
+     - -200 ps
+     - 0 ps or more
+     - Second
+   * - ``jv_tile``, lanes empty
+     - Setup slack at WC
+     - -1,443 ps
+     - 0 ps or more
+     -
+   * - ``jv_node``, system class
+     - Setup slack at WC
+     - -16 ps
+     - 0 ps or more
+     -
+   * - ``jv_node``, sync class
+     - Setup slack at WC
+     - -62 ps
+     - 0 ps or more
+     -
+   * - ``jv_node``, plain class
+     - Setup slack at WC
+     - -45 ps
+     - 0 ps or more
+     -
+   * - ``jv_array``, nodes empty
+     - Setup slack at WC
+     - -267 ps
+     - 0 ps or more
+     -
 
-The endpoints below were listed by ``syn/sta_paths.tcl``, which reads the
-netlist of a run at the slow corner:
+The failing paths of the sequencer are listed in its post-synthesis report.
+The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
+masks to the output ``vmem.sr_gnt`` without a register. The next runs from
+the input ``vxl.done_valid`` to ``u_mem/inflight_q`` (-8 ps), and the total
+negative slack is -101 ps. The
+decoder path to ``disp.ready`` of the earlier run (-148 ps) is gone, because
+``disp.ready`` now comes from a flip-flop.
+
+The worst path of the system port (-200 ps, total -135,386 ps) starts at the
+DRAM table read ``u_dram/tbl_rd_out_o[7]``. It passes the outstanding count,
+the DMA issue check, the read request and arbiter of the mover, the AXI merge
+and the tile issue, and ends in the receive buffer at
+``u_req_rx/pkt_o[491]``. The array level fails by 267 ps on a path with the
+same start and the same receiver (section 4.2). The cause of the change from +65 ps has not been analysed.
+
+The VLSU endpoints below are those of the older RTL. They were listed by
+``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:
 
 .. code-block:: sh
 
-   TOP=jv_vseq RESULTS=build/flow/jv_vseq/results/asap7/jv_vseq/jv \
+   TOP=jv_vlsu RESULTS=build/flow/jv_vlsu/results/asap7/jv_vlsu/jv \
      sta -exit syn/sta_paths.tcl
 
-Every failing endpoint of ``jv_vseq`` is an output reached from a register
-through the decoder or the scoreboard: ``disp.ready`` and ``disp.mem_done``
-from ``u_queue/stage_instr_q`` through ``u_queue/u_decode`` (-148 ps and
--94 ps), ``vxl.cmd`` from ``u_sb/instr_q`` (-121 ps) and ``vmem.lw_gnt`` from
-the input ``vmem.lw_id`` (-4 ps). Register-to-register paths meet timing.
-
-The worst path of ``jv_vlsu`` runs from ``pmp_addr_i`` through the PMP check
+The worst path of ``jv_vlsu`` ran from ``pmp_addr_i`` through the PMP check
 (``u_issue/u_pmp``), the issue stage and the address stage to
-``vrf_ix.rd_en`` and takes 1,073 ps against 450 ps. The PMP check has no
-stage of its own on this path, and ``vmem.ix_req`` fails by 597 ps in the same
-way. Store data (``vrf_st.rd_data``) reaches ``tcm.req_valid`` (-218 ps),
-``mem.req_valid`` (-205 ps) and ``tcm.req_wdata`` (-139 ps) without a
-register. ``tcm.req_wmask``, ``vrf_ix.rd_reg`` and ``vmem.ix_reg`` fail by
-less than 70 ps.
+``vrf_ix.rd_en`` and took 1,073 ps against 450 ps. The PMP check had no
+stage of its own on this path, and ``vmem.ix_req`` failed by 597 ps in the
+same way. Store data (``vrf_st.rd_data``) reached ``tcm.req_valid``
+(-218 ps), ``mem.req_valid`` (-205 ps) and ``tcm.req_wdata`` (-139 ps)
+without a register. ``tcm.req_wmask``, ``vrf_ix.rd_reg`` and ``vmem.ix_reg``
+failed by less than 70 ps. The new PMP stage and the registered requests are
+meant to remove these paths, which has not been checked by synthesis.
+
+The failures of the tile, the node classes and the array level are described
+in section 4.2.
 
 3.2 Mesh Stop Ejection Path
 ---------------------------
@@ -428,7 +676,8 @@ of an empty ejection buffer, the credit check and the VC arbiter and takes
 541 ps against the 450 ps of a through path. The ejection links come from the
 router's output flip-flops inside the same node, so the input budget of
 1,000 ps did not describe them. With the exception of section 2.1 the same
-path has +659 ps. Both figures come from the netlist of the row above:
+path has +659 ps. Both figures come from the earlier unit netlist of the
+stop:
 
 .. code-block:: sh
 
@@ -436,129 +685,275 @@ path has +659 ps. Both figures come from the netlist of the row above:
      RESULTS=build/flow/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
      sta -exit syn/sta_paths.tcl
 
+3.3 Router and Mesh Stop Area
+-----------------------------
+
+Most cells of the router and the stop are flit storage. A request flit is
+155 bits and a response flit 146 bits. The ASAP7 library has no flip-flop
+with an enable, so every stored bit also costs a multiplexer, and every
+buffer has a read multiplexer behind it.
+
+In the earlier router each input held two four-flit VC buffers and a switch
+register, nine flits in all (1,394 flip-flops and 7,080 cells per request
+input). Three changes reduce this without losing a flit per cycle per port
+or the two-cycle hop:
+
+* A router input buffers three flits per VC (``LINK_DEPTH`` in
+  ``jv_router_pkg``). The credit of a router link returns three cycles after
+  the grant that took it and can be spent in the cycle it arrives, so three
+  credits keep one VC at full rate. The local output keeps four credits
+  because it feeds the stop's ejection buffers, which are unchanged.
+* The switch register is removed. Every flit is written to its VC buffer,
+  also one granted on arrival, and only its head, tail and destination
+  bypass an empty buffer for allocation. The crossbar reads the granted slot
+  in the next cycle through a one-hot AND-OR. The slot is free from the grant
+  on, but its credit reaches the sender one cycle later, so the slot cannot
+  be written again before it is read.
+* The output registers of the router and the link register of the stop's
+  injection side are loaded in every cycle without an enable, because the
+  receiver reads them only while ``valid`` is asserted.
+
+A request router input now has 940 flip-flops and about 3,760 cells. The
+``router_full_rate`` test (``dv/bin/run_tests --bench router --test
+router_full_rate``) measures 200 flits in 200 cycles, a router latency of two
+cycles and a credit round trip of three cycles. The ``mesh_pairs`` tests
+measure at most two cycles per hop. The router proofs of ``dv/formal/router``
+(``prove``, ``bmc`` and ``progress`` of ``jv_router.sby``) pass on the new
+input.
+
+In the stop every endpoint had a four-flit buffer on both VCs, on both the
+injection and the ejection side. Requests use VC 1 only toward the system
+port (``jv_pkg::req_vc``), and the system port sends requests only to banks,
+so some of these buffers can never hold a flit. The stop no longer builds
+the system port's VC 1 injection buffer or the ejection buffers of the bank
+on VC 1, of the system port on VC 0 and of the sync unit on VC 1. A flit on
+one of these VCs is refused by the bound checkers (``a_vc_built`` on
+injection, ``a_no_drop`` on ejection).
+
+The table below compares the two blocks before and after these changes in
+the system node class, as counted by ``syn/synth_stat.py`` in the node runs
+of section 4. Both runs used the same flow and file lists. The earlier run
+is that of ``build/h_impl/node_sys`` on the RTL before the changes.
+
+.. list-table:: Router and stop of the system node
+   :header-rows: 1
+   :widths: 34 16 16 17 17
+
+   * - Block
+     - Cells before
+     - Cells after
+     - Flip-flops before
+     - Flip-flops after
+   * - Request router, three ports
+     - 24,769
+     - 14,213
+     - 4,707
+     - 3,345
+   * - Response router, three ports
+     - 23,715
+     - 13,662
+     - 4,497
+     - 3,198
+   * - Mesh stop, four parts
+     - 56,132
+     - 43,240
+     - 10,049
+     - 8,183
+
+The stop could lose more storage. The router's local output gives the
+ejection side four credits per VC for all endpoints together, but every
+endpoint has its own four-flit buffer. A shared buffer per VC with one
+queue of slot numbers per endpoint would keep the endpoints independent at a
+quarter or half of the storage. This has not been built.
+
 4 Array
 =======
 
-4.1 Levels
+4.1 Node Classes
+----------------
+
+The node learns its position from two strap inputs, ``x_i`` and ``y_i``,
+which ``jv_array`` ties to the coordinates of each position. The node number
+``y*MESH_COLS + x`` is formed inside the node and drives the ``node_i`` strap
+of the stop (ejection match) and of the tile (hart id and NI source id). The
+routers take the coordinates and compute the XY route at run time, so one
+node module serves every position with the same parameters.
+
+Two parameters remain, ``HAS_SYS`` and ``HAS_SYNC``. They select the stop
+endpoints and the router ports that are built, and they give the three node
+classes below. The system port is always at node 0 and the sync unit at the
+last node, so these two classes also leave out the router ports that face off
+the mesh. ``jv_array`` stops elaboration if either unit is placed elsewhere.
+
+.. list-table:: Node classes
+   :header-rows: 1
+   :widths: 16 18 18 24 24
+
+   * - Class
+     - Parameters
+     - Positions (4x4)
+     - Router ports built
+     - Stop endpoints
+   * - System
+     - ``HAS_SYS 1``
+     - 0
+     - Local, south, east
+     - Tile, bank, system port
+   * - Sync
+     - ``HAS_SYNC 1``
+     - 15
+     - Local, north, west
+     - Tile, bank, sync unit
+   * - Plain
+     - none
+     - 1 to 14
+     - All five
+     - Tile, bank
+
+A plain node at the edge of the mesh keeps the ports that face off the mesh.
+``jv_array`` ties their inputs and credits to zero and nothing is routed to
+them. In the 4x4 array this leaves 12 unused ports per network, 24 in all,
+each with a router input of about 3,760 cells (table in section 4.3) plus its
+output register and crossbar leg. The bound router checker asserts that
+these ports stay silent and that every port with a neighbour is built.
+
+4.2 Levels
 ----------
 
-The tile is the same module at every position and learns its node number
-from the ``node_i`` strap. The node is not. Its parameters ``X``, ``Y``,
-``HAS_SYS`` and ``HAS_SYNC`` set the router ports and the stop endpoints, so
-the 16 nodes are 16 different netlists. slang also gives every instance its
-own elaborated module (for example ``jv_tile$jv_node.u_tile``), so a run of
-``jv_array`` would elaborate and map the tile 16 times.
+The array is synthesized in three levels, each with the level below it left
+as an empty box: the tile with its lanes empty, each node class with its tile
+empty, and the array with its nodes empty. The node and array levels read a
+port shell of the level below (``syn/stubs/jv_tile_empty.sv`` through
+``syn/node_level.f``, ``syn/stubs/jv_node_empty.sv`` through
+``syn/array_level.f``) instead of its sources, so that level is never
+elaborated. ``syn/blackbox.tcl`` turns the shell into a box. A port of the
+shell that differs from the real module stops elaboration of the level above,
+because the instance no longer connects.
 
-The array is therefore synthesized in levels, each with the level below it
-left as an empty box: the tile with its lanes empty, the node with its tile
-empty, and the array with its nodes empty. The flow's database step
-(``1_synth.odb``) stops on an empty box because the box has no LEF view, so
-the ``synth_stat.txt`` of a level is complete but its timing is taken with
-``syn/sta_paths.tcl`` on ``1_2_yosys.v`` instead of the flow's report. Paths
-into and out of an empty box are not timed at that level. They are timed
-only inside the units, against the port budgets.
+The flow's database step (``1_synth.odb``) stops on an empty box because the
+box has no LEF view. ``synth_stat.txt`` of a level is complete, and its
+timing is taken with ``syn/sta_paths.tcl`` on ``1_2_yosys.v`` at the slow
+corner. ``syn/synth_stat.py`` adds the cells, flip-flops and macros of a
+module and its submodules. Paths into and out of an empty box are not timed at
+that level. They are timed only inside the units, against the port budgets.
 
 The table below gives each level. Cells, flip-flops and macros exclude the
-empty boxes.
+empty boxes. The time and memory are those of the whole ``synth`` step as
+measured by ``/usr/bin/time``.
 
 .. list-table:: Array levels at 400 MHz
    :header-rows: 1
-   :widths: 16 10 9 8 9 24 24
+   :widths: 15 9 8 6 8 8 22 24
 
    * - Level
      - Cells
      - Flip-flops
      - Macros
      - Slack (ps)
+     - Time, memory
      - Worst endpoint (start)
      - Command
    * - ``jv_tile``, lanes empty
-     - 344,188
-     - 36,186
+     - 347,372
+     - 36,806
      - 11
-     - -1,159
-     - ``u_core/u_fetch/u_icache/valid_q[0][27]`` (``u_vec.u_vseq/u_sb/instr_q[0][1325]``)
-     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/flow jv_tile rtl/jv_array_4x4.f``
-   * - ``jv_node``, ``X 0 Y 0 HAS_SYS 1``, tile empty
-     - 161,955
-     - 26,856
+     - -1,443
+     - 39 min, 1.3 GB
+     - ``u_core/u_fetch/u_icache/valid_q[0][20]`` (``u_vec.u_vlsu/u_ret``)
+     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/h_impl/flow jv_tile rtl/jv_array_4x4.f``
+   * - ``jv_node``, system class, tile empty
+     - 129,731
+     - 22,309
      - 16
-     - -172
+     - -16
+     - 7 min, 0.6 GB
      - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/flow jv_node rtl/jv_array_4x4.f "X 0 Y 0 HAS_SYS 1"``
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sys2 jv_node syn/node_level.f "HAS_SYS 1"``
+   * - ``jv_node``, sync class, tile empty
+     - 121,464
+     - 20,499
+     - 16
+     - -62
+     - 6 min, 0.6 GB
+     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
+   * - ``jv_node``, plain class, tile empty
+     - 135,951
+     - 23,109
+     - 16
+     - -45
+     - 6 min, 0.6 GB
+     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_plain2 jv_node syn/node_level.f``
    * - ``jv_array``, nodes empty
-     - not finished
-     -
-     -
-     -
-     - Stopped during elaboration, see below
-     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/flow jv_array rtl/jv_array_4x4.f``
+     - 157,348
+     - 22,337
+     - 2
+     - -267
+     - 18 min, 1.1 GB
+     - ``u_sys_port/u_req_rx/pkt_o[205]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
+     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/h_impl/array jv_array syn/array_level.f``
 
-The paths of a level are listed as in section 3.1, for example:
+The ten worst endpoints of each level were listed with ``PATHS=10``, for
+example:
 
 .. code-block:: sh
 
-   TOP=jv_node RESULTS=build/flow/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node PATHS=10 RESULTS=build/h_impl/node_sync/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
-In the tile the core has 117,061 cells, the NI 39,972, the TCM 23,936 and
-the vector unit (``jv_vec``) 163,205 with its lanes empty. Of the vector unit
-the sequencer takes 59,389, the VLSU 73,069 and the cross-lane unit 30,747.
-These counts differ from the unit rows because the RTL of the tile run is
-newer than that of some rows and because the tile is mapped as one design.
+They are summarized in the table below.
 
-The tile misses setup by 1,159 ps on a path that no unit run can see. It
-starts at the sequencer scoreboard (``u_vec.u_vseq/u_sb/instr_q``) and passes
-without a register through the sequencer memory stage, the VLSU issue stage,
-the NI request path, the VLSU issue stage again, the TCM, the core LSU and
-the fetch stage to the instruction cache ``valid_q``, which it reaches at
-3,602 ps against 2,450 ps. The path crosses five units in one cycle. The
-other failing endpoints include further flags of the instruction cache and
-``u_core/d_pc_q`` (-971 ps). The total negative slack is -4,529,576 ps.
+.. list-table:: Ten worst endpoints per level
+   :header-rows: 1
+   :widths: 18 52 30
 
-Every failing path of node 0 starts at ``rst_ni``. The reset reaches the
-write and chip enables of the 16 bank macros (-172 ps and -107 ps) and the
-reservation flags ``u_bank/u_resv/valid_q`` (-58 ps) without a register,
-through ``req_in.valid && rst_ni`` at the bank input. Before placement the
-reset net of the node is one unbuffered net with the input budget of a port,
-so these figures are pessimistic, but the bank still uses the reset in its
-request path. The worst path from a register is +695 ps, from the router
-output ``u_req_router/local_o.dst`` to a bank macro, which covers the
-ejection path of section 3.2 inside the node. The worst path from another
-input is +66 ps (``sys_rsp_o.dst[0]``).
+   * - Level
+     - Endpoints
+     - Slack (ps)
+   * - Tile
+     - ``u_core/u_fetch/u_icache/valid_q``, ten bits of both ways
+     - -1,443 to -1,421
+   * - System node
+     - ``we_in`` of ten of the 16 bank macros
+     - -16
+   * - Sync node
+     - ``we_in`` of ten of the 16 bank macros
+     - -62
+   * - Plain node
+     - ``we_in`` of ten of the 16 bank macros
+     - -45
+   * - Array
+     - ``u_sys_port/u_req_rx/pkt_o``, bits 205 to 214
+     - -267
 
-4.2 Full Array
---------------
+The tile misses setup by 1,443 ps on a path that no unit run can see. It
+starts at the VLSU return stage (``u_vec.u_vlsu/u_ret``) and passes without a
+register through the sequencer memory stage, the VLSU issue stage, the NI
+request path, the core LSU and the fetch stage to the instruction cache
+``valid_q``, which it reaches at 3,885 ps against 2,442 ps. The total
+negative slack is -6,276,107 ps. The lanes are empty boxes in this run.
 
-A run of the whole array with ``make synth`` (``syn/run_flow.sh synth`` without
-a top module) on the same copy of the RTL stops after 10 seconds in
-elaboration (``1_1_yosys_canonicalize``), at 371 MiB. slang reports
-``interface port on kept module boundary must be a modport`` for the
-``tile_ctrl`` port of ``jv_node`` and for its connection in ``jv_array``,
-because hierarchical synthesis keeps the node as a module and the port has
-no modport. The ``node`` modport of ``jv_tile_ctrl_if`` now lists every
-signal of the node side and ``jv_node`` declares
-``jv_tile_ctrl_if.node tile_ctrl``. The levels above were run with that
-change, and the full run has not been repeated since.
+Every failing path of a node starts at ``rst_ni``. In the bank the reset
+reaches the credit returned to the stop, the stop's ejection of a request
+into the bank and the write enables of the 16 bank macros without a
+register, and the reservation flags ``u_bank/u_resv/valid_q`` miss by 22 ps
+in the sync class. Before placement the reset net is one unbuffered net with
+the 1,000 ps input budget of a port, so these figures are pessimistic.
 
-The array level with empty nodes did not finish either. Elaborating the 16
-nodes and tiles before they are emptied took more than 29 minutes and
-3.7 GiB, and the run was stopped still inside elaboration to leave time for
-the tile. A full array in one run on that copy would elaborate the same
-design and then map 16 tiles and 16 nodes, so it was not attempted. The next
-attempt at the array level passes the node as a stub with split ports instead of
-elaborating it, so that only the system port, the partition controller and
-the sync unit are mapped.
+Every failing path of the array level lies inside the system port. It runs
+from the DRAM table read (``u_sys_port/u_dram``) through the DMA mover to the
+request receiver ``u_sys_port/u_req_rx`` (704 failing bits of ``pkt_o``). The
+unit run of ``jv_sys_port`` in section 3 fails on the same path by 200 ps.
+The partition controller and the sync unit meet timing at this level.
 
 4.3 Array Total
 ---------------
 
-No measured total exists for the array. The table below adds the measured
-levels and units. It is not a synthesis result. It is low because the 64
-lanes are missing, and it is approximate because only node 0 was measured.
-The other nodes differ in their router ports and stop endpoints.
+The table below adds the measured levels for the 4x4 array. It is not a
+single synthesis run. It is low because the 64 lanes are missing.
 
-.. list-table:: Array count from measured parts
+.. list-table:: Array count from measured levels
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -567,35 +962,65 @@ The other nodes differ in their router ports and stop endpoints.
      - Flip-flops
      - Macros
    * - Tile with its lanes empty, 16 times
-     - 5,507,008
-     - 578,976
+     - 5,557,952
+     - 588,896
      - 176
    * - Vector lanes, 64
      - not measured
      - not measured
      - not measured
-   * - Node 0 with its tile empty, 16 times
-     - 2,591,280
-     - 429,696
-     - 256
-   * - ``jv_sys_port``
-     - 86,199
-     - 13,018
-     - 0
-   * - ``jv_part_ctrl``
-     - 52,618
-     - 7,816
-     - 0
-   * - ``jv_sync``
-     - 30,651
-     - 3,606
-     - 1
+   * - System node with its tile empty, once
+     - 129,731
+     - 22,309
+     - 16
+   * - Sync node with its tile empty, once
+     - 121,464
+     - 20,499
+     - 16
+   * - Plain node with its tile empty, 14 times
+     - 1,903,314
+     - 323,526
+     - 224
+   * - Array with its nodes empty
+     - 157,348
+     - 22,337
+     - 2
    * - Sum
-     - 8,267,756
-     - 1,033,112
-     - 433
+     - 7,869,809
+     - 977,567
+     - 434
 
-The reset synchronizer and the tie-offs of the array top are not counted.
+The parts of one node, taken from the same runs, are listed below. Each
+router count includes its input ports.
+
+.. list-table:: Node parts by class
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Part
+     - System class
+     - Sync class
+     - Plain class
+   * - Request router
+     - 14,213
+     - 14,249
+     - 27,322
+   * - Response router
+     - 13,662
+     - 13,645
+     - 26,161
+   * - One request router input
+     - 3,762
+     - 3,761
+     - 3,763
+   * - Stop (four parts)
+     - 43,240
+     - 34,861
+     - 23,751
+   * - Bank
+     - 58,588
+     - 58,681
+     - 58,689
 
 5 Not Run
 =========
@@ -607,10 +1032,18 @@ The following has not been run, so no figure is given for it:
   during global placement, so no layout result exists.
 * Hold at the fast corner. The post-synthesis report has no clock tree, so
   its minimum-delay figure is not a hold check and is not given.
-* Synthesis of the full 4x4 array and of the array level with empty nodes,
-  which did not finish (section 4.2), and of the 2x2 array.
-* Synthesis of the nodes other than node 0.
+* Synthesis of the whole 4x4 array in one run, and of the 2x2 array. The
+  array is measured only as the sum of its levels (section 4.3).
+* Timing across the level boundaries, from a tile into its node and from a
+  node into the array top or a neighbouring node.
+* A separate run of ``jv_mesh_stop`` on the RTL of section 3.3.
 * A separate run of ``jv_vec``. Its cells are read from the hierarchy of the
   tile run, where its lanes are empty.
-* A netlist of ``jv_vlane`` (section 3).
+* A run of ``jv_vlane`` on the RTL in the tree, which is that of run A with
+  the reworked divider (section 3).
+* A run of ``jv_vlsu`` on its present RTL. No synthesis slot was free on the
+  shared machine, so the unit row stays that of the older RTL.
+* A repeat run of ``jv_ni`` on its present RTL.
+* Repeat runs of the sequencer, partition controller, bank, sync unit and
+  system port after the edits that followed their runs.
 * The gate-level reset check of the synthesized netlist in Icarus Verilog.
