@@ -42,7 +42,9 @@ main:
   fence
 
   # ==========================================================================
-  # Strided load: holds retirement, so the error is a precise fault
+  # Strided load: held until its check report. An error that returns before
+  # the report is a precise fault, and one that returns after it a bus error
+  # with the failed element written as zero. Either outcome is checked whole.
   # ==========================================================================
   li    t0, 8
   vsetvli t1, t0, e32, m1, tu, mu
@@ -54,11 +56,31 @@ strided_load:
   fence
   li    a0, 1
   csrr  t3, CSR_BUSERR_CAUSE
+  andi  t3, t3, 3
   li    t6, BUSERR_VLOAD
   bne   t3, t6, fail
-  # Retired before its error came back, reported as a bus error instead
   li    a0, 2
-  j     fail
+  csrr  t3, CSR_BUSERR_ADDR
+  li    t6, ERR_LINE
+  bne   t3, t6, fail
+  csrw  CSR_BUSERR_CAUSE, zero
+
+  # Every element loaded except the failed one, which reads zero
+  li    t1, 0
+  li    t2, 8
+5:
+  vslidedown.vx v3, v2, t1
+  vmv.x.s t3, v3
+  addi  t4, t1, 1
+  li    t5, ERR_ELEMENT
+  bne   t1, t5, 6f
+  li    t4, 0
+6:
+  li    a0, 14
+  bne   t3, t4, fail
+  addi  t1, t1, 1
+  bne   t1, t2, 5b
+  j     unit_stride
 
 strided_resume:
   li    a0, 3
@@ -99,6 +121,7 @@ strided_resume:
   # ==========================================================================
   # Unit-stride load: retires at dispatch, so the error is a bus error
   # ==========================================================================
+unit_stride:
   la    s9, unexpected
   vmv.v.i v4, -1
   li    t0, ERR_LINE
