@@ -164,6 +164,12 @@ built.
      - Ownership errors and owner change clearing reservations
      - exists
    * - smem
+     - ``smem_owner_change``, ``smem_owner_change_full``
+     - Requests queued when the owner changes complete under the old owner,
+       later ones get an error, also with heads waiting behind a full header
+       queue
+     - exists
+   * - smem
      - ``smem_backpressure``
      - Response-link credit stalls with a full input queue
      - exists
@@ -248,9 +254,32 @@ built.
        unmasked, with tails, compared with Spike (section 7)
      - exists
    * - top2x2
-     - ``vec_random_1`` to ``vec_random_6``
-     - Random vector programs from ``dv/bin/gen_random_vector``, compared with
-       Spike
+     - ``vec_random_1`` to ``vec_random_8``
+     - Random vector programs from ``dv/bin/gen_random_vector``, free of
+       reserved encodings, compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_ff``
+     - Unit, strided and indexed segment accesses and fault-only-first loads
+       with and without a trim, EEW 8 to 64, masked with nonzero ``vstart``,
+       compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_reserved_trap``
+     - Every reserved operand overlap of RVV 1.0 section 5.2 traps as an
+       illegal instruction with registers and ``vstart`` unchanged, and its
+       legal neighbour does not trap (self-checking)
+     - exists
+   * - top2x2
+     - ``top_vld_slverr``
+     - A DRAM error on element 5 of a strided vector load and on a
+       unit-stride load over the same line give the results of the
+       interface specification, section 4.3
+     - exists
+   * - top2x2
+     - ``top_vec_tile_reset``
+     - A tile reset by a commit in the middle of a random vector program,
+       then restarted and run to its end
      - exists
    * - top2x2
      - ``vlsu_pmp_inner_entry``, ``vlsu_pmp_na4_lmul8``
@@ -320,9 +349,9 @@ built.
      - ``tile_ctrl``
      - Host HALT, RESUME, START and STATUS through AXI4-Lite
      - exists
-   * - top
+   * - top2x2
      - ``tile_reset``
-     - One tile reset in mid-traffic of the others
+     - One tile reset in mid-traffic of the others, its TCM kept
      - exists
    * - top, top2x2
      - ``review_stale_sc``, ``review_stale_sc_tiles``
@@ -385,6 +414,15 @@ built.
      - ``top_tile_reset_traffic``
      - Reset of a running tile under traffic, a ``STATUS`` read in the first
        cycle after its reset ends, and a restart
+     - exists
+   * - top2x2
+     - ``partctrl_gated_move``
+     - A commit that moves a gated tile to another partition
+     - exists
+   * - top2x2
+     - ``top_reset_dma``
+     - Array reset while DMA channels and tiles move data, then an
+       AXI4-Lite access and a DMA start in the first cycle after reset ends
      - exists
    * - top2x2
      - ``top_reset_mid_commit``
@@ -454,10 +492,13 @@ built.
      - exists
    * - vlsu
      - ``vlsu_random``, ``vlsu_bus_err``, ``vlsu_outstanding``,
-       ``vlsu_tcm_stream``, ``vlsu_mask_tail``
+       ``vlsu_tcm_stream``, ``vlsu_mask_tail``, ``vlsu_late_err``,
+       ``vlsu_group_rate``
      - The load-store unit with the TCM and an NI model: random commands with
        backpressure, error responses, 16 remote requests outstanding, a
-       stream of FIR loads, mask loads with tails
+       stream of FIR loads, mask loads with tails, load errors before and
+       after the check report, strided and indexed groups of four elements
+       per cycle
      - exists
    * - partctrl
      - ``partctrl_move`` and the other unit tests of the Julier-VPU
@@ -469,11 +510,35 @@ built.
      - Different code at one address in two partitions after a move
      - planned
 
-4 Cover Points
-==============
+4 Coverage
+==========
 
-The cover points below are collected in the top-level and unit benches. They
-are read from the coverage data file.
+The goal is 90% of the RTL's lines and 90% of its branches, and every cover
+point of the table below hit. The 2x2 array testbench and every unit
+testbench are built with Verilator line and user coverage (their ``bench.f``
+includes ``dv/coverage/coverage.f``), so the models of ``make test`` collect
+it and no second set of models is built. Testbench and reference model code
+is not instrumented. The 4x4 testbench collects nothing, because its RTL is
+the 2x2 array's with more instances, so the tests that run only at 4x4 add
+nothing to the figures.
+
+``make coverage`` merges the coverage files of the tests that passed in the
+last ``make test`` and counts a line or branch of a module as covered when
+any instance reached it. Lines and branches are those Verilator instruments
+with ``--coverage-line``: statement blocks, and the arms of ``if``, ``case``
+and conditional operators inside procedural code. Continuous assignments
+carry no line point, and expression and toggle coverage are not collected.
+Lines listed in ``dv/coverage/exclusions.tsv`` are left out, each with its
+reason. A goal that is missed must be listed in
+``dv/coverage/known_misses.tsv`` and in the known-issues list of the README,
+and a listed miss that is met fails the target until the list is updated.
+The report gives lines and branches per unit and every cover point not hit,
+and ``build/coverage/uncovered.txt`` lists the uncovered lines.
+
+4.1 Cover Points
+----------------
+
+The table below gives the cover points the plan asks for.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -515,8 +580,20 @@ are read from the coverage data file.
      - Receive parked on empty, send parked on full, host send refused on
        full, host receive refused on empty
 
-The reconfiguration and synchronization points are not collected by
-covergroups yet. The model prints their counts at the end of every test
+Only part of the table is collected today. The bound checkers hold 18
+``cover property`` statements, which ``make coverage`` requires to be hit:
+a parked synchronization request withdrawn, a barrier completion, a mailbox
+refill, a host mailbox receive (synchronization unit), a DMA response held
+for buffer space, two-beat AXI reads and writes, a response on VC 1 (system
+port), a TCM bank conflict, both TCM requesters accepted in one cycle, a TCM
+AMO (TCM), a long lane operation, a divide completion, four lane micro-ops
+back to back, a saturated element, a stalled lane issue (lanes), a full VLSU
+outstanding table and a check report (VLSU). The rows for bank request kinds
+and queue occupancy, read-modify-write hazards, reservation outcomes, NI
+arbitration and reorder, AXI error responses, register accesses,
+reconfiguration kinds, the gate handshake window and commit result codes
+have no cover property yet. The reference model prints the counts of the
+reconfiguration and synchronization events at the end of every test
 (results by code, retries, errors, generations, mailbox words).
 
 5 Corner Cases
@@ -536,8 +613,9 @@ covers each.
        writes in flight
      - ``top_move_vec_store``
      - The move is written while at least 16 writes of the indexed store
-       are outstanding. Every write reaches its bank once, the move
-       completes and the tile stores on after it
+       are outstanding, which the other tiles of the partition bring about
+       by streaming loads from the same far bank. Every write reaches its
+       bank once, the move completes and the tile stores on after it
    * - An AMO targets a bank whose window is being reassigned
      - ``top_amo_bank_reassign``
      - Two banks of P1 move to another partition and back, three times,
