@@ -614,8 +614,10 @@ covers each.
      - ``top_move_vec_store``
      - The move is written while at least 16 writes of the indexed store
        are outstanding, which the other tiles of the partition bring about
-       by streaming loads from the same far bank. Every write reaches its
-       bank once, the move completes and the tile stores on after it
+       by streaming loads from the same far bank. When the count has dropped
+       to 15 by the time the write is accepted, the tile moves back and the
+       move is tried again, up to four times. Every write reaches its bank
+       once, the move completes and the tile stores on after it
    * - An AMO targets a bank whose window is being reassigned
      - ``top_amo_bank_reassign``
      - Two banks of P1 move to another partition and back, three times,

@@ -2793,6 +2793,7 @@ module tb_array
       localparam int SHARED_BANK = P2_FIRST;
       localparam int MODE_STORE  = 0;
       localparam int MODE_LOAD   = 1;
+      localparam int MOVE_ATTEMPTS = 4;
       logic [N_TILES-1:0] p1_tiles;
       longint unsigned    cycles;
       longint unsigned    start;
@@ -2819,29 +2820,39 @@ module tb_array
       $display("tb: mean latency %0.1f cycles",
                real'(vport_latency_sum) / real'(vport_responses == 0 ? 1 : vport_responses));
 
-      // COMMIT written as soon as 16 writes are open
-      part_members(0, P0_TILES | tile_bit(VECTOR_TILE));
-      part_members(1, p1_tiles & ~tile_bit(VECTOR_TILE));
-      reg_write(REG_IRQ_STATUS, 32'h3);
-      commit_open = -1;
-      start = cycle;
-      while (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16
-             && cycle - start < 100000) begin
-        @(posedge clk);
+      // COMMIT written as soon as 16 writes are open. The unit holds at most
+      // 16, so the count can drop to 15 before the write is accepted; the
+      // tile then moves back and the move is tried again.
+      for (int attempt = 1; attempt <= MOVE_ATTEMPTS; attempt++) begin
+        part_members(0, P0_TILES | tile_bit(VECTOR_TILE));
+        part_members(1, p1_tiles & ~tile_bit(VECTOR_TILE));
+        reg_write(REG_IRQ_STATUS, 32'h3);
+        commit_open = -1;
+        vport_tile  = VECTOR_TILE;
+        start       = cycle;
+        while (model_ref.outstanding(VECTOR_TILE, jv_ref_pkg::PORT_VLSU) < 16
+               && cycle - start < 100000) begin
+          @(posedge clk);
+        end
+        reg_write(REG_COMMIT, 32'h1);
+        vport_tile = -1;
+        $display("tb: COMMIT written with %0d vector writes of tile %0d in flight", commit_open,
+                 VECTOR_TILE);
+        start = cycle;
+        while (!irq_o && cycle - start < COMMIT_LIMIT) @(posedge clk);
+        repeat (4) @(posedge clk);
+        read_status(status);
+        if (status[0] || status[6:4] != 3'(PRES_OK)) begin
+          fail($sformatf("PART_STATUS %h after the move", status));
+        end
+        if (commit_open >= 16 || attempt == MOVE_ATTEMPTS) break;
+        part_members(0, P0_TILES);
+        part_members(1, p1_tiles);
+        commit(PRES_OK, cycles);
+        expect_progress(p1_tiles, 50000, "vector stores after the move back");
       end
-      reg_write(REG_COMMIT, 32'h1);
-      vport_tile = -1;
-      $display("tb: COMMIT written with %0d vector writes of tile %0d in flight", commit_open,
-               VECTOR_TILE);
       if (commit_open < 16) fail($sformatf("COMMIT written with %0d vector writes in flight",
                                            commit_open));
-      start = cycle;
-      while (!irq_o && cycle - start < COMMIT_LIMIT) @(posedge clk);
-      repeat (4) @(posedge clk);
-      read_status(status);
-      if (status[0] || status[6:4] != 3'(PRES_OK)) begin
-        fail($sformatf("PART_STATUS %h after the move", status));
-      end
       reg_write(REG_IRQ_STATUS, 32'h3);
       expect_progress(p1_tiles, 50000, "vector stores after the move");
       stop_roles();
