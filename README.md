@@ -42,15 +42,15 @@ what has not.
 
 | Unit | State |
 |---|---|
-| Router and mesh stop | Built, unit and mesh testbenches. A gated or isolated tile gets no flit and no credit |
+| Router and mesh stop | Built, unit and mesh testbenches. A gated or isolated tile gets no flit and no credit. The node takes its position from strap inputs, so three node modules (system, sync, plain) serve the 16 positions |
 | Scalar core (RV64IMA, Zicsr, M/U, PMP, I-cache, BHT) | Built, tested at array level against Spike, with the vector dispatch contract |
 | Network interface | Built, tested at array level |
 | Tile TCM | Built, unit testbench |
-| Shared-memory bank | Built, unit testbench |
-| System port | DRAM path, four DMA channels with several bursts in flight and the full AXI4-Lite map built; DMA tests pass at array level |
+| Shared-memory bank | Built, unit testbench. A request queued when the owner changes completes under the old owner |
+| System port | DRAM path, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map built; DMA tests pass at array level |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox built; barrier, mailbox, isolation, membership-change and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. 19 directed vector programs and one random program match Spike register by register at array level, five random programs fail (section 5). Lane and load-store unit testbenches |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode. 20 directed vector programs and eight random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
@@ -67,18 +67,21 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make elab` | Yosys elaboration of both builds, failing on any latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the router, the bank and the partition controller's drain sequence at small sizes |
+| `make coverage` | Line, branch and cover point coverage of the tests that passed in the last `make test`, against the goal of 90% (section 4 of the verification plan) |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
 
 The test command is `make test`. Each testbench is verilated once and shared
-by all its tests. The array testbenches are built at two sizes: `top` (4x4)
+by all its tests, and a bench's tests start as soon as its own model is built.
+The 2x2 array and unit testbenches collect coverage while they run, and
+`make coverage` reads it afterwards. The array testbenches are built at two sizes: `top` (4x4)
 runs the tests that need sixteen tiles, and `top2x2` runs the single-tile
 programs, the vector programs and the reconfiguration, sync and DMA tests.
 All benches compile through one make job server, and ccache (installed by
 `.ci/run`) lets each mutant recompile only the files its line changes. CI
-(`.ci/run`) runs lint, elab, formal and test side by side, then the mutants,
-and prints each log whole with the test summary last.
+(`.ci/run`) runs lint, elab, formal and test side by side, then the mutants
+and coverage, and prints each log whole with the test summary last.
 
 The repository holds `rtl/` (one folder and file list per unit, plus
 `rtl/jv_array_4x4.f` and `rtl/jv_array_2x2.f` for the two shipped builds),
@@ -110,15 +113,16 @@ The figures below were measured by the make target named with each.
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and `vec_random_2`; `vec_random_1` and `3` to `6` differ (section 5) | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 92.2% (32,768 MACs in 4,444 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_8` | `make test` (2x2 array) |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 89.4% (32,768 MACs in 4,584 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 63 and 67 cycles | `make test` (`top_move_one`, 2x2) |
-| Move of four tiles, COMMIT to done | 2,000 cycles | 65 cycles | `make test` (`top_move_four`, 4x4) |
-| Move of four tiles, third partition's loss | at most 2% | not measured | |
+| Move of four tiles, COMMIT to done | 2,000 cycles | 78 cycles | `make test` (`top_move_four`, 4x4) |
+| Move of four tiles, third partition's loss | at most 2% | no loss: 100 FIR blocks in the window with a move of 69 cycles, 99 in the same window without it | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | not measured | |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run on an 8-core machine | aim 30 minutes | 61 minutes: lint, elab, formal and test side by side 33 minutes, mutants 28 minutes, 15 of them on one mutant that reached the wall-clock limit before its cycle watchdog (watchdog tightened since) | `.ci/run` |
+| CI run on an 8-core machine | aim 30 minutes | 61 minutes in the last measured run, before coverage joined and before the tests of a bench started as soon as its own model was built | `.ci/run` |
 
 ## 5 Known issues
 
@@ -127,111 +131,101 @@ failing test or a check not run, with its reason.
 
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
-- `vec_random_1`: a widening reduction whose destination lies inside its
-  source group (legal in RVV 1.0) is written at 2*SEW over a register still
-  tagged at SEW, and the kept bytes are wrong. The sequencer does not
-  rearrange a register that is both a source and a partly written
-  destination of one instruction. The same fault affects a widening result
-  over its narrow source with masks or tails, narrowing into its own source
-  and a compare into its own source.
-- `vec_random_3` to `vec_random_6`: the generator emits forms that RVV 1.0
-  reserves (one register read at two element widths by one instruction, such
-  as `vwadd.wv v16, v24, v24`, or a widening reduction whose `vs1` lies in the
-  `vs2` group). Spike executes them. The design computes wrong results
-  instead of trapping them as illegal, which the architecture (section 5.2)
-  requires.
-- `top_perf_move` (4x4, move target): the vector trace monitor of a moved
-  tile sees a write to v0 with no instruction, so the third partition's loss
-  is not measured.
-- `top_move_vec_store`: the program never reaches 16 vector writes in flight
-  before the commit, so the repartition during an indexed store is not shown.
-- `smem_bw_uniform` (4x4, bandwidth target): it keeps four 64-byte loads in
-  flight per tile and did not complete in this run; the target is not
-  measured.
-- `top_reset_mid_commit`: after an array reset in mid-commit the partition
-  register at offset 0x2008 reads 0x00003210 where the reference model
-  expects 0x76543210. Not yet triaged between the model and the RTL.
-- `top_reconfig_random` seed 516: a random commit the reference model
-  predicts valid is rejected (result 1).
-- `sync_mbox_backpressure`: a tile at a barrier stalls 130 cycles while the
-  mailbox is full, against 88 before, which exceeds the test's own 32-cycle
-  margin. The margin is not a figure of the specification, and the cause
-  (DRAM traffic of the tiles starting up or the sync unit) is not found.
-- `partctrl_leave_race` seed 531: the test's stop routine races with itself
-  and runs into the watchdog; other seeds pass.
-- `axil_map_random`: a write of 0 with strobes 0xD to `TILE_CTRL[0]` (offset
-  0x100B) is answered SLVERR where the test expects OKAY.
-- `dram_fetch_error_once`: the NI marks no last beat on the one-flit error
-  response of an instruction fetch, and the reference model stops there.
-  The core's mutant row 19 (a sticky fetch error) therefore still has no
-  killing test.
-- `tile_reset` (4x4): the program stores its entry count before its
-  TCM-kept flag, and the testbench reads the flag as soon as the count
-  lands. With the order swapped the TCM check passes, and the restarted tile
-  then still has a store in flight at the end. The TCM contents are kept
-  over a tile reset in the RTL, as `top_tile_reset_traffic` shows.
+- `vec_reserved_trap`: every reserved encoding traps as it should, but the
+  part on legal overlaps stops at `vwadd.vv v4, v5, v6` (SEW 16, LMUL 1,
+  vl 15), where the narrow source v5 is the top register of the wide
+  destination group v4 to v5. A register has one layout tag, so the
+  sequencer cannot keep v5 at SEW for the read while its kept tail bytes are
+  written at 2*SEW, and the trace monitor sees the relayout of v5 change its
+  value. Narrowing into a register of its own source and a compare into its
+  own source are the same case.
+- `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
+  64-byte vector loads and then adds one to a shared finished count with an
+  AMO. In a run with traces, all fifteen other tiles had left their program
+  while tile 0 still read 12 from the count, so four increments had not
+  taken effect. Whether AMOs are lost or held up in the memory system under
+  this load is not yet traced, and the bandwidth target is not measured. The
+  test's cycle watchdog was lowered to 150,000 cycles so that the failing
+  run does not hold CI for half an hour.
+- `sync_mbox_backpressure`: a tile at a barrier in one partition stalls 130
+  cycles while the other partition's mailbox is full, against 88 cycles
+  before, which exceeds the test's own margin of 32 cycles. The window
+  excludes the program start. The cause is not found.
+- `top_reset_dma`: an AXI4-Lite read and a DMA start presented in the same
+  cycle are not both answered within 16 cycles, after reset or 200 cycles
+  later; each alone passes. The register block executes the write and the
+  read one after the other. Not analysed further.
 
 Features not complete:
 
-- The load-store unit moves strided and indexed elements at one per cycle.
-  `below_limit` counts one per element issued. An error that returns before
-  the command's check is reported raises the bus-error interrupt instead of
-  a precise fault.
+- The load-store unit moves segment and mask-layout elements one per cycle,
+  and `below_limit` counts an upper bound of the requests, not their exact
+  number. A TCM store with two partial groups in one row waits on its own
+  read-modify-write hold.
 - The cross-lane unit produces one element per cycle.
-- DMA write bursts are ordered from their step, not from the channel's
-  start (Julier-VPU System Port, section 4.4). A tile AXI request takes one
-  more cycle through the output register.
-- A request of a bank's old owner that is still queued, not yet issued, when
-  the owner changes is answered with an ownership error instead of
-  completing under the old owner. With the drain sequence such a request
-  cannot exist.
-- A tile held in reset after array reset because its power acknowledge is
-  still high keeps its isolation low.
-- A move of a gated tile (`partctrl_gated_move`) and a late vector load
-  error at the array level (`top_vld_slverr`) have no test.
+- Overlapping DMA transfers run one after the other as a whole, and a tile
+  request that waits behind a DMA claim stalls the system port's whole
+  request input (Julier-VPU System Port, section 4.4).
+- The bank accepts link flits during reset and relies on every sender of its
+  node being reset with it. A checker assertion flags a flit after the first
+  reset cycle.
+- A tile's start address is taken from the live `TILE_START` registers when
+  the tile starts, which is safe only because the register bus takes one
+  request per cycle.
+- `top_tile_reset_traffic` reads `STATUS` one clock edge after the model sees
+  the tile reset end; that this is exactly the first cycle was not checked.
 
 Targets and budgets missed or not measured:
 
-- The third partition's loss during a move of four tiles and the bank
-  bandwidth target are not measured (see the tests above).
+- The bank bandwidth target is not measured (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
-  section 3): core 101,998 against 60,000, router 43,949 against 20,000,
-  bank 58,941 against 20,000, NI 38,861 against 30,000, cross-lane unit
-  30,323 against 30,000, sequencer 57,762 against 30,000, VLSU with TCM
-  control 92,502 against 40,000, sync unit 30,651 against 20,000, system
-  port 86,199 against 40,000 (before the DMA burst buffers, which add 16,384
-  flip-flops), partition controller 52,618 against 20,000. The lane
-  synthesis did not finish (stopped at 8.7 GiB in technology mapping); a
-  generic Yosys estimate gives about 64,000 cells against 40,000, of which
-  the register file slice with its six read and three write ports takes
-  about 27,000.
-- Setup at 400 MHz after synthesis: the sequencer misses by 148 ps (decoder
-  to `disp.ready`), the VLSU by 623 ps (PMP check to `vrf_ix.rd_en`, no stage
-  of its own), the tile by 1,159 ps on a path through five units in one
-  cycle (sequencer scoreboard to the instruction cache), and node 0 by
-  172 ps from `rst_ni` to the bank macros' write enables.
-- CI takes about an hour on an 8-core machine against the half hour the
-  requirements aim at. The 4x4 testbench alone compiles for about ten
-  minutes, and `smem_bw_uniform` runs into the runner's 900 s limit.
-- The full 4x4 array has no synthesis result. It was run in levels (tile
-  with empty lanes, node with empty tile); the array level with empty nodes
-  was stopped after 29 minutes and 3.7 GiB inside elaboration. No block has
-  been placed and routed.
+  section 3.1), after two attempts each: core 101,998 against 60,000,
+  router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
+  against 30,000 (one attempt), cross-lane unit 30,323 against 30,000,
+  sequencer 39,026 against 30,000, lane 79,411 against 40,000, VLSU with
+  TCM control 92,502 against 40,000 (older RTL, not run again), sync unit
+  26,967 against 20,000, system port 82,167 against 40,000, partition
+  controller 48,518 against 20,000.
+- Setup at 400 MHz after synthesis: the sequencer misses by 42 ps (an input
+  to output path, `vmem.sr_id` to `vmem.sr_gnt`), the system port by 200 ps
+  (DRAM order table through the DMA read request and the AXI merge to the
+  request receiver), the tile by 1,443 ps on a path through five units in
+  one cycle (load-store unit return to the instruction cache; the unit's
+  requests now come from flip-flops, but the tile was not run again), the
+  node classes by 16, 62 and 45 ps from `rst_ni` to the bank macros' write
+  enables, and the array level by 267 ps inside the system port. The VLSU
+  was not synthesized after its change to a separate PMP stage.
+- CI took 61 minutes on an 8-core machine in its last measured run, against
+  the half hour the requirements aim at. The 4x4 testbench alone compiles
+  for about ten minutes, the vector programs run for up to 14 minutes each
+  on the 2x2 array, and the exhaustive lane test `vlane_clip_sew8` for about
+  16 minutes, so the runner's wall-clock limit is 1,800 s.
+- The full 4x4 array was synthesized in levels only: the tile once with its
+  lanes empty, each node class once with its tile empty, and the array with
+  its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
+  macros without the 64 lanes (Julier-VPU Implementation, section 4). No
+  flat run was made, and no block has been placed and routed.
 
 Verification gaps:
 
-- Coverage (`make coverage`) and the gate-level reset check of the
-  synthesized netlist in Icarus have not been run.
+- Of the cover points of the verification plan (section 4.1) only the 18
+  written as `cover property` statements in the checkers are collected. The
+  rows for bank request kinds, queue occupancy, read-modify-write hazards,
+  reservation outcomes, NI arbitration and reorder, AXI error responses,
+  register accesses, reconfiguration kinds, the gate handshake window and
+  commit result codes have none. Tests that run only on the 4x4 array add
+  nothing to the coverage figures, and Verilator's line coverage has no
+  point on continuous assignments.
+- The gate-level reset check of the synthesized netlist in Icarus has not
+  been run.
 - 30 mutant rows are in the table. Two survivors (one in the stop, one in
-  the NI) are waived in `dv/mutants/waivers.tsv` with their reasons. Two
-  more survive and are listed in `dv/mutants/known_survivors.tsv`: the
-  core's row 19 is owed a test (`dram_fetch_error_once`, above), and the
-  sequencer's row 26 (a pending relayout dropped from the empty term) is
-  argued equivalent from the design but not proved with eqy. A row whose
-  line moved is applied at the nearest line with the same text.
+  the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
+  other row is listed as a survivor. Rows 26 and 33 left the table when
+  their lines were rewritten, and rows 34 and 35 were drawn in their place.
+  A row whose line moved is applied at the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The progress task took
-  662 s of its 1,800 s beside the test builds. The proof keeps every power
+  654 s of its 1,800 s beside the test builds. The proof keeps every power
   acknowledge low during reset.
 - The Murphi runs `reconfig_swap`, `reconfig_reset`, `reconfig_abort` and
   `reconfig_gating` check invariants and deadlock but not progress, which
