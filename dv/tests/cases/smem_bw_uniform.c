@@ -16,13 +16,14 @@
 #define SMEM_BYTES      0x00200000
 #define ADDR_TCM        JV_TCM(uint64_t, 0x4000)
 
-/* Control words in the last bank row of the window, written by tile 0 */
-#define CTRL_BASE       (JV_SMEM_BASE + SMEM_BYTES - 0x400)
-#define W_GO            JV_SMEM(uint64_t, SMEM_BYTES - 0x400)
-#define W_ARRIVED       JV_SMEM(uint64_t, SMEM_BYTES - 0x3C0)
-#define W_START         JV_SMEM(uint64_t, SMEM_BYTES - 0x380)
-#define W_FINISHED      JV_SMEM(uint64_t, SMEM_BYTES - 0x340)
-#define W_CYCLES(t)     JV_SMEM(uint64_t, SMEM_BYTES - 0x300 + 64 * (t))
+/* Control words and one cycle count per tile in the last 20 lines of the
+ * window, which the random reads leave out */
+#define CTRL_LINES      20
+#define W_GO            JV_SMEM(uint64_t, SMEM_BYTES - 0x500)
+#define W_ARRIVED       JV_SMEM(uint64_t, SMEM_BYTES - 0x4C0)
+#define W_START         JV_SMEM(uint64_t, SMEM_BYTES - 0x480)
+#define W_FINISHED      JV_SMEM(uint64_t, SMEM_BYTES - 0x440)
+#define W_CYCLES(t)     JV_SMEM(uint64_t, SMEM_BYTES - 0x400 + 64 * (t))
 
 #define MAGIC_GO        0x6f67206e6f770a21ull
 #define MAGIC_START     0x7374617274210a0aull
@@ -68,7 +69,7 @@ __attribute__((optimize("no-tree-vectorize"))) int main(uint64_t hart) {
   uint64_t seed = 0x9e3779b97f4a7c15ull ^ (hart * 0x100000001b3ull);
   for (unsigned i = 0; i < READS; i++) {
     seed = seed * 6364136223846793005ull + 1442695040888963407ull;
-    ADDR_TCM[i] = JV_SMEM_BASE + ((seed >> 24) % (SMEM_BYTES / READ_BYTES - 16)) * READ_BYTES;
+    ADDR_TCM[i] = JV_SMEM_BASE + ((seed >> 24) % (SMEM_BYTES / READ_BYTES - CTRL_LINES)) * READ_BYTES;
   }
 
   /* Start together: tile 0 clears the words, the others check in */

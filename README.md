@@ -118,7 +118,7 @@ The figures below were measured by the make target named with each.
 | Move of one tile, COMMIT to done | 2,000 cycles | 63 and 67 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 78 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of four tiles, third partition's loss | at most 2% | no loss: 100 FIR blocks in the window with a move of 69 cycles, 99 in the same window without it | `make test` (`top_perf_move`, 4x4) |
-| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | not measured | |
+| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 32.6% (524,288 bytes in 6,276 cycles), missed | `make test` (`smem_bw_uniform`, 4x4, from the tiles' cycle counts) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -140,13 +140,15 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   value. Narrowing into a register of its own source and a compare into its
   own source are the same case.
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
-  64-byte vector loads and then adds one to a shared finished count with an
-  AMO. In a run with traces, all fifteen other tiles had left their program
-  while tile 0 still read 12 from the count, so four increments had not
-  taken effect. Whether AMOs are lost or held up in the memory system under
-  this load is not yet traced, and the bandwidth target is not measured. The
-  test's cycle watchdog was lowered to 150,000 cycles so that the failing
-  run does not hold CI for half an hour.
+  64-byte vector loads. The 16 tiles read 524,288 bytes in 6,276 cycles,
+  32.6% of the peak of 256 bytes per cycle against the target of 70%, and
+  the test fails its target check. The figure is taken from the cycle
+  counts the tiles store, because the testbench prints no figure for a
+  failing run. The program loads into the same eight register groups in
+  every round, which probably limits each tile to eight loads in flight of
+  the 16 the load-store unit allows. This was not verified. An earlier
+  version of the program stored the counts of tiles 12 to 15 past the end
+  of the window, faulted and never finished.
 - `sync_mbox_backpressure`: a tile at a barrier in one partition stalls 130
   cycles while the other partition's mailbox is full, against 88 cycles
   before, which exceeds the test's own margin of 32 cycles. The window
@@ -177,7 +179,8 @@ Features not complete:
 
 Targets and budgets missed or not measured:
 
-- The bank bandwidth target is not measured (`smem_bw_uniform`, above).
+- Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
+  32.6% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1), after two attempts each: core 101,998 against 60,000,
   router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
