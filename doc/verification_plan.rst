@@ -690,7 +690,8 @@ aligned addresses over the 2 MiB window, eight independent loads per round,
 and times them with ``mcycle``. The figure is the bytes read over 256 times
 the longest tile's cycles. Both programs publish their figure in DRAM, the
 testbench prints it as ``tb: figure``, and the program fails with exit code 2
-below the limit.
+below the limit. A run that fails stops before the figure is printed, so the
+figure of a failing run is read from the cycle counts in the tiles' traces.
 
 7 Vector Unit
 =============
