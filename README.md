@@ -122,7 +122,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run on an 8-core machine | aim 30 minutes | 61 minutes in the last measured run, before coverage joined and before the tests of a bench started as soon as its own model was built | `.ci/run` |
+| CI run on an 8-core machine | aim 30 minutes | 67 minutes: lint, elab, formal and test side by side 37 minutes, then mutants 29 minutes and coverage | `.ci/run` |
 
 ## 5 Known issues
 
@@ -198,7 +198,7 @@ Targets and budgets missed or not measured:
   node classes by 16, 62 and 45 ps from `rst_ni` to the bank macros' write
   enables, and the array level by 267 ps inside the system port. The VLSU
   was not synthesized after its change to a separate PMP stage.
-- CI took 61 minutes on an 8-core machine in its last measured run, against
+- CI took 67 minutes on an 8-core machine (clean clone, empty home), against
   the half hour the requirements aim at. The 4x4 testbench alone compiles
   for about ten minutes, the vector programs run for up to 14 minutes each
   on the 2x2 array, and the exhaustive lane test `vlane_clip_sew8` for about
