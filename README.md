@@ -199,7 +199,8 @@ Targets and budgets missed or not measured:
   enables, and the array level by 267 ps inside the system port. The VLSU
   was not synthesized after its change to a separate PMP stage.
 - CI took 67 minutes on an 8-core machine (clean clone, empty home), against
-  the half hour the requirements aim at. The 4x4 testbench alone compiles
+  the half hour the requirements aim at. A 2-core machine would take several
+  times longer, which was not measured. The 4x4 testbench alone compiles
   for about ten minutes, the vector programs run for up to 14 minutes each
   on the 2x2 array, and the exhaustive lane test `vlane_clip_sew8` for about
   16 minutes, so the runner's wall-clock limit is 1,800 s.
