@@ -1,0 +1,562 @@
+// ============================================================================
+// tb_sync_tests.svh : Barrier and mailbox tests
+// ============================================================================
+
+    // =========================================================================
+    // Synchronization unit
+    // =========================================================================
+
+    static task automatic host_send(int mbox, logic [31:0] high, logic [31:0] low,
+                                    logic [1:0] want = AXI_OKAY);
+      reg_write(MBOX_TX_HI, high);
+      reg_write(MBOX_DATA + REG_AW'(8 * mbox), low, want);
+    endtask
+
+    // Sends one word, retrying while the mailbox holds eight
+    static task automatic host_send_wait(int mbox, logic [31:0] high, logic [31:0] low);
+      logic [1:0]      resp;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        reg_write(MBOX_TX_HI, high);
+        u_host.write(MBOX_DATA + REG_AW'(8 * mbox), low, resp);
+      end while (resp != AXI_OKAY && cycle - start < 20000);
+      if (resp != AXI_OKAY) fail($sformatf("mailbox %0d stays full for 20000 cycles", mbox));
+    endtask
+
+    // Receives one word, retrying while the mailbox is empty
+    static task automatic host_receive(int mbox, output logic [63:0] word, input int unsigned limit);
+      logic [31:0]     low;
+      logic [31:0]     high;
+      logic [1:0]      resp;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        u_host.read(MBOX_DATA + REG_AW'(8 * mbox), low, resp);
+      end while (resp != AXI_OKAY && cycle - start < limit);
+      if (resp != AXI_OKAY) begin
+        fail($sformatf("host receive from mailbox %0d: nothing in %0d cycles", mbox, limit));
+        word = '0;
+        return;
+      end
+      reg_read(MBOX_RX_HI, high);
+      word = {high, low};
+    endtask
+
+    static function automatic logic [63:0] host_word(int mbox, int number);
+      return {8'(HOST_SENDER), 8'(mbox % 4), 48'(number)};
+    endfunction
+
+    // Barriers at every partition size of one tile, two, four and up to half
+    // the array, and a last partition of one tile. Partition p holds the banks
+    // of its own tiles.
+    static task automatic test_sync_barrier_sizes();
+      longint unsigned cycles;
+      int              part_of[N_TILES];
+      int              first;
+      int              size;
+      int              part;
+      begin_part_test("top_reconfig");
+      first = 0;
+      size  = 1;
+      part  = 0;
+      while (first < N_TILES) begin
+        if (first + size >= N_TILES) size = N_TILES - first;
+        part_define(part, 1'b1, $clog2(size), bank_run(first, size), tile_run(first, size));
+        for (int t = first; t < first + size; t++) part_of[t] = part;
+        first += size;
+        size = (first + 2 * size < N_TILES) ? 2 * size : 1;
+        part++;
+      end
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, MODE_BARRIER, part_of[t] % 4, BARRIER_ROUNDS, $urandom_range(40), 1);
+      end
+      start_roles('1);
+      wait_progress('1, BARRIER_ROUNDS - 1, 200000, "barrier rounds");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (role_word(t, R_RESULT) != BARRIER_ROUNDS) begin
+          fail($sformatf("tile %0d last generation %0d, expected %0d", t, role_word(t, R_RESULT),
+                         BARRIER_ROUNDS));
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      finish_part_test();
+    endtask
+
+    // Mailboxes between tiles and with the host. The 2x2 build has room for
+    // one pair per half and no two-sender case.
+    static task automatic test_sync_mbox();
+      localparam int WORDS     = 24;
+      localparam int HALF      = N_TILES / 2;
+      localparam int HOST_PART = N_TILES >= 16 ? 0 : 1;
+      localparam int FROM_HOST = N_TILES >= 16 ? 5 : HALF + 1;
+      localparam int TO_HOST   = N_TILES >= 16 ? 6 : HALF;
+      longint unsigned cycles;
+      logic [63:0]     word;
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, NODES_LOG2 - 1, bank_run(0, HALF), tile_run(0, HALF));
+      part_define(1, 1'b1, NODES_LOG2 - 1, bank_run(HALF, HALF), tile_run(HALF, HALF));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      set_role(0, MODE_SEND, 0, WORDS, 3);
+      set_role(1, MODE_RECEIVE, 0, WORDS, 17);
+      set_role(FROM_HOST, MODE_RECEIVE, 2, WORDS);
+      set_role(TO_HOST, MODE_SEND, 3, WORDS);
+      if (N_TILES >= 16) begin
+        set_role(2, MODE_SEND, 1, WORDS);
+        set_role(3, MODE_SEND, 1, WORDS, 9);
+        set_role(4, MODE_RECEIVE, 1, 2 * WORDS);
+        set_role(HALF, MODE_SEND, 0, WORDS);
+        set_role(HALF + 1, MODE_RECEIVE, 0, WORDS);
+      end
+      start_roles('1);
+
+      // Host to one tile on mailbox 2, another tile to the host on mailbox 3
+      for (int i = 0; i < WORDS; i++) begin
+        logic [1:0] resp;
+        logic [63:0] want;
+        want = host_word(2, i);
+        do begin
+          reg_write(MBOX_TX_HI, want[63:32]);
+          u_host.write(MBOX_DATA + REG_AW'(8 * (4 * HOST_PART + 2)), want[31:0], resp);
+        end while (resp != AXI_OKAY);
+        host_receive(4 * HOST_PART + 3, word, 20000);
+        if (word != {8'(TO_HOST), 8'd3, 48'(i)}) begin
+          fail($sformatf("host receives %h, expected word %0d of tile %0d", word, i, TO_HOST));
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // A nearly full mailbox, back-to-back sends and a slow receiver, while
+    // another partition runs barriers
+    static task automatic test_sync_mbox_backpressure();
+      localparam int WORDS = 48;
+      localparam int HALF  = N_TILES / 2;
+      longint unsigned cycles;
+      longint unsigned base[N_TILES];
+      longint unsigned during[N_TILES];
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, NODES_LOG2 - 1, bank_run(0, HALF), tile_run(0, HALF));
+      part_define(1, 1'b1, NODES_LOG2 - 1, bank_run(HALF, HALF), tile_run(HALF, HALF));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, t < HALF ? MODE_IDLE : MODE_BARRIER, 2, 0, 0, 1);
+      end
+      for (int i = 0; i < 6; i++) host_send(0, host_word(0, i) >> 32, 32'(i));
+      set_role(0, MODE_SEND, 0, WORDS);
+      set_role(1, MODE_RECEIVE, 0, WORDS + 6, 300);
+      start_roles(tile_run(HALF, HALF));
+      wait_progress(tile_run(HALF, HALF), 10, 100000, "barriers before the mailbox traffic");
+      gap_begin();
+      repeat (3000) @(posedge clk);
+      gap_end(base);
+
+      // The window opens once both mailbox tiles run, so that their program
+      // start is left out of it
+      start_roles(tile_run(0, 2));
+      wait_progress(tile_run(0, 2), 0, 100000, "mailbox tiles start");
+      if (progress(0) >= WORDS || progress(1) > 2) fail("mailbox traffic over before the window");
+      mbox_fill_max = 0;
+      gap_begin();
+      wait_progress(N_TILES'(2), WORDS + 5, 400000, "slow receiver");
+      gap_end(during);
+      $display("tb: mailbox holds up to %0d words in the window", mbox_fill_max);
+      if (mbox_fill_max < MBOX_WORDS) fail("mailbox never full while the window is open");
+      for (int t = HALF; t < N_TILES; t++) begin
+        $display("tb: barrier tile %0d longest gap %0d cycles, %0d before", t, during[t], base[t]);
+        if (during[t] > base[t] + STALL_MARGIN) begin
+          fail($sformatf("barrier tile %0d stalls %0d cycles, %0d before", t, during[t], base[t]));
+        end
+      end
+      stop_barrier_loop(tile_run(HALF, HALF));
+      stop_roles();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // Partitions use barrier 0 and mailbox 0 side by side, with the error
+    // cases. At 4x4 the last tile of P1 belongs to no partition. At 2x2 the
+    // one tile of P0 takes the error cases in place of its barriers.
+    static task automatic test_sync_cross_partition();
+      localparam int WORDS     = 16;
+      localparam int SENDER    = P1_FIRST;
+      localparam int FAULTER   = QUARTER > 1 ? P1_FIRST + 1 : 0;
+      localparam int LATE      = P2_FIRST + QUARTER;
+      longint unsigned    cycles;
+      logic [63:0]        word;
+      logic [N_TILES-1:0] p0_barrier;
+      logic [N_TILES-1:0] p1_members;
+      logic [N_TILES-1:0] early;
+      logic [N_TILES-1:0] late;
+      p0_barrier = P0_TILES & ~tile_bit(FAULTER);
+      p1_members = QUARTER > 1 ? P1_TILES & ~tile_bit(P2_FIRST - 1) : P1_TILES;
+      early      = tile_run(P2_FIRST, QUARTER);
+      late       = tile_run(LATE, QUARTER);
+      begin_part_test("top_reconfig");
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P0_TILES);
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), p1_members);
+      part_define(2, 1'b1, QUARTER_LOG2 + 1, bank_run(P2_FIRST, 2 * QUARTER), P2_TILES);
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (p0_barrier[t]) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
+        if (early[t]) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 25, 1);
+      end
+      set_role(SENDER, MODE_SEND, 0, WORDS);
+      set_role(LATE, MODE_RECEIVE, 0, WORDS);
+      set_role(FAULTER, MODE_FAULTS);
+      start_roles(P0_TILES | tile_bit(SENDER) | tile_bit(FAULTER) | early | tile_bit(LATE));
+
+      // The late half of P2 never arrives at barrier 0, yet P0 completes
+      // without it, and host words for P2 mailbox 0 never reach P1
+      for (int i = 0; i < WORDS; i++) host_send_wait(8, host_word(0, i) >> 32, 32'(i));
+      if (p0_barrier != '0) begin
+        wait_progress(p0_barrier, BARRIER_ROUNDS - 1, 200000, "P0 barriers");
+      end
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (early[t] && progress(t) != 0) begin
+          fail($sformatf("P2 tile %0d passes a barrier without its late half", t));
+        end
+      end
+      for (int i = 0; i < WORDS; i++) begin
+        host_receive(4, word, 20000);
+        if (word != {8'(SENDER), 8'd0, 48'(i)}) fail($sformatf("P1 mailbox 0 gives %h", word));
+      end
+      wait (u_dram.tohost_seen[FAULTER]);
+      if (role_word(FAULTER, R_RESULT) != 5) begin
+        fail($sformatf("tile %0d saw %0d faults", FAULTER, role_word(FAULTER, R_RESULT)));
+      end
+
+      // The late half arrives at last and P2 completes its rounds
+      wait (u_dram.tohost_seen[LATE]);
+      for (int t = LATE; t < N_TILES; t++) set_role(t, MODE_BARRIER, 0, BARRIER_ROUNDS, 0, 1);
+      restart_role(LATE);
+      start_roles(late & ~tile_bit(LATE));
+      tile_mask = 64'(P0_TILES | tile_bit(SENDER) | tile_bit(FAULTER) | P2_TILES);
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // A tile that ended its program loops at its exit, so it is halted first
+    static task automatic restart_role(int tile);
+      u_dram.tohost_seen[tile] = 1'b0;
+      tile_action(tile, TCTRL_HALT, AXI_OKAY, "HALT before a restart");
+      wait_status(tile, 32'h3, 4000, "halted before a restart");
+      start_tile(tile, 64'(TILE_ADDR_DRAM));
+      running[tile] = 1'b1;
+    endtask
+
+    // Random layout: each partition runs barriers on all members, or
+    // mailbox pairs, and the host sends and takes back words of mailbox 3
+    static task automatic test_sync_random();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] part_tiles[4];
+      int                 parts;
+      int                 next_tile;
+      int                 host_words[4];
+      logic [63:0]        word;
+      begin_part_test("top_reconfig");
+      parts     = 2 + $urandom_range((N_TILES >= 8 ? 4 : N_TILES / 2) - 2);
+      next_tile = 0;
+      for (int p = 0; p < parts; p++) begin
+        int tiles;
+        tiles = (p == parts - 1) ? N_TILES - next_tile : 2 + $urandom_range(N_TILES / parts - 2);
+        part_tiles[p] = tile_run(next_tile, tiles);
+        part_define(p, 1'b1, 0, 64'(p), part_tiles[p]);
+        next_tile += tiles;
+      end
+      for (int p = parts; p < 4; p++) part_tiles[p] = '0;
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      for (int p = 0; p < parts; p++) begin
+        int members[$];
+        for (int t = 0; t < N_TILES; t++) if (part_tiles[p][t]) members.push_back(t);
+        if ($urandom_range(1)) begin
+          int barrier;
+          int rounds;
+          barrier = $urandom_range(3);
+          rounds  = 4 + $urandom_range(12);
+          foreach (members[i]) set_role(members[i], MODE_BARRIER, barrier, rounds,
+                                        $urandom_range(60), 1);
+        end else begin
+          for (int i = 0; i + 1 < members.size(); i += 2) begin
+            int words;
+            int mbox;
+            words = 4 + $urandom_range(28);
+            mbox  = (i / 2) % 3;
+            set_role(members[i], MODE_SEND, mbox, words, $urandom_range(40));
+            set_role(members[i+1], MODE_RECEIVE, mbox, words, $urandom_range(80));
+            if (mbox != (i / 2)) break;
+          end
+        end
+        host_words[p] = 1 + $urandom_range(MBOX_WORDS - 1);
+      end
+      start_roles('1);
+      for (int p = 0; p < parts; p++) begin
+        for (int i = 0; i < host_words[p]; i++) host_send(4 * p + 3, 32'hC0DE_0000 | 32'(p),
+                                                          32'(i));
+      end
+      for (int p = 0; p < parts; p++) begin
+        for (int i = 0; i < host_words[p]; i++) begin
+          host_receive(4 * p + 3, word, 20000);
+          if (word != {32'hC0DE_0000 | 32'(p), 32'(i)}) begin
+            fail($sformatf("host receives %h from partition %0d mailbox 3", word, p));
+          end
+        end
+      end
+      tile_mask = '1;
+      wait_tohost();
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
+    // Barriers across commits
+    // =========================================================================
+    // The members of P2 but its last park at barrier 0 while the last tile
+    // runs traffic. The commit moves the last tile to P1, so the barrier
+    // completes at the switch and not before.
+    static task automatic test_sync_barrier_leave();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, parked[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      set_role(LAST_TILE, MODE_FREE);
+      start_roles('1);
+      repeat (4000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) begin
+          fail($sformatf("tile %0d passes barrier 0 without tile %0d", t, LAST_TILE));
+        end
+      end
+      part_members(2, parked);
+      part_members(1, P1_TILES | tile_bit(LAST_TILE));
+      commit_watched(PRES_OK, P0_TILES | P1_TILES, cycles);
+      wait_progress(parked, 0, 20000, "barrier after the leave");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && role_word(t, R_RESULT) != 1) begin
+          fail($sformatf("tile %0d barrier returns %0d", t, role_word(t, R_RESULT)));
+        end
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // The last tile of P1 joins P2 while barrier 0 has no arrivals, and the
+    // tile below it joins while the other members but the first joiner wait
+    // at barrier 1. Neither barrier completes without the new member.
+    static task automatic test_join_barrier();
+      localparam int FIRST_JOINER  = P2_FIRST - 1;
+      localparam int SECOND_JOINER = P2_FIRST - 2;
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] members;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      members = P2_TILES | tile_bit(FIRST_JOINER);
+      part_members(2, members);
+      part_members(1, P1_TILES & ~tile_bit(FIRST_JOINER));
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) if (P2_TILES[t]) set_role(t, MODE_BARRIER, 0, 1);
+      start_roles(P2_TILES);
+      repeat (4000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (P2_TILES[t] && progress(t) != 0) fail("barrier 0 completes without the first joiner");
+      end
+      set_role(FIRST_JOINER, MODE_BARRIER, 0, 1);
+      start_roles(tile_bit(FIRST_JOINER));
+      wait_progress(members, 0, 20000, "barrier 0 with the first joiner");
+
+      // Every member but the first joiner waits at barrier 1 when the second
+      // joiner comes in, so the first joiner's arrival must not complete it
+      for (int t = 0; t < N_TILES; t++) begin
+        if (members[t] && t != FIRST_JOINER) begin
+          set_role(t, MODE_BARRIER, 1, 1);
+          restart_role(t);
+        end
+      end
+      repeat (2000) @(posedge clk);
+      part_members(2, members | tile_bit(SECOND_JOINER));
+      part_members(0, P0_TILES & ~tile_bit(SECOND_JOINER));
+      part_members(1, P1_TILES & ~tile_bit(FIRST_JOINER) & ~tile_bit(SECOND_JOINER));
+      commit(PRES_OK, cycles);
+      set_role(FIRST_JOINER, MODE_BARRIER, 1, 1);
+      restart_role(FIRST_JOINER);
+      repeat (3000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (members[t] && progress(t) != 0) fail("barrier 1 completes without the second joiner");
+      end
+      set_role(SECOND_JOINER, MODE_BARRIER, 1, 1);
+      start_roles(tile_bit(SECOND_JOINER));
+      members |= tile_bit(SECOND_JOINER);
+      wait_progress(members, 0, 20000, "barrier 1 with the second joiner");
+      tile_mask = 64'(members);
+      wait_tohost();
+      finish_part_test();
+    endtask
+
+    // The members of P2 but its last park at barrier 0 and the last has not
+    // started. A bank change of P2 drains them by retry within a short drain
+    // timeout, or a reset of a parked tile does.
+    static task automatic test_drain_barrier(bit reset_parked);
+      localparam int RESET_TILE = LAST_TILE - 1;
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, P2_TILES[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      end
+      start_roles(~tile_bit(LAST_TILE));
+      repeat (3000) @(posedge clk);
+      reg_write(REG_DRAIN_TIMEOUT, 32'd1000);
+      if (reset_parked) begin
+        tile_config(RESET_TILE, PWR_ON, 1'b0, 1'b1);
+      end else begin
+        p2_shrink();
+      end
+      commit_watched(PRES_OK, P0_TILES | P1_TILES, cycles);
+      if (model_ref.n_sync_retry == 0) fail("no parked arrival was answered with retry");
+      if (reset_parked) begin
+        running[RESET_TILE] = 1'b0;
+        start_roles(tile_bit(RESET_TILE));
+      end
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) fail($sformatf("barrier completes without tile %0d",
+                                                        LAST_TILE));
+      end
+      start_roles(tile_bit(LAST_TILE));
+      wait_progress(P2_TILES, 0, 20000, "barrier after the drain");
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // A leave races a late arrival: the last tile moves out of P2 and back
+    // while every member of P2 loops on barrier 0
+    static task automatic test_leave_race();
+      longint unsigned cycles;
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, P2_TILES[t] ? MODE_BARRIER : MODE_CHECKED, 0, 0);
+      end
+      start_roles('1);
+      wait_progress(P2_TILES, 10, 50000, "barrier loop");
+      for (int round = 0; round < 8; round++) begin
+        repeat ($urandom_range(200)) @(posedge clk);
+        part_members(2, P2_TILES & ~tile_bit(LAST_TILE));
+        part_members(1, P1_TILES | tile_bit(LAST_TILE));
+        commit(PRES_OK, cycles);
+        repeat ($urandom_range(200)) @(posedge clk);
+        part_members(2, P2_TILES);
+        part_members(1, P1_TILES);
+        commit(PRES_OK, cycles);
+      end
+      expect_progress(P2_TILES, 20000, "barrier loop after the moves");
+      $display("tb: %0d sync retries, %0d generations", model_ref.n_sync_retry,
+               model_ref.n_generations);
+      stop_barrier_loop(P2_TILES);
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // A drain timeout while the members of P2 but its last are parked at
+    // barrier 0: the abort returns them to the barrier and it completes once
+    // the last tile arrives
+    static task automatic test_drain_timeout_barrier();
+      longint unsigned    cycles;
+      logic [N_TILES-1:0] parked;
+      parked = P2_TILES & ~tile_bit(LAST_TILE);
+      begin_part_test("top_reconfig");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) set_role(t, parked[t] ? MODE_BARRIER : MODE_CHECKED, 0, 1);
+      set_role(LAST_TILE, MODE_DRAM);
+      start_roles('1);
+      repeat (3000) @(posedge clk);
+      reg_write(REG_DRAIN_TIMEOUT, 32'd300);
+      p2_shrink();
+      axi_stall_start(2000);
+      repeat (50) @(posedge clk);
+      commit(PRES_DRAIN_TIMEOUT, cycles);
+      wait (!axi_stalled);
+      repeat (2000) @(posedge clk);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t] && progress(t) != 0) fail($sformatf("barrier completes without tile %0d",
+                                                        LAST_TILE));
+      end
+      // The role changes once the DRAM loop has ended, because the loop
+      // still writes its progress word until it sees the stop
+      u_dram.poke64(role_addr(LAST_TILE, R_STOP), 64'd1);
+      wait (u_dram.tohost_seen[LAST_TILE]);
+      set_role(LAST_TILE, MODE_BARRIER, 0, 1);
+      restart_role(LAST_TILE);
+      wait_progress(P2_TILES, 0, 20000, "barrier after the abort");
+      for (int t = 0; t < N_TILES; t++) begin
+        if (P2_TILES[t] && role_word(t, R_RESULT) != 1) begin
+          fail($sformatf("tile %0d barrier returns %0d", t, role_word(t, R_RESULT)));
+        end
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // Ends an open barrier loop of the tiles of mask at one common generation
+    // and waits until every loop has returned there. Result minus progress is
+    // fixed while a tile stays in its partition. STOP must not be written
+    // before the loops have returned, because a tile that reads a count of 0
+    // and then STOP leaves early and strands the others at the barrier.
+    static task automatic stop_barrier_loop(logic [N_TILES-1:0] mask);
+      longint          offset[N_TILES];
+      longint          target;
+      longint unsigned start;
+      bit              done;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (!mask[t]) continue;
+        forever begin
+          longint first;
+          first = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
+          repeat (40) @(posedge clk);
+          offset[t] = longint'(role_word(t, R_RESULT)) - longint'(progress(t));
+          if (offset[t] == first) break;
+        end
+      end
+
+      // Target taken and counts written in one time step
+      target = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t] && longint'(role_word(t, R_RESULT)) > target) begin
+          target = longint'(role_word(t, R_RESULT));
+        end
+      end
+      target += 4;
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t]) u_dram.poke64(role_addr(t, R_COUNT), 64'(target - offset[t]));
+      end
+
+      start = cycle;
+      do begin
+        repeat (32) @(posedge clk);
+        done = 1'b1;
+        for (int t = 0; t < N_TILES; t++) begin
+          if (mask[t] && longint'(progress(t)) != target - offset[t]) done = 1'b0;
+        end
+      end while (!done && cycle - start < 100000);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (mask[t] && longint'(role_word(t, R_RESULT)) != target) begin
+          fail($sformatf("tile %0d leaves its barrier loop at generation %0d, expected %0d", t,
+                         role_word(t, R_RESULT), target));
+        end
+      end
+    endtask
