@@ -1453,7 +1453,7 @@ module tb_array
     `include "dv/top/tb_reconfig_tests.svh"
     `include "dv/top/tb_sync_tests.svh"
     `include "dv/top/tb_target_tests.svh"
-    `include "dv/top/tb_dma_tasks.svh"
+    `include "dv/top/tb_dma_tests.svh"
   endclass
 
   // ==========================================================================
