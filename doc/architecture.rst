@@ -529,6 +529,14 @@ draining tile. Membership changes only at the switch, and a barrier that loses
 a member completes then if every remaining participant has arrived. When a
 completion and a withdrawal meet in one cycle, the completion wins.
 
+The unit takes a request flit in every cycle and returns its credit in the
+next, so its request input never stalls. A parked access holds only the entry
+of its own tile, and the requests of other tiles are executed while it waits.
+The response output is the one resource the partitions share inside the unit.
+It sends one answer per cycle, chosen in round-robin order among the tiles
+whose answers are ready, so a ready answer lets at most ``N_TILES`` - 1
+answers to other tiles go first.
+
 9 System Port
 =============
 

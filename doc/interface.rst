@@ -819,7 +819,8 @@ at its address from the 64-bit value (little-endian). A send enqueues the
 stored bytes in their lanes and zero in the others. Every access is
 non-posted, stores included, and is answered by exactly one response. Loads
 and stores block the core until the response returns, and a tile has at most
-one access to the region outstanding.
+one access to the region outstanding. An access that parks delays no access
+of another tile, in its own partition or another.
 
 A barrier's participants are the members of the partition that are powered
 on. A tile arrives with a load, which parks until every participant has

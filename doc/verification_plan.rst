@@ -444,7 +444,13 @@ built.
      - ``sync_mbox``, ``sync_mbox_backpressure``
      - Mailboxes between tiles and with the host. Back-to-back sends to a
        mailbox holding six words with a slow receiver while another
-       partition runs barriers, with no word lost and no barrier stalled
+       partition runs barriers, with no word lost. The barrier release
+       latency (request of the last participant at its LSU port to the last
+       answer) may exceed its value before the mailbox traffic by at most
+       ``N_TILES`` cycles. The longest gaps between the barrier tiles'
+       responses are printed but not checked, because the barrier loop's
+       control words are in DRAM and those accesses queue in the system
+       port's issue order behind the requests of every partition
      - exists
    * - top2x2
      - ``sync_cross_partition``

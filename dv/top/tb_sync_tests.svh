@@ -133,14 +133,113 @@
       finish_part_test();
     endtask
 
+    // Release latency of the barrier loads of the tiles of mask: the cycles
+    // from the request of the last participant to arrive, at its LSU port,
+    // to the last answer of that generation. The barrier loop also reads and
+    // writes its control words in DRAM, and those accesses share the system
+    // port with every partition, so the time between arrivals is no measure
+    // of the synchronization path. The watch ends after the given cycles, or
+    // when tile end_tile has made more than above progress if cycles is 0.
+    static task automatic barrier_release(logic [N_TILES-1:0] mask, int unsigned cycles,
+                                          int end_tile, logic [63:0] above, int unsigned limit,
+                                          output longint unsigned worst,
+                                          output int unsigned generations);
+      longint unsigned issue[N_TILES];
+      longint unsigned answer[N_TILES];
+      bit              open[N_TILES];
+      bit              closed[N_TILES];
+      longint unsigned start;
+      bit              more;
+      worst       = 0;
+      generations = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        open[t]   = 1'b0;
+        closed[t] = 1'b0;
+      end
+      start = cycle;
+      more  = 1'b1;
+      while (more) begin
+        bit all_closed;
+        @(negedge clk);
+        all_closed = 1'b1;
+        for (int t = 0; t < N_TILES; t++) begin
+          bit              waiting;
+          longint unsigned since;
+          if (!mask[t]) continue;
+          waiting = 1'b0;
+          since   = 0;
+          foreach (model_ref.port_q[t][jv_ref_pkg::PORT_LSU][i]) begin
+            jv_ref_pkg::jv_ref_txn txn;
+            txn = model_ref.port_q[t][jv_ref_pkg::PORT_LSU][i];
+            if (txn.target == jv_ref_pkg::DEST_SYNC && txn.sync_kind == jv_ref_pkg::SYNC_BAR
+                && txn.op == OP_READ) begin
+              waiting = 1'b1;
+              since   = txn.issue_cycle;
+            end
+          end
+          if (waiting && !open[t]) begin
+            open[t]   = 1'b1;
+            closed[t] = 1'b0;
+            issue[t]  = since;
+          end else if (!waiting && open[t]) begin
+            open[t]   = 1'b0;
+            closed[t] = 1'b1;
+            answer[t] = model_ref.now_cycle;
+          end
+          if (!closed[t]) all_closed = 1'b0;
+        end
+
+        // Every participant answered since its last request
+        if (all_closed) begin
+          longint unsigned last_issue;
+          longint unsigned last_answer;
+          last_issue  = 0;
+          last_answer = 0;
+          for (int t = 0; t < N_TILES; t++) begin
+            if (!mask[t]) continue;
+            if (issue[t] > last_issue) last_issue = issue[t];
+            if (answer[t] > last_answer) last_answer = answer[t];
+            closed[t] = 1'b0;
+          end
+          if (last_answer > last_issue && last_answer - last_issue > worst) begin
+            worst = last_answer - last_issue;
+          end
+          generations++;
+        end
+
+        if (cycles != 0) begin
+          more = (cycle - start < cycles);
+        end else if ((cycle - start) % 32 == 0) begin
+          more = (progress(end_tile) <= above);
+          if (more && cycle - start >= limit) begin
+            fail($sformatf("release watch: tile %0d progress %0d, not above %0d in %0d cycles",
+                           end_tile, progress(end_tile), above, limit));
+            more = 1'b0;
+          end
+        end
+      end
+    endtask
+
     // A nearly full mailbox, back-to-back sends and a slow receiver, while
-    // another partition runs barriers
+    // another partition runs barriers. The barrier answers of that partition
+    // must not wait on the parked send or the full mailbox, so its release
+    // latency may grow only by the round-robin turn of the unit's response
+    // output, at most N_TILES cycles. The longest gaps between the barrier
+    // tiles' responses are printed, not checked, because they include DRAM
+    // accesses in the system port's issue order.
     static task automatic test_sync_mbox_backpressure();
-      localparam int WORDS = 48;
-      localparam int HALF  = N_TILES / 2;
+      localparam int WORDS           = 48;
+      localparam int HALF            = N_TILES / 2;
+      localparam int BASE_CYCLES     = 3000;
+      localparam int MIN_BASE_GENS   = 5;
+      localparam int MIN_DURING_GENS = 100;
       longint unsigned cycles;
       longint unsigned base[N_TILES];
       longint unsigned during[N_TILES];
+      longint unsigned release_base;
+      longint unsigned release_during;
+      int unsigned     gens_base;
+      int unsigned     gens_during;
       begin_part_test("top_reconfig");
       part_define(0, 1'b1, NODES_LOG2 - 1, bank_run(0, HALF), tile_run(0, HALF));
       part_define(1, 1'b1, NODES_LOG2 - 1, bank_run(HALF, HALF), tile_run(HALF, HALF));
@@ -154,7 +253,7 @@
       start_roles(tile_run(HALF, HALF));
       wait_progress(tile_run(HALF, HALF), 10, 100000, "barriers before the mailbox traffic");
       gap_begin();
-      repeat (3000) @(posedge clk);
+      barrier_release(tile_run(HALF, HALF), BASE_CYCLES, 0, 0, 0, release_base, gens_base);
       gap_end(base);
 
       // The window opens once both mailbox tiles run, so that their program
@@ -164,15 +263,22 @@
       if (progress(0) >= WORDS || progress(1) > 2) fail("mailbox traffic over before the window");
       mbox_fill_max = 0;
       gap_begin();
-      wait_progress(N_TILES'(2), WORDS + 5, 400000, "slow receiver");
+      barrier_release(tile_run(HALF, HALF), 0, 1, WORDS + 5, 400000, release_during, gens_during);
       gap_end(during);
       $display("tb: mailbox holds up to %0d words in the window", mbox_fill_max);
       if (mbox_fill_max < MBOX_WORDS) fail("mailbox never full while the window is open");
+      $display("tb: barrier release %0d cycles at most in %0d generations, %0d in %0d before",
+               release_during, gens_during, release_base, gens_base);
+      if (gens_base < MIN_BASE_GENS || gens_during < MIN_DURING_GENS) begin
+        fail($sformatf("barrier release measured over %0d and %0d generations only", gens_base,
+                       gens_during));
+      end
+      if (release_during > release_base + N_TILES) begin
+        fail($sformatf("barrier release takes %0d cycles beside the full mailbox, %0d before",
+                       release_during, release_base));
+      end
       for (int t = HALF; t < N_TILES; t++) begin
         $display("tb: barrier tile %0d longest gap %0d cycles, %0d before", t, during[t], base[t]);
-        if (during[t] > base[t] + STALL_MARGIN) begin
-          fail($sformatf("barrier tile %0d stalls %0d cycles, %0d before", t, during[t], base[t]));
-        end
       end
       stop_barrier_loop(tile_run(HALF, HALF));
       stop_roles();

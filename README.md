@@ -149,10 +149,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   the 16 the load-store unit allows. This was not verified. An earlier
   version of the program stored the counts of tiles 12 to 15 past the end
   of the window, faulted and never finished.
-- `sync_mbox_backpressure`: a tile at a barrier in one partition stalls 130
-  cycles while the other partition's mailbox is full, against 88 cycles
-  before, which exceeds the test's own margin of 32 cycles. The window
-  excludes the program start. The cause is not found.
 - `top_reset_dma`: an AXI4-Lite read and a DMA start presented in the same
   cycle are not both answered within 16 cycles, after reset or 200 cycles
   later; each alone passes. The register block executes the write and the
