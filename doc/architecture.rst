@@ -532,10 +532,13 @@ completion and a withdrawal meet in one cycle, the completion wins.
 The unit takes a request flit in every cycle and returns its credit in the
 next, so its request input never stalls. A parked access holds only the entry
 of its own tile, and the requests of other tiles are executed while it waits.
-The response output is the one resource the partitions share inside the unit.
-It sends one answer per cycle, chosen in round-robin order among the tiles
-whose answers are ready, so a ready answer lets at most ``N_TILES`` - 1
-answers to other tiles go first.
+Requests of every partition pass one execution stage, one per cycle. The word
+of a parked send that a receive has released is written to the mailbox RAM in
+the next cycle in which no send or receive uses the RAM, and its answer
+follows. Answers leave through one response output, which sends one answer in
+every cycle in which the response link has a credit. It chooses in round-robin
+order among the tiles whose answers are ready, so a ready answer lets at most
+``N_TILES - 1`` answers to other tiles go first.
 
 9 System Port
 =============

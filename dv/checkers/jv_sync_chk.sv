@@ -112,6 +112,35 @@ module jv_sync_chk
   end
 
   // ==========================================================================
+  // Round-robin turn of the response output
+  // ==========================================================================
+  // A ready answer lets at most N_TILES - 1 answers to other tiles go first,
+  // whatever their partition or kind.
+  localparam int unsigned TURN_W = $clog2(N_TILES + 1);
+
+  logic [N_TILES-1:0][TURN_W-1:0] passed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < N_TILES; t++) begin
+        if (entry[t].ctl.state != E_READY || sent[t]) begin
+          passed_q[t] <= '0;
+        end else if (sent != '0 && passed_q[t] != TURN_W'(N_TILES)) begin
+          passed_q[t] <= passed_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < N_TILES; t++) begin : g_turn
+    a_answer_turn :
+    assert property (passed_q[t] < TURN_W'(N_TILES))
+    else $error("answer to tile %0d waits behind %0d others", t, passed_q[t]);
+  end
+
+  // ==========================================================================
   // Barrier completion
   // ==========================================================================
   // Every member must be parked on the barrier or arriving now, judged from
