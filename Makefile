@@ -5,8 +5,10 @@
 BUILD     ?= build
 BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
+MUTANT_ARGS ?=
 
-.PHONY: all lint test coverage elab formal model mutants synth pnr clean
+.PHONY: all lint test coverage elab formal model mutants synth pnr clean \
+        $(addprefix elab-,$(ELAB_RUNS))
 
 all: lint elab test
 
@@ -24,11 +26,30 @@ lint:
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys finds no latch, loop, undriven or multiply driven net
 # ----------------------------------------------------------------------------
-elab:
-	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  syn/elab.sh rtl/$$b.f jv_array $(BUILD)/elab/$$b.log; \
-	done
+# Each node class is checked flat with its tile, the 4x4 array level with
+# its nodes as boxes, and the 2x2 build flat. The node inputs below are the
+# only ones with a combinational path to a node output; the array level
+# checks that none of them is driven combinationally from a node output.
+ELAB_PORTS := tile_ctrl.iso tile_ctrl.rst tile_ctrl.clk_en \
+              sys_req_o.credit sys_rsp_o.credit sync_req_o.credit
+ELAB_RUNS  := node_system node_sync node_plain array_4x4 jv_array_2x2
+
+elab: $(addprefix elab-,$(ELAB_RUNS))
+
+elab-node_system elab-node_sync elab-node_plain: elab-node_%:
+	@mkdir -p $(BUILD)/elab
+	syn/elab.sh rtl/jv_array_4x4.f jv_node $(BUILD)/elab/node_$*.log \
+	  $(if $(filter system,$*),HAS_SYS=1) $(if $(filter sync,$*),HAS_SYNC=1) \
+	  --ports "$(ELAB_PORTS)"
+
+elab-array_4x4:
+	@mkdir -p $(BUILD)/elab
+	syn/elab.sh syn/array_level.f jv_array $(BUILD)/elab/array_4x4.log \
+	  --box jv_node --cones "$(ELAB_PORTS)"
+
+elab-jv_array_2x2:
+	@mkdir -p $(BUILD)/elab
+	syn/elab.sh rtl/jv_array_2x2.f jv_array $(BUILD)/elab/jv_array_2x2.log
 
 # ----------------------------------------------------------------------------
 # Simulation tests
@@ -46,7 +67,7 @@ coverage:
 # SymbiYosys proofs at small sizes
 # ----------------------------------------------------------------------------
 formal:
-	dv/bin/run_formal --timeout 1800 $(BUILD)/formal
+	dv/bin/run_formal $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Protocol models, outside CI
@@ -58,7 +79,7 @@ model:
 # Deliberate test bugs, one per table row
 # ----------------------------------------------------------------------------
 mutants:
-	dv/bin/mutants_run dv/mutants/mutants.tsv $(BUILD)/mutants
+	dv/bin/mutants_run dv/mutants/mutants.tsv $(BUILD)/mutants $(MUTANT_ARGS)
 
 # ----------------------------------------------------------------------------
 # ASAP7 synthesis and layout, outside CI
