@@ -32,6 +32,138 @@ The reconfiguration protocol is model-checked in Murphi before the commit
 sequence RTL is written (``make model``). SymbiYosys proves the router, the
 bank and the drain sequence at small sizes (``make formal``).
 
+1.1 Structural Checks
+---------------------
+
+Latches, combinational loops, undriven nets and multiply driven nets are
+found by ``make elab`` (Yosys ``check -assert`` after ``proc`` and
+``flatten``) at three levels, so the 4x4 array is never flattened whole. Each
+of the three node classes (system, sync, plain) is elaborated flat with its
+tile, the 4x4 array level is elaborated with its nodes as boxes, and the 2x2
+build is elaborated flat. A node module serves every position of its class,
+because the position comes from strap inputs, so the three node runs cover
+the logic of all sixteen nodes. A box keeps its port directions, so a node
+input left undriven or a node output driven twice at the array level is
+still reported there.
+
+A loop can also close through a node and the array level. The node runs
+therefore fail when any node output depends combinationally on a node input
+other than the clock, the reset, the position straps and the inputs named by
+``ELAB_PORTS`` in the Makefile. The array run fails when the combinational
+input cone of any of those inputs, at any node, reaches a node output. The
+two together exclude every loop through a node boundary.
+
+The table below gives the check that covers each class of fault at each
+level.
+
+.. list-table:: Structural checks
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Fault
+     - Node and tile
+     - 4x4 array level
+     - Across a node boundary
+   * - Latch
+     - ``make elab``, node classes
+     - ``make elab``, array level
+     - Not applicable, a latch lies inside one module
+   * - Undriven or multiply driven net
+     - ``make elab``, node classes
+     - ``make elab``, array level, node pins as box ports
+     - Both sides of each node port are checked
+   * - Combinational loop
+     - ``make elab``, node classes
+     - ``make elab``, array level
+     - ``make elab``, the port rule above
+   * - Width, unused or undeclared signal, other lint rules
+     - ``make lint``, 4x4 and 2x2 flat
+     - ``make lint``, 4x4 and 2x2 flat
+     - ``make lint``, 4x4 and 2x2 flat
+
+Verilator's ``-Wall`` (``make lint``) is not relied on for loops. Its lint
+reported a true loop between two instances but not a structural loop through
+two multiplexers whose selects exclude each other, which Yosys reports. The
+UNOPTFLAT warnings of the model builds name whole procedural blocks and do
+not stop the build.
+
+1.2 Watchdogs
+-------------
+
+Every test of the array and lane testbenches sets its cycle limit with
+``+max_cycles`` in the test list. The limit is twice the test's passing
+length plus 20,000 cycles, rounded up to the next 10,000. The passing lengths
+are those of ``dv/tests.cost``, and a test whose length grows past half its
+limit must have its limit set again by the same rule. A test marked
+``known-issue`` keeps the limit it was written with.
+
+The unit testbenches carry fixed watchdogs in their testbench files, given in
+the table below with the time each takes to fire at the bench's measured
+speed.
+
+.. list-table:: Unit testbench watchdogs
+   :header-rows: 1
+   :widths: 16 24 30 30
+
+   * - Bench
+     - Watchdog
+     - Speed, cycles per CPU second
+     - Time to fire
+   * - router
+     - 400,000 cycles
+     - about 200,000
+     - 2 s
+   * - partctrl
+     - 200,000 cycles
+     - about 130,000
+     - 2 s
+   * - smem
+     - 400,000 cycles
+     - about 165,000
+     - 3 s
+   * - tcm
+     - 400,000 cycles
+     - about 290,000
+     - 2 s
+   * - vlsu
+     - 20,000 cycles without progress per batch
+     - about 67,000
+     - under 1 s per batch
+   * - mesh
+     - 200,000 cycles
+     - about 330
+     - 600 s
+
+The mesh watchdog is the slow case. A mutant that stops the mesh is killed
+only after about ten minutes, because the testbench does not read
+``+max_cycles``.
+
+The test runner's CPU-time limit is a backstop only. For each test it is
+three times the CPU time the test's cycle limit takes at the test's own
+measured speed (its CPU seconds times its limit over its passing cycles), and
+at least 600 CPU seconds. A test without an entry in ``dv/tests.cost`` gets
+1,800 CPU seconds. A CPU limit does not depend on the load of the machine, so the
+watchdog always fires first. A test past the limit fails, and a mutant whose
+test times out is counted as not run. The wall clock stops only a run that
+does not use its CPU, after an hour or four times its CPU limit.
+
+1.3 Continuous Integration
+--------------------------
+
+``.ci/run`` runs every check on the CPUs it may use (``nproc``, which follows
+``taskset``), and every job count follows that figure: tests at once, compile
+jobs (capped at one per 3 GB of free memory), proofs at once, elaboration
+runs and mutants (two CPUs each). ``dv/tests.cost`` gives the CPU seconds of
+each bench build, test and proof, and ``make test`` prints the same figures
+for the run it made. The array benches' builds start first, because they are
+the longest, and each bench's tests start, longest first, as soon as its own
+model is built. Proofs, lint and elaboration start at once beside the builds.
+The mutants of the unit benches start as soon as those benches are built,
+the array mutants once the array benches their rows use are built, so both
+reuse the compiler cache of the test build, and coverage starts when the
+tests are done. A proof is limited to 1,800 CPU seconds, solvers included, and fails
+past it.
+
 2 Reference Model
 =================
 

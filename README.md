@@ -65,7 +65,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 |---|---|
 | `make test` | Every self-checking test of `dv/tests.list`, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
-| `make elab` | Yosys elaboration of both builds, failing on any latch, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration of each node class with its tile, of the 4x4 array level with its nodes as boxes and of the 2x2 build, failing on any latch, loop, undriven or multiply driven net, including loops through a node's ports |
 | `make formal` | SymbiYosys proofs of the router, the bank and the partition controller's drain sequence at small sizes |
 | `make coverage` | Line, branch and cover point coverage of the tests that passed in the last `make test`, against the goal of 90% (section 4 of the verification plan) |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each run against its test |
@@ -73,15 +73,24 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
 
 The test command is `make test`. Each testbench is verilated once and shared
-by all its tests, and a bench's tests start as soon as its own model is built.
-The 2x2 array and unit testbenches collect coverage while they run, and
-`make coverage` reads it afterwards. The array testbenches are built at two sizes: `top` (4x4)
-runs the tests that need sixteen tiles, and `top2x2` runs the single-tile
-programs, the vector programs and the reconfiguration, sync and DMA tests.
-All benches compile through one make job server, and ccache (installed by
-`.ci/run`) lets each mutant recompile only the files its line changes. CI
-(`.ci/run`) runs lint, elab, formal and test side by side, then the mutants
-and coverage, and prints each log whole with the test summary last.
+by all its tests. The longest bench builds start first, and a bench's tests
+start, longest first, as soon as its own model is built. `dv/tests.cost`
+holds the CPU seconds of each build, test and proof and the passing cycles of
+each test, and `make test` prints the same figures for the run it made
+(`dv/bin/run_tests --costs FILE` writes them in that form). Every job count
+follows the CPUs the process may use, so `taskset -c 0,1 bash .ci/run` runs
+on two. The 2x2 array and unit testbenches collect coverage while they run,
+and `make coverage` reads it afterwards. The array testbenches are built at
+two sizes: `top` (4x4) runs the tests that need sixteen tiles, and `top2x2`
+runs the single-tile programs, the vector programs and the reconfiguration,
+sync and DMA tests. All benches compile through one make job server, and
+ccache (installed by `.ci/run`) lets each mutant recompile only the files its
+line changes. CI (`.ci/run`) starts the test builds, proofs, lint and
+elaboration at once, the unit-bench mutants once their benches are built, the
+array mutants once the array benches are built and coverage after the tests,
+and prints each log whole with the test summary last. Section 1 of the
+verification plan gives the watchdog rule and which check finds which
+structural fault.
 
 The repository holds `rtl/` (one folder and file list per unit, plus
 `rtl/jv_array_4x4.f` and `rtl/jv_array_2x2.f` for the two shipped builds),
@@ -122,7 +131,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run on an 8-core machine | aim 30 minutes | 67 minutes: lint, elab, formal and test side by side 37 minutes, then mutants 29 minutes and coverage | `.ci/run` |
+| CI run on an 8-core machine | aim 30 minutes | 67 minutes with the earlier schedule (lint, elab, formal and test side by side 37 minutes, then mutants 29 minutes and coverage); the present schedule not yet measured | `.ci/run` |
 
 ## 5 Known issues
 
@@ -198,12 +207,20 @@ Targets and budgets missed or not measured:
   node classes by 16, 62 and 45 ps from `rst_ni` to the bank macros' write
   enables, and the array level by 267 ps inside the system port. The VLSU
   was not synthesized after its change to a separate PMP stage.
-- CI took 67 minutes on an 8-core machine (clean clone, empty home), against
-  the half hour the requirements aim at. A 2-core machine would take several
-  times longer, which was not measured. The 4x4 testbench alone compiles
-  for about ten minutes, the vector programs run for up to 14 minutes each
-  on the 2x2 array, and the exhaustive lane test `vlane_clip_sew8` for about
-  16 minutes, so the runner's wall-clock limit is 1,800 s.
+- CI took 67 minutes on an 8-core machine (clean clone, empty home) with the
+  earlier schedule, against the half hour the requirements aim at. The
+  present schedule has not been run whole. From the CPU seconds of
+  `dv/tests.cost` and of single runs of the proofs, lint, elaboration and
+  mutants it needs about 11,800 CPU seconds, estimated at 27 minutes on
+  eight cores and 98 minutes on two. These are estimates, not measurements,
+  and the two-core figure leaves no room for the tool installs. It is set by
+  the tests (4,060 s), the mutants (3,620 s, of which 1,700 s are the array
+  rebuilds and up to 1,200 s the mesh watchdog of rows 2 and 3) and the
+  bench builds (2,610 s, of which 1,650 s are the 4x4 array's).
+- The mesh testbench's watchdog is fixed at 200,000 cycles and does not read
+  `+max_cycles`. At about 330 cycles per CPU second a mutant that stops the
+  mesh, as row 2 of the mutant table does, is killed only after about ten
+  minutes.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
