@@ -1,8 +1,8 @@
-// The stimulus loops and the 128-bit model unroll into large functions;
-// split functions and -O0 keep the C++ compile short.
--CFLAGS -O0
+// Loops are unrolled in full. The lane's element loops then compile to
+// straight code, which simulates about twice as fast for a small bench.
+--unroll-count 256
+--unroll-stmts 100000
 --output-split-cfuncs 3000
---unroll-count 4
 -f rtl/common/common.f
 -f rtl/vlane/vlane.f
 dv/checkers/jv_vlane_chk.sv
