@@ -1,6 +1,6 @@
-// Forty router and twenty stop instances flatten into about 80 MB of C++.
-// Split functions, no unrolling and -O0 keep the compile near three minutes.
--CFLAGS -O0
+// Forty routers and twenty stops give about 80 MB of C++. Split functions
+// and no unrolling bound the compile, which runs at the default optimization
+// because the simulation at -O0 was five times slower.
 --output-split-cfuncs 3000
 --unroll-count 4
 -f rtl/common/common.f
@@ -17,4 +17,5 @@ dv/mesh/tb_ep_sink.sv
 dv/mesh/tb_mesh_array.sv
 dv/mesh/tb_mesh.sv
 --top-module tb_mesh
+dv/mesh/mesh.vlt
 -f dv/coverage/coverage.f

@@ -7,6 +7,10 @@ module tb_mesh;
   import tb_mesh_pkg::*;
 
   logic   clk;
+  logic   clk_4x4;
+  logic   clk_2x2;
+  bit     run_4x4;
+  bit     run_2x2;
   logic   rst_n;
   logic   start_4x4;
   logic   start_2x2;
@@ -18,6 +22,11 @@ module tb_mesh;
     clk = 1'b0;
     forever #5 clk = !clk;
   end
+
+  // Only the mesh under test is clocked. The other one stays idle and costs
+  // no simulation time.
+  assign clk_4x4 = clk && run_4x4;
+  assign clk_2x2 = clk && run_2x2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -34,7 +43,7 @@ module tb_mesh;
       .COLS(4),
       .ROWS(4)
   ) u_mesh_4x4 (
-      .clk_i  (clk),
+      .clk_i  (clk_4x4),
       .rst_ni (rst_n),
       .start_i(start_4x4),
       .done_o (done_4x4)
@@ -44,7 +53,7 @@ module tb_mesh;
       .COLS(2),
       .ROWS(2)
   ) u_mesh_2x2 (
-      .clk_i  (clk),
+      .clk_i  (clk_2x2),
       .rst_ni (rst_n),
       .start_i(start_2x2),
       .done_o (done_2x2)
@@ -58,6 +67,8 @@ module tb_mesh;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mesh=%d", size)) size = 4;
     if (size != 4 && size != 2) $fatal(1, "+mesh must be 4 or 2");
+    run_4x4 = (size == 4);
+    run_2x2 = (size == 2);
     $display("tb_mesh: test %s seed %0d mesh %0dx%0d", test, seed, size, size);
     if ($test$plusargs("dump")) begin
       $dumpfile("tb_mesh.vcd");
