@@ -209,9 +209,31 @@ several outstanding transactions only where their order does not matter to it.
 Two transactions overlap when they touch a common 64-byte aligned word. A read
 is not issued while an older overlapping write has not received its B
 response. A write is not issued while an older overlapping read has not
-received its last R beat, or an older overlapping write its B response. Older
-means accepted earlier by the system port from the request network or from a
-DMA channel. Order between transactions that do not overlap is free.
+received its last R beat, or an older overlapping write its B response. Order
+between transactions that do not overlap is free.
+
+Older means accepted earlier by the system port. A tile request is accepted
+when it is issued toward AXI. A DMA transfer is accepted as a whole in its
+first running cycle, and from then on it claims every DRAM word it has not
+yet issued. A tile read waits while a transfer toward DRAM claims its word,
+and a tile write waits while any transfer claims it. Two DMA transfers
+overlap when they share a DRAM word and at least one moves to DRAM, or share
+a shared-memory word of the same partition and at least one moves to shared
+memory. A transfer issues nothing until every overlapping transfer accepted
+before it has ended, so overlapping transfers run one after the other.
+Transfers accepted in the same cycle are ordered by channel number.
+
+Tile requests to one 64-byte word are accepted in the order in which they
+arrived at the system port, whatever their source and type. A tile read or
+write that must wait for an older transaction or a DMA claim, or that arrives
+while an earlier request to its word is waiting, is set aside in one of four
+wait entries. Later tile requests to other words are accepted past it, so
+the DRAM traffic of one partition does not stall behind a DMA transfer or
+tile traffic of another. A wait stops the request input only when all
+four wait entries are in use and the next request must wait as well. The
+input also stops while the port has no room for the next request, which
+happens when eight tile reads or eight tile writes are in progress or 16
+transactions are outstanding.
 
 2.4 Responses and errors
 ------------------------
@@ -238,11 +260,22 @@ not written, and a write-one action or write-one-to-clear bit acts only when
 its byte strobe is high. An access to an unmapped offset, or to a range that is
 not built yet, answers ``SLVERR``, returns zero on a read and has no effect.
 
-The subordinate executes one access at a time. When a read and a write are
-both ready in the same cycle, the write is executed first, so the read returns
-the value after the write. A write executes once both its AW and W transfers
-have been received, in either order. Every access is answered within 16 cycles
-when the response channel is not back-pressured.
+The AW, W and AR channels are independent. Each has a holding register of one
+transfer, and its ready is high in every cycle outside reset in which that
+register is empty, so a read and a write can be taken in the same cycle. A
+write is complete once both its AW and W transfers have been received, in
+either order, and a read once its AR transfer has been received.
+
+The subordinate executes one access at a time. When a complete read and a
+complete write wait together, they are executed in turn, and the first is the
+one whose channel was not executed last (the write after reset). The order of
+a read and a write that are presented together is therefore free. A read that
+must return the value of a write is issued after the write's B response.
+
+Every access is answered within 16 cycles after the cycle of the transfer
+that completes it, provided that the manager has taken the previous response
+on the same channel. A channel holds at most two accesses, one waiting and
+one in execution or answered.
 
 3.2 Registers
 -------------
@@ -997,7 +1030,7 @@ address or resource.
        cycle. A ``TILE_CTRL`` action and a tile stopping on its own are applied
        in that order
    * - Host register read and write in one cycle
-     - Write first (section 3.1)
+     - Order is free. They are executed in turn (section 3.1)
    * - Host access and a tile in reset or gated
      - ``SLVERR``, no effect
    * - Request and a bank owner change

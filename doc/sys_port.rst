@@ -26,6 +26,8 @@ The block is split into the modules below.
      - ``VC_DEPTH`` flits of buffer per VC, credit return, packet assembly
    * - ``jv_sys_dram``
      - Issue, order table, eight read and eight write slots, AXI channels
+   * - ``jv_sys_wait``
+     - Wait buffer of four tile requests and their order conditions
    * - ``jv_sys_rsp_tx``
      - Round-robin choice of completed slots, response flits, credits
    * - ``jv_sys_regs``
@@ -49,11 +51,12 @@ The block is split into the modules below.
 
 Packets are assembled one at a time. The receiver stays on one VC from head
 to tail and alternates between the VCs at packet boundaries, so the order of
-packets within a VC is kept. The issue stage takes one packet per cycle at
-most, in assembly order. A read needs a free read slot and a free AR register.
-A write needs a free write slot, the AW register and the W beat registers. A
-request that cannot issue stalls the input, which only happens while it waits
-on AXI or on a slot whose response has not left yet.
+packets within a VC is kept. The issue stage takes one request per cycle at
+most, either the oldest waiting request that may leave the wait buffer
+(section 2.3) or the packet at the head of the receiver, in that order of
+preference. A read needs a free read slot and a free AR register. A write
+needs a free write slot, the AW register and the W beat registers. A request
+that lacks one of these resources stalls the input until it is free.
 
 Reads use AXI IDs 0 to 7 (the read slot) and writes IDs 0 to 7 (the write
 slot). An ID is never reused while its transaction is outstanding. Every
@@ -61,25 +64,63 @@ transaction carries ``AxCACHE`` 0011 and ``AxPROT`` 010. A 64-byte access is a
 two-beat burst at the 64-byte aligned address. Any other access is one beat at
 the 32-byte aligned address, with strobes from the request's byte masks.
 
+The tile AR and AW registers feed the AXI merge (section 4.3), whose ready
+toward them depends on flip-flops only. The order-table lookup of a DMA burst
+therefore never reaches the tile issue stage.
+
 2.2 Order table
 ---------------
 
 Each slot holds the 64-byte line of its transaction. A read slot is
 outstanding from issue until its last R beat, a write slot from issue until
-its B response. A read does not issue while a write slot on the same line is
-outstanding. A write does not issue while any slot on the same line is
-outstanding. A transaction enters the table in the cycle it is placed in the
-AR or AW register, before the subordinate sees it.
+its B response. A tile request enters the table in the cycle it is placed in
+the AR or AW register, before the subordinate sees it, and this is the point
+at which it is ordered against DMA transfers and other tile requests. A read
+must wait while a write slot on the same line is outstanding. A write must
+wait while any slot on the same line is outstanding.
 
 DMA transfers take part in the same table through the claims of sections 4.1
-and 4.2. A tile read waits while a DMA transfer or burst toward DRAM claims
-its line, and a tile write waits while any DMA transfer or burst claims it.
-The port holds at most 16 transactions outstanding. A tile request issues
-only while fewer than 16 are counted, and a DMA burst only while at most 13
-are counted, because one cycle can issue a tile request, a DMA read and a DMA
-write together.
+and 4.2. A tile read must wait while a DMA transfer or burst toward DRAM
+claims its line, and a tile write must wait while any DMA transfer or burst
+claims it. The port holds at most 16 transactions outstanding. A tile request
+issues only while fewer than 16 are counted, and a DMA burst only while at
+most 13 are counted, because one cycle can issue a tile request, a DMA read
+and a DMA write together.
 
-2.3 Responses
+2.3 Wait buffer
+---------------
+
+A tile read or write that must wait (section 2.2) does not hold up the
+requests behind it. It is moved from the receiver into one of four wait
+entries, and later requests to other lines issue past it. A request also
+waits when an entry already holds a request to its line, whatever the types
+of the two, so requests to one line always issue in the order they arrived
+and same-source same-address order is kept. AMO, LR, SC and malformed
+requests never wait, because they are answered with an error and touch no
+DRAM.
+
+A waiting request may leave once its own conditions of section 2.2 are
+cleared and no older entry holds a request to its line. Among the entries
+that may leave, the oldest issues first, and it needs the same resources as
+a request from the receiver. The conditions of an entry are evaluated from
+the table and the claims of the previous cycle, which is safe for the reasons
+below.
+
+* A request from the receiver to the line of an entry waits, so nothing new
+  enters the table on that line except from the entry itself.
+* An entry does not leave in the cycle after it was written, nor in the
+  cycle after an older entry on its line left, so it sees the table with
+  that older request in it.
+* No entry leaves in a cycle in which a DMA transfer is accepted, because
+  the new claim is not yet in the evaluated conditions.
+
+The receiver stalls on a wait only when all four entries are in use and the
+request at its head must wait as well. A fifth request that must wait at the
+same time, for a claim, an older transaction or an entry on its line,
+therefore stops the input, and later requests to other lines wait behind it
+in the receiver until an entry leaves.
+
+2.4 Responses
 -------------
 
 A read slot stays allocated until its response has been sent, so R data
@@ -119,11 +160,14 @@ An R or B transfer whose ID has no outstanding slot is dropped.
 3 Host registers
 ================
 
-The subordinate executes one access at a time. ``awready`` and ``wready`` are
-high while the block is idle and its own channel holds nothing. ``arready`` is
-high only while the block is idle, no write address or data is held and
-neither ``awvalid`` nor ``wvalid`` is high. A write whose AW or W has been
-received is therefore completed before any read is accepted. Writes to ``ID``
+AW, W and AR each have a holding register, and each ready is the inverse of
+its own register's valid bit, so no ready depends on a valid input. One
+access executes at a time. A write starts when AW and W are both held and the
+B register is free, a read when AR is held and the R register is free. A write
+and a read that are both able to start take turns, and the holding registers
+are freed at the start, so the next access of a channel can be taken while the
+previous one executes. A completed access loads its B or R register, which
+keeps its value until the manager takes it. Writes to ``ID``
 and ``CONFIG`` answer ``OKAY`` and change nothing. The partition range goes
 to the partition controller over ``part_reg``, the mailbox range to the
 synchronization unit over ``mbox_reg`` and the DMA range to
@@ -158,10 +202,10 @@ the channel claims the DRAM lines it has not yet handed to a slot, from the
 line of its next step to its last line, counted at the AXI address. The claim
 is a write claim for a move to DRAM and a read claim otherwise, and it ends
 when the last step is handed out or an error stops the channel. A tile
-request issued after the acceptance waits behind the claim (section 2.2),
-and one issued before it is older, so the bursts of the transfer wait for it
-at AR and AW. A tile packet still in the receive buffer at the acceptance
-counts as later.
+request issued after the acceptance waits behind the claim (sections 2.2
+and 2.3), and one issued before it is older, so the bursts of the transfer
+wait for it at AR and AW. A tile request still in the receive buffer or in
+the wait buffer at the acceptance counts as later.
 
 Two transfers are ordered by acceptance. When a channel is accepted, every
 running channel whose transfer overlaps it becomes a predecessor, and the
@@ -170,7 +214,10 @@ transfers overlap when they share a DRAM line and at least one moves to DRAM,
 or when they share a shared-memory word of the same partition and at least
 one moves to shared memory. Channels accepted in the same cycle are ordered
 by channel number. Overlapping transfers therefore run one after the other
-as a whole, while transfers that do not overlap keep running side by side.
+as a whole, even when they share a single line, while transfers that do not
+overlap keep running side by side. This is the specified behaviour and not a
+limitation, because overlapping transfers on one DRAM range are rare and a
+finer order would cost a comparison per burst and channel pair.
 
 4.2 Burst slots
 ---------------
@@ -257,16 +304,14 @@ IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
 The points below are known weaknesses of the implementation.
 
 * Bank write packets of a step are sent only after its last R beat.
-* Overlapping transfers are ordered as a whole (section 4.1). A transfer
-  that overlaps an earlier one in a single line waits for all of it.
 * The port misses its area budget of 40,000 cells with 82,167, and its
   worst setup path misses 400 MHz by 200 ps. The path runs from the
   outstanding count through the DMA AR request, the AXI merge and the tile
   issue to the receive buffer. Both figures come from
   ``syn/run_flow.sh synth <build> jv_sys_port rtl/sysport/sysport.f``.
-* A tile request waiting behind a channel claim stalls the request input,
-  so requests behind it on other lines wait as well. A claim of a channel
-  held by ``dma_hold`` lasts until the hold is released.
+* A claim of a channel held by ``dma_hold`` lasts until the hold is
+  released, and the tile requests waiting on it keep their wait entries
+  that long.
 
 5 Controller sideband
 =====================
