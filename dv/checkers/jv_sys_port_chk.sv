@@ -466,10 +466,11 @@ module jv_sys_port_chk (
   assert property (s_axil_bvalid |-> axil_aw > axil_b && axil_w > axil_b);
   a_axil_r_owed :
   assert property (s_axil_rvalid |-> axil_ar > axil_r);
-  a_axil_one_write :
-  assert property (axil_aw <= axil_b + 1 && axil_w <= axil_b + 1);
-  a_axil_one_read :
-  assert property (axil_ar <= axil_r + 1);
+  // One access held and one executing or answering per channel
+  a_axil_two_writes :
+  assert property (axil_aw <= axil_b + 2 && axil_w <= axil_b + 2);
+  a_axil_two_reads :
+  assert property (axil_ar <= axil_r + 2);
   a_axil_b_stable :
   assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_axil_r_stable :

@@ -401,6 +401,24 @@
     // =========================================================================
     // Array reset under DMA and tile traffic
     // =========================================================================
+    // Answer limit of an AXI4-Lite access (Julier-VPU Interface, section 3.1)
+    localparam int unsigned AXIL_ANSWER_LIMIT = 16;
+
+    // Cycles from a handshake in the first cycle to the first R and B valid.
+    // Valids are sampled on the falling edge, where the array holds them.
+    static task automatic axil_answer_cycles(output int unsigned read_cycles,
+                                             output int unsigned write_cycles);
+      read_cycles  = 0;
+      write_cycles = 0;
+      for (int unsigned n = 1; n <= 4 * AXIL_ANSWER_LIMIT; n++) begin
+        @(negedge clk);
+        if (read_cycles == 0 && s_axil_rvalid) read_cycles = n - 1;
+        if (write_cycles == 0 && s_axil_bvalid) write_cycles = n - 1;
+        if (read_cycles != 0 && write_cycles != 0) break;
+      end
+      if (read_cycles == 0) read_cycles = 4 * AXIL_ANSWER_LIMIT;
+      if (write_cycles == 0) write_cycles = 4 * AXIL_ANSWER_LIMIT;
+    endtask
     static task automatic test_top_reset_dma();
       localparam int          WORDS  = 1000;
       localparam logic [31:0] SHARED = 32'h0001_0000;
@@ -414,6 +432,8 @@
       int unsigned  reads_at_release;
       int unsigned  writes_at_release;
       int unsigned  waited;
+      int unsigned  read_cycles;
+      int unsigned  write_cycles;
       string        first_access;
       jv_ref_regmap shadow;
       begin_part_test("top_reconfig");
@@ -481,7 +501,14 @@
         fork
           u_host.read(dma_reg(1, DREG_STATUS), data, resp);
           u_host.write(dma_reg(0, DREG_CTRL), 32'h1, start_resp);
+          axil_answer_cycles(read_cycles, write_cycles);
         join
+        $display("tb: status read answered %0d and start %0d cycles after the handshake",
+                 read_cycles, write_cycles);
+        if (read_cycles > AXIL_ANSWER_LIMIT || write_cycles > AXIL_ANSWER_LIMIT) begin
+          fail($sformatf("read and start answered after %0d and %0d cycles, limit %0d",
+                         read_cycles, write_cycles, AXIL_ANSWER_LIMIT));
+        end
       end
       if ((first_access == "both" || first_access == "read") && !first_arvalid) begin
         fail("status read not presented in the first cycle after reset");

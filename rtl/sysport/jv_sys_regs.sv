@@ -59,59 +59,78 @@ module jv_sys_regs #(
     16'd0, 4'(N_DMA_CHANNELS), 4'(N_PART), 4'(MESH_ROWS), 4'(MESH_COLS)
   };
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
     ST_EXEC,
-    ST_PART_REQ,
-    ST_PART_RSP,
-    ST_RESP
+    ST_FWD_REQ,
+    ST_FWD_RSP
   } state_e;
 
   typedef logic [REG_AW-3:0] word_addr_t;
 
   // ==========================================================================
-  // Capture
+  // Channel capture
   // ==========================================================================
-  // One access at a time. A write whose address or data has been captured
-  // is served before any read, and a read is accepted only while neither
-  // write channel is valid, so a write and a read presented together are
-  // served write first.
-  state_e                state_q;
-  logic                  aw_have_q;
-  logic                  w_have_q;
-  logic   [  REG_AW-1:0] aw_addr_q;
-  logic   [  REG_DW-1:0] w_data_q;
-  logic   [REG_DW/8-1:0] w_strb_q;
-  logic                  acc_write_q;
-  logic   [  REG_AW-1:0] acc_addr_q;
-  logic   [  REG_DW-1:0] rdata_q;
-  logic                  err_q;
-  logic                  aw_take;
-  logic                  w_take;
-  logic                  ar_take;
+  // Each of AW, W and AR has its own holding register, and its ready depends
+  // only on that register, so the three can be taken in one cycle.
+  logic                aw_have_q;
+  logic                w_have_q;
+  logic                ar_have_q;
+  logic [  REG_AW-1:0] aw_addr_q;
+  logic [  REG_DW-1:0] w_data_q;
+  logic [REG_DW/8-1:0] w_strb_q;
+  logic [  REG_AW-1:0] ar_addr_q;
+  logic                aw_take;
+  logic                w_take;
+  logic                ar_take;
 
-  assign s_axil_awready = rst_ni && (state_q == ST_IDLE) && !aw_have_q;
-  assign s_axil_wready = rst_ni && (state_q == ST_IDLE) && !w_have_q;
-  assign s_axil_arready = rst_ni && (state_q == ST_IDLE) && !aw_have_q && !w_have_q
-                          && !s_axil_awvalid && !s_axil_wvalid;
+  assign s_axil_awready = rst_ni && !aw_have_q;
+  assign s_axil_wready = rst_ni && !w_have_q;
+  assign s_axil_arready = rst_ni && !ar_have_q;
 
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
   assign ar_take = s_axil_arvalid && s_axil_arready;
 
   // ==========================================================================
+  // Access choice
+  // ==========================================================================
+  // One access executes at a time. A write is ready once AW and W are both
+  // held and its B register is free, a read once AR is held and its R
+  // register is free. When both are ready they take turns, so a stream on
+  // one channel never holds the other off.
+  state_e state_q;
+  logic   acc_write_q;
+  logic   last_write_q;
+  logic   write_ready;
+  logic   read_ready;
+  logic   start_write;
+  logic   start_read;
+  logic   acc_done;
+  logic   b_valid_q;
+  logic   r_valid_q;
+
+  assign write_ready = aw_have_q && w_have_q && !b_valid_q;
+  assign read_ready  = ar_have_q && !r_valid_q;
+  assign start_write = (state_q == ST_IDLE) && write_ready && (!read_ready || !last_write_q);
+  assign start_read  = (state_q == ST_IDLE) && read_ready && !start_write;
+
+  // ==========================================================================
   // Decode
   // ==========================================================================
-  word_addr_t              acc_word;
-  logic                    hit_id;
-  logic                    hit_config;
-  logic                    hit_status;
-  logic                    hit_enable;
-  logic                    hit_part;
-  logic                    hit_mbox;
-  logic                    hit_dma;
-  logic                    hit_local;
-  logic       [REG_DW-1:0] local_rdata;
+  logic       [  REG_AW-1:0] acc_addr_q;
+  logic       [  REG_DW-1:0] acc_wdata_q;
+  logic       [REG_DW/8-1:0] acc_wstrb_q;
+  word_addr_t                acc_word;
+  logic                      hit_id;
+  logic                      hit_config;
+  logic                      hit_status;
+  logic                      hit_enable;
+  logic                      hit_part;
+  logic                      hit_mbox;
+  logic                      hit_dma;
+  logic                      hit_local;
+  logic       [  REG_DW-1:0] local_rdata;
 
   assign acc_word   = acc_addr_q[REG_AW-1:2];
   assign hit_id     = (acc_word == REG_ID[REG_AW-1:2]);
@@ -133,9 +152,9 @@ module jv_sys_regs #(
   logic [N_IRQ-1:0] status_clear;
   logic [N_IRQ-1:0] irq_event;
 
-  assign local_write  = (state_q == ST_EXEC) && acc_write_q;
-  assign status_clear = (local_write && hit_status && w_strb_q[0]) ? w_data_q[N_IRQ-1:0] : '0;
-  assign irq_event    = {mbox_irq_i, dma_irq_i, part_irq_i};
+  assign local_write = (state_q == ST_EXEC) && acc_write_q;
+  assign status_clear = (local_write && hit_status && acc_wstrb_q[0]) ? acc_wdata_q[N_IRQ-1:0] : '0;
+  assign irq_event = {mbox_irq_i, dma_irq_i, part_irq_i};
 
   always_comb begin
     local_rdata = '0;
@@ -161,8 +180,8 @@ module jv_sys_regs #(
       irq_q        <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~status_clear) | irq_event;
-      if (local_write && hit_enable && w_strb_q[0]) begin
-        irq_enable_q <= w_data_q[N_IRQ-1:0];
+      if (local_write && hit_enable && acc_wstrb_q[0]) begin
+        irq_enable_q <= acc_wdata_q[N_IRQ-1:0];
       end
       irq_q <= |(irq_status_q & irq_enable_q);
     end
@@ -173,61 +192,60 @@ module jv_sys_regs #(
   // ==========================================================================
   // Access sequence
   // ==========================================================================
+  logic fwd_req_ready;
+  logic fwd_rsp_valid;
+  logic fwd_rsp_err;
+  logic [REG_DW-1:0] fwd_rsp_rdata;
+
+  assign fwd_req_ready = hit_dma ? dma_reg.req_ready : hit_mbox ? mbox_reg.req_ready
+                       : part_reg.req_ready;
+  assign fwd_rsp_valid = hit_dma ? dma_reg.rsp_valid : hit_mbox ? mbox_reg.rsp_valid
+                       : part_reg.rsp_valid;
+  assign fwd_rsp_err = hit_dma ? dma_reg.rsp_err : hit_mbox ? mbox_reg.rsp_err : part_reg.rsp_err;
+  assign fwd_rsp_rdata = hit_dma ? dma_reg.rsp_rdata : hit_mbox ? mbox_reg.rsp_rdata
+                       : part_reg.rsp_rdata;
+
+  assign acc_done = ((state_q == ST_EXEC) && !(hit_part || hit_mbox || hit_dma))
+                    || ((state_q == ST_FWD_RSP) && fwd_rsp_valid);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q     <= ST_IDLE;
-      aw_have_q   <= 1'b0;
-      w_have_q    <= 1'b0;
-      acc_write_q <= 1'b0;
-      err_q       <= 1'b0;
+      state_q      <= ST_IDLE;
+      aw_have_q    <= 1'b0;
+      w_have_q     <= 1'b0;
+      ar_have_q    <= 1'b0;
+      acc_write_q  <= 1'b0;
+      last_write_q <= 1'b0;
     end else begin
-      if (aw_take) begin
-        aw_have_q <= 1'b1;
+      if (aw_take || start_write) begin
+        aw_have_q <= aw_take;
       end
-      if (w_take) begin
-        w_have_q <= 1'b1;
+      if (w_take || start_write) begin
+        w_have_q <= w_take;
+      end
+      if (ar_take || start_read) begin
+        ar_have_q <= ar_take;
       end
 
       unique case (state_q)
         ST_IDLE: begin
-          if (aw_have_q && w_have_q) begin
-            acc_write_q <= 1'b1;
-            state_q     <= ST_EXEC;
-          end else if (ar_take) begin
-            acc_write_q <= 1'b0;
-            state_q     <= ST_EXEC;
+          if (start_write || start_read) begin
+            acc_write_q  <= start_write;
+            last_write_q <= start_write;
+            state_q      <= ST_EXEC;
           end
         end
         ST_EXEC: begin
-          if (hit_part || hit_mbox || hit_dma) begin
-            state_q <= ST_PART_REQ;
-          end else begin
-            err_q   <= !hit_local;
-            state_q <= ST_RESP;
+          state_q <= (hit_part || hit_mbox || hit_dma) ? ST_FWD_REQ : ST_IDLE;
+        end
+        ST_FWD_REQ: begin
+          if (fwd_req_ready) begin
+            state_q <= ST_FWD_RSP;
           end
         end
-        ST_PART_REQ: begin
-          if (hit_dma ? dma_reg.req_ready : hit_mbox ? mbox_reg.req_ready : part_reg.req_ready) begin
-            state_q <= ST_PART_RSP;
-          end
-        end
-        ST_PART_RSP: begin
-          if (hit_dma && dma_reg.rsp_valid) begin
-            err_q   <= dma_reg.rsp_err;
-            state_q <= ST_RESP;
-          end else if (hit_mbox && mbox_reg.rsp_valid) begin
-            err_q   <= mbox_reg.rsp_err;
-            state_q <= ST_RESP;
-          end else if (!hit_mbox && !hit_dma && part_reg.rsp_valid) begin
-            err_q   <= part_reg.rsp_err;
-            state_q <= ST_RESP;
-          end
-        end
-        ST_RESP: begin
-          if (acc_write_q ? s_axil_bready : s_axil_rready) begin
-            aw_have_q <= 1'b0;
-            w_have_q  <= 1'b0;
-            state_q   <= ST_IDLE;
+        ST_FWD_RSP: begin
+          if (fwd_rsp_valid) begin
+            state_q <= ST_IDLE;
           end
         end
         default: state_q <= ST_IDLE;
@@ -243,53 +261,93 @@ module jv_sys_regs #(
       w_data_q <= s_axil_wdata;
       w_strb_q <= s_axil_wstrb;
     end
-    if (state_q == ST_IDLE) begin
-      acc_addr_q <= (aw_have_q && w_have_q) ? aw_addr_q : s_axil_araddr;
+    if (ar_take) begin
+      ar_addr_q <= s_axil_araddr;
     end
-    if (state_q == ST_EXEC) begin
-      rdata_q <= local_rdata;
+    if (start_write || start_read) begin
+      acc_addr_q <= start_write ? aw_addr_q : ar_addr_q;
     end
-    if (state_q == ST_PART_RSP && !hit_mbox && !hit_dma && part_reg.rsp_valid) begin
-      rdata_q <= part_reg.rsp_err ? '0 : part_reg.rsp_rdata;
+    if (start_write) begin
+      acc_wdata_q <= w_data_q;
+      acc_wstrb_q <= w_strb_q;
     end
-    if (state_q == ST_PART_RSP && hit_mbox && mbox_reg.rsp_valid) begin
-      rdata_q <= mbox_reg.rsp_err ? '0 : mbox_reg.rsp_rdata;
+  end
+
+  // ==========================================================================
+  // Response registers
+  // ==========================================================================
+  logic              acc_err;
+  logic [REG_DW-1:0] acc_rdata;
+  logic [       1:0] b_resp_q;
+  logic [       1:0] r_resp_q;
+  logic [REG_DW-1:0] r_data_q;
+
+  assign acc_err   = (state_q == ST_EXEC) ? !hit_local : fwd_rsp_err;
+  assign acc_rdata = (state_q == ST_EXEC) ? local_rdata : fwd_rsp_err ? '0 : fwd_rsp_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      if (acc_done && acc_write_q) begin
+        b_valid_q <= 1'b1;
+      end else if (s_axil_bready) begin
+        b_valid_q <= 1'b0;
+      end
+      if (acc_done && !acc_write_q) begin
+        r_valid_q <= 1'b1;
+      end else if (s_axil_rready) begin
+        r_valid_q <= 1'b0;
+      end
     end
-    if (state_q == ST_PART_RSP && hit_dma && dma_reg.rsp_valid) begin
-      rdata_q <= dma_reg.rsp_err ? '0 : dma_reg.rsp_rdata;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_done && acc_write_q) begin
+      b_resp_q <= acc_err ? AXI_SLVERR : AXI_OKAY;
+    end
+    if (acc_done && !acc_write_q) begin
+      r_resp_q <= acc_err ? AXI_SLVERR : AXI_OKAY;
+      r_data_q <= acc_err ? '0 : acc_rdata;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign part_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && !hit_mbox && !hit_dma;
+  logic fwd_req;
+
+  assign fwd_req = rst_ni && (state_q == ST_FWD_REQ);
+
+  assign part_reg.req_valid = fwd_req && !hit_mbox && !hit_dma;
   assign part_reg.req_write = acc_write_q;
   assign part_reg.req_addr = acc_addr_q;
-  assign part_reg.req_wdata = w_data_q;
-  assign part_reg.req_wstrb = w_strb_q;
+  assign part_reg.req_wdata = acc_wdata_q;
+  assign part_reg.req_wstrb = acc_wstrb_q;
 
-  assign mbox_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && hit_mbox;
+  assign mbox_reg.req_valid = fwd_req && hit_mbox;
   assign mbox_reg.req_write = acc_write_q;
   assign mbox_reg.req_addr = acc_addr_q;
-  assign mbox_reg.req_wdata = w_data_q;
-  assign mbox_reg.req_wstrb = w_strb_q;
-  assign dma_reg.req_valid = rst_ni && (state_q == ST_PART_REQ) && hit_dma;
+  assign mbox_reg.req_wdata = acc_wdata_q;
+  assign mbox_reg.req_wstrb = acc_wstrb_q;
+
+  assign dma_reg.req_valid = fwd_req && hit_dma;
   assign dma_reg.req_write = acc_write_q;
   assign dma_reg.req_addr = acc_addr_q;
-  assign dma_reg.req_wdata = w_data_q;
-  assign dma_reg.req_wstrb = w_strb_q;
+  assign dma_reg.req_wdata = acc_wdata_q;
+  assign dma_reg.req_wstrb = acc_wstrb_q;
 
-  assign s_axil_bvalid = rst_ni && (state_q == ST_RESP) && acc_write_q;
-  assign s_axil_bresp = err_q ? AXI_SLVERR : AXI_OKAY;
-  assign s_axil_rvalid = rst_ni && (state_q == ST_RESP) && !acc_write_q;
-  assign s_axil_rdata = acc_write_q ? '0 : rdata_q;
-  assign s_axil_rresp = err_q ? AXI_SLVERR : AXI_OKAY;
+  assign s_axil_bvalid = rst_ni && b_valid_q;
+  assign s_axil_bresp = b_resp_q;
+  assign s_axil_rvalid = rst_ni && r_valid_q;
+  assign s_axil_rdata = r_data_q;
+  assign s_axil_rresp = r_resp_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_prot;
-  assign unused_prot = ^{s_axil_awprot, s_axil_arprot, w_data_q[REG_DW-1:N_IRQ],
-                         w_strb_q[REG_DW/8-1:1], acc_addr_q[1:0]};
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot, acc_wdata_q[REG_DW-1:N_IRQ],
+                         acc_wstrb_q[REG_DW/8-1:1], acc_addr_q[1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -153,10 +153,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   cycles while the other partition's mailbox is full, against 88 cycles
   before, which exceeds the test's own margin of 32 cycles. The window
   excludes the program start. The cause is not found.
-- `top_reset_dma`: an AXI4-Lite read and a DMA start presented in the same
-  cycle are not both answered within 16 cycles, after reset or 200 cycles
-  later; each alone passes. The register block executes the write and the
-  read one after the other. Not analysed further.
 
 Features not complete:
 
