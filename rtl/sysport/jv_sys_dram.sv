@@ -91,6 +91,30 @@ module jv_sys_dram (
   typedef logic [SLOT_W-1:0] slot_t;
 
   // ==========================================================================
+  // Request choice
+  // ==========================================================================
+  // A waiting request that may leave goes ahead of the receiver. The order
+  // checks of the receiver's packet use its own fields, so the choice stays
+  // off the lookup path.
+  logic      wait_valid;
+  pkt_t      wait_pkt;
+  logic      wait_line_hit;
+  logic      wait_full;
+  pkt_t      cand;
+  req_head_t in_head;
+  line_t     in_line;
+  logic      in_read;
+  logic      in_write;
+  logic      in_must_wait;
+
+  assign cand = wait_valid ? wait_pkt : pkt_i;
+
+  assign in_head = pkt_i.head;
+  assign in_line = in_head.addr[AXI_AW-1:WORD_OFS_W];
+  assign in_read = (in_head.op == OP_READ) && (in_head.size <= SZ_64);
+  assign in_write = (in_head.op == OP_WRITE) && (in_head.size <= SZ_64);
+
+  // ==========================================================================
   // Request decode
   // ==========================================================================
   req_head_t                 head;
@@ -100,10 +124,11 @@ module jv_sys_dram (
   logic                      burst;
   logic      [   AXI_AW-1:0] axi_addr;
   rsp_info_t                 info;
+  rsp_info_t                 in_info;
   logic      [   BEAT_W-1:0] beat_data[2];
   logic      [BEAT_STRB-1:0] beat_strb[2];
 
-  assign head     = pkt_i.head;
+  assign head     = cand.head;
   assign line     = head.addr[AXI_AW-1:WORD_OFS_W];
   assign is_read  = (head.op == OP_READ) && (head.size <= SZ_64);
   assign is_write = (head.op == OP_WRITE) && (head.size <= SZ_64);
@@ -118,26 +143,34 @@ module jv_sys_dram (
     info.offset = head.addr[WORD_OFS_W-1:0];
   end
 
+  always_comb begin
+    in_info        = '0;
+    in_info.dst    = in_head.src;
+    in_info.tag    = in_head.tag;
+    in_info.size   = in_head.size;
+    in_info.offset = in_head.addr[WORD_OFS_W-1:0];
+  end
+
   // Data flit k holds bytes 16k to 16k+15 of the 64-byte word. Writes up to
   // 16 bytes carry one flit in the lanes of their 16-byte chunk.
   always_comb begin
     if (head.size > SZ_16) begin
       if (burst || !head.addr[5]) begin
-        beat_data[0] = {pkt_i.data[1], pkt_i.data[0]};
-        beat_strb[0] = {pkt_i.mask[1], pkt_i.mask[0]};
+        beat_data[0] = {cand.data[1], cand.data[0]};
+        beat_strb[0] = {cand.mask[1], cand.mask[0]};
       end else begin
-        beat_data[0] = {pkt_i.data[3], pkt_i.data[2]};
-        beat_strb[0] = {pkt_i.mask[3], pkt_i.mask[2]};
+        beat_data[0] = {cand.data[3], cand.data[2]};
+        beat_strb[0] = {cand.mask[3], cand.mask[2]};
       end
     end else if (head.addr[4]) begin
-      beat_data[0] = {pkt_i.data[0], 128'd0};
-      beat_strb[0] = {pkt_i.mask[0], 16'd0};
+      beat_data[0] = {cand.data[0], 128'd0};
+      beat_strb[0] = {cand.mask[0], 16'd0};
     end else begin
-      beat_data[0] = {128'd0, pkt_i.data[0]};
-      beat_strb[0] = {16'd0, pkt_i.mask[0]};
+      beat_data[0] = {128'd0, cand.data[0]};
+      beat_strb[0] = {16'd0, cand.mask[0]};
     end
-    beat_data[1] = {pkt_i.data[3], pkt_i.data[2]};
-    beat_strb[1] = {pkt_i.mask[3], pkt_i.mask[2]};
+    beat_data[1] = {cand.data[3], cand.data[2]};
+    beat_strb[1] = {cand.mask[3], cand.mask[2]};
   end
 
   // ==========================================================================
@@ -160,19 +193,19 @@ module jv_sys_dram (
   logic                                     ex_valid_q;
   rsp_info_t                                ex_info_q;
 
-  logic      [N_RD_SLOTS-1:0]               rd_hit;
-  logic      [N_WR_SLOTS-1:0]               wr_hit;
   slot_t                                    rd_free_slot;
   slot_t                                    wr_free_slot;
   logic                                     rd_any_free;
   logic                                     wr_any_free;
+  logic      [N_RD_SLOTS-1:0][  LINE_W-1:0] rd_lines;
+  logic      [N_WR_SLOTS-1:0][  LINE_W-1:0] wr_lines;
 
   always_comb begin
     for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
-      rd_hit[i] = rd_out_q[i] && (rd_line_q[i] == line);
+      rd_lines[i] = rd_line_q[i];
     end
     for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
-      wr_hit[i] = wr_out_q[i] && (wr_line_q[i] == line);
+      wr_lines[i] = wr_line_q[i];
     end
   end
 
@@ -195,27 +228,57 @@ module jv_sys_dram (
   assign rd_any_free = !(&rd_busy_q);
   assign wr_any_free = !(&wr_busy_q);
 
-  // DMA bursts and transfers accepted before this request keep it waiting.
-  // A transfer claims the lines it has not yet handed to a burst slot.
-  logic dma_rd_hit;
-  logic dma_wr_hit;
+  // The receiver's request waits for older transactions and DMA claims on
+  // its line, and behind any waiting request of its line
+  assign in_must_wait = (in_read || in_write) && (wait_line_hit || order_wait(
+      in_line,
+      in_write,
+      rd_out_q,
+      rd_lines,
+      wr_out_q,
+      wr_lines,
+      dma_rd_claim_i,
+      dma_wr_claim_i,
+      dma_span_i,
+      chan_claim_i,
+      chan_to_dram_i,
+      chan_first_i,
+      chan_last_i
+  ));
 
-  always_comb begin
-    dma_rd_hit = 1'b0;
-    dma_wr_hit = 1'b0;
-    for (int unsigned s = 0; s < N_DMA_SLOTS; s++) begin
-      if (span_overlap(dma_span_i[s], line_span(line))) begin
-        dma_rd_hit |= dma_rd_claim_i[s];
-        dma_wr_hit |= dma_wr_claim_i[s];
-      end
-    end
-    for (int unsigned c = 0; c < N_DMA; c++) begin
-      if (chan_claim_i[c] && (chan_first_i[c] <= line) && (line <= chan_last_i[c])) begin
-        dma_rd_hit |= !chan_to_dram_i[c];
-        dma_wr_hit |= chan_to_dram_i[c];
-      end
-    end
-  end
+  // ==========================================================================
+  // Wait buffer
+  // ==========================================================================
+  logic issue_rd;
+  logic issue_wr;
+  logic in_push;
+
+  assign in_push = rst_ni && pkt_valid_i && in_must_wait && !wait_full;
+
+  jv_sys_wait u_wait (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .in_push_i     (in_push),
+      .in_pkt_i      (pkt_i),
+      .in_line_i     (in_line),
+      .in_write_i    (in_write),
+      .in_line_hit_o (wait_line_hit),
+      .full_o        (wait_full),
+      .leave_valid_o (wait_valid),
+      .leave_pkt_o   (wait_pkt),
+      .leave_i       (wait_valid && (issue_rd || issue_wr)),
+      .tbl_rd_out_i  (rd_out_q),
+      .tbl_rd_line_i (rd_lines),
+      .tbl_wr_out_i  (wr_out_q),
+      .tbl_wr_line_i (wr_lines),
+      .dma_rd_claim_i(dma_rd_claim_i),
+      .dma_wr_claim_i(dma_wr_claim_i),
+      .dma_span_i    (dma_span_i),
+      .chan_claim_i  (chan_claim_i),
+      .chan_to_dram_i(chan_to_dram_i),
+      .chan_first_i  (chan_first_i),
+      .chan_last_i   (chan_last_i)
+  );
 
   // ==========================================================================
   // Issue
@@ -228,21 +291,21 @@ module jv_sys_dram (
   logic ar_space;
   logic aw_space;
   logic w_space;
-  logic issue_rd;
-  logic issue_wr;
+  logic cand_valid;
   logic issue_ex;
 
   assign ar_space = !ar_valid_q || m_axi_arready;
   assign aw_space = !aw_valid_q || m_axi_awready;
   assign w_space = !w_valid_q || (m_axi_wready && (w_idx_q == w_len_q));
 
-  assign issue_rd = pkt_valid_i && is_read && !(|wr_hit) && !dma_wr_hit && rd_any_free
-                    && ar_space && issue_ok_i;
-  assign issue_wr = pkt_valid_i && is_write && !(|wr_hit) && !(|rd_hit) && !dma_rd_hit
-                    && !dma_wr_hit && wr_any_free && aw_space && w_space && issue_ok_i;
-  assign issue_ex = pkt_valid_i && !is_read && !is_write && !ex_valid_q;
+  // AMO, LR, SC and malformed requests never wait and never use AXI
+  assign cand_valid = wait_valid || (pkt_valid_i && !in_must_wait);
+  assign issue_rd = rst_ni && cand_valid && is_read && rd_any_free && ar_space && issue_ok_i;
+  assign issue_wr   = rst_ni && cand_valid && is_write && wr_any_free && aw_space && w_space
+                      && issue_ok_i;
+  assign issue_ex = pkt_valid_i && !in_read && !in_write && !ex_valid_q;
 
-  assign pkt_ready_o = rst_ni && (issue_rd || issue_wr || issue_ex);
+  assign pkt_ready_o = rst_ni && (((issue_rd || issue_wr) && !wait_valid) || in_push || issue_ex);
 
   // ==========================================================================
   // AXI request channels
@@ -456,7 +519,7 @@ module jv_sys_dram (
 
   always_ff @(posedge clk_i) begin
     if (issue_ex) begin
-      ex_info_q <= info;
+      ex_info_q <= in_info;
     end
   end
 
@@ -486,7 +549,8 @@ module jv_sys_dram (
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{head.rsvd, head.epoch, head.part, m_axi_rresp[0], m_axi_bresp[0]};
+  assign unused_fields = ^{head.rsvd, head.epoch, head.part, in_head.rsvd, in_head.epoch,
+                           in_head.part, m_axi_rresp[0], m_axi_bresp[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

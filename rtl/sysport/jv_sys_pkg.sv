@@ -29,6 +29,7 @@ package jv_sys_pkg;
   localparam int unsigned SMEM_WORD_W = 15;
   localparam int unsigned PAGE_W = LINE_W - 6;
   localparam int unsigned MAX_OUTSTANDING = 16;
+  localparam int unsigned N_WAIT = 4;
   localparam int unsigned OUT_COUNT_W = 5;
   localparam logic [2:0] DMA_CAUSE_NONE = 3'd0;
   localparam logic [2:0] DMA_CAUSE_BOUNDS = 3'd1;
@@ -89,6 +90,40 @@ package jv_sys_pkg;
     span.first = line[5:0];
     span.last  = line[5:0];
     return span;
+  endfunction
+
+  // Order conditions a tile request must wait for, from the table and claims.
+  // A read waits for writes and claims toward DRAM, a write for everything.
+  function automatic logic order_wait(
+      logic [LINE_W-1:0] line, logic write, logic [N_RD_SLOTS-1:0] rd_out,
+      logic [N_RD_SLOTS-1:0][LINE_W-1:0] rd_line, logic [N_WR_SLOTS-1:0] wr_out,
+      logic [N_WR_SLOTS-1:0][LINE_W-1:0] wr_line, logic [N_DMA_SLOTS-1:0] slot_rd_claim,
+      logic [N_DMA_SLOTS-1:0] slot_wr_claim, span_t [N_DMA_SLOTS-1:0] slot_span,
+      logic [N_DMA-1:0] chan_claim, logic [N_DMA-1:0] chan_to_dram,
+      logic [N_DMA-1:0][LINE_W-1:0] chan_first, logic [N_DMA-1:0][LINE_W-1:0] chan_last);
+    logic rd_hit;
+    logic wr_hit;
+    rd_hit = 1'b0;
+    wr_hit = 1'b0;
+    for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
+      rd_hit |= rd_out[i] && (rd_line[i] == line);
+    end
+    for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
+      wr_hit |= wr_out[i] && (wr_line[i] == line);
+    end
+    for (int unsigned s = 0; s < N_DMA_SLOTS; s++) begin
+      if (span_overlap(slot_span[s], line_span(line))) begin
+        rd_hit |= slot_rd_claim[s];
+        wr_hit |= slot_wr_claim[s];
+      end
+    end
+    for (int unsigned c = 0; c < N_DMA; c++) begin
+      if (chan_claim[c] && (chan_first[c] <= line) && (line <= chan_last[c])) begin
+        rd_hit |= !chan_to_dram[c];
+        wr_hit |= chan_to_dram[c];
+      end
+    end
+    return wr_hit || (write && rd_hit);
   endfunction
 
 endpackage

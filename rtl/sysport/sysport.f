@@ -1,5 +1,6 @@
 rtl/sysport/jv_sys_pkg.sv
 rtl/sysport/jv_sys_req_rx.sv
+rtl/sysport/jv_sys_wait.sv
 rtl/sysport/jv_sys_dram.sv
 rtl/sysport/jv_sys_rsp_tx.sv
 rtl/sysport/jv_sys_regs.sv
