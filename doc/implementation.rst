@@ -285,18 +285,20 @@ and without wire load, so it is optimistic for long nets.
      - ``req_in.credit[0]`` (``rst_ni``)
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
    * - ``jv_sys_port``
-     - 82,167
+     - 104,924
      - 40,000
-     - 12,401
+     - 15,464
      - 1
-     - -200
-     - ``u_req_rx/pkt_o[491]`` (``u_dram/tbl_rd_out_o[7]``)
-     - ``syn/run_flow.sh synth build/h_sys/flow jv_sys_port rtl/sysport/sysport.f``
+     - -59
+     - ``u_dma_move/span_o[4]`` (``ctrl.dma_hold[0]``)
+     - ``make synth BUILD=build/syn TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
 
 Each row was run on the tree as it stood at the time of the run, except the
-lane row, which is described below. The sources of the sequencer, partition
-controller, bank, sync unit and system port were edited again after their
-runs, and those of the core, NI and cross-lane unit after their earlier runs,
+lane row, which is described below. The system port row was run on the
+sources that add the wait buffer and the registered turn of the AXI merge
+(Julier-VPU System Port, sections 2.3 and 4.3). The sources of the
+sequencer, partition controller, bank and sync unit were edited again after
+their runs, and those of the core, NI and cross-lane unit after their earlier runs,
 so a repeat run of these units can differ. The router row was run on the RTL
 of section 3.3, with all five ports and the position on its straps.
 
@@ -594,14 +596,14 @@ attempt that the result follows.
      - Second
    * - ``jv_sys_port``
      - Cells
-     - 82,167
+     - 104,924
      - 40,000
-     - Second
+     - Third
    * - ``jv_sys_port``
      - Setup slack at WC
-     - -200 ps
+     - -59 ps
      - 0 ps or more
-     - Second
+     - Third
    * - ``jv_tile``, lanes empty
      - Setup slack at WC
      - -1,443 ps
@@ -636,12 +638,31 @@ negative slack is -101 ps. The
 decoder path to ``disp.ready`` of the earlier run (-148 ps) is gone, because
 ``disp.ready`` now comes from a flip-flop.
 
-The worst path of the system port (-200 ps, total -135,386 ps) starts at the
-DRAM table read ``u_dram/tbl_rd_out_o[7]``. It passes the outstanding count,
-the DMA issue check, the read request and arbiter of the mover, the AXI merge
-and the tile issue, and ends in the receive buffer at
-``u_req_rx/pkt_o[491]``. The array level fails by 267 ps on a path with the
-same start and the same receiver (section 4.2). The cause of the change from +65 ps has not been analysed.
+The order-table path of the system port is gone from the failing paths. It
+ran from the DRAM table read ``u_dram/tbl_rd_out_o[7]`` through the
+outstanding count, the DMA read request, the AXI merge and the tile issue to
+the receive buffer (-200 ps). The merge now gives the tile source a ready
+that depends on flip-flops only, so the DMA lookup ends at the merge
+registers. The tile order check itself still runs from the table to the
+receive buffer in one cycle, and it is not among the failing paths.
+
+The 40 failing endpoints of the new run (total -1,421 ps, listed by
+``syn/sta_paths.tcl``) all start at the input ``ctrl.dma_hold`` with its
+1,000 ps input budget. The path passes the step choice of
+``u_dma_regs`` and the step address adders and ends in the burst spans
+``u_dma_move/span_o`` (-59 ps) and in ``u_dma_regs/claim_first_o`` and
+``cur_dram_q`` (-58 ps and less). It is left as it is, because a register on
+``dma_hold`` changes the hold handshake with the partition controller. A
+second input path, ``m_axi_rdata`` to the burst buffer macro, fails by
+27 ps under the same input budget.
+
+The cells rose from 82,167 to 104,924 and the flip-flops from 12,401 to
+15,464. The wait buffer ``u_dram/u_wait`` takes 20,860 cells and 3,008
+flip-flops. Its four entries hold whole request packets (704 bits each), and
+each entry evaluates the order conditions of its line against the table and
+the claims in every cycle. The rest of the port is unchanged in structure,
+so the budget of 40,000 cells is missed by the same causes as before plus
+the wait buffer.
 
 The VLSU endpoints below are those of the older RTL. They were listed by
 ``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:
@@ -943,8 +964,10 @@ the 1,000 ps input budget of a port, so these figures are pessimistic.
 
 Every failing path of the array level lies inside the system port. It runs
 from the DRAM table read (``u_sys_port/u_dram``) through the DMA mover to the
-request receiver ``u_sys_port/u_req_rx`` (704 failing bits of ``pkt_o``). The
-unit run of ``jv_sys_port`` in section 3 fails on the same path by 200 ps.
+request receiver ``u_sys_port/u_req_rx`` (704 failing bits of ``pkt_o``).
+This path is cut at the AXI merge since the array run, and the unit run of
+``jv_sys_port`` in section 3 no longer fails on it. The array level has not
+been run again.
 The partition controller and the sync unit meet timing at this level.
 
 4.3 Array Total

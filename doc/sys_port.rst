@@ -291,8 +291,12 @@ bank is treated as an error.
 
 ``jv_sys_dma_axi`` places the tile traffic of ``jv_sys_dram`` and the DMA
 traffic in the AR, AW and W output registers, so every AXI4 output comes from
-a flip-flop. AR and AW choose between the two sources in turn when both are
-valid. An AW is taken only while no burst holds the W channel, and its source
+a flip-flop. AR and AW each keep a turn bit. A DMA request that was not loaded
+in one cycle gets the next load of its register, and the tile source loads in
+every other cycle in which the register can take a request. The tile ready
+therefore depends on flip-flops only, and the DMA order-table lookup stays
+off the tile issue path. One load is lost when a DMA request that holds the
+turn is withdrawn before it is loaded. An AW is taken only while no burst holds the W channel, and its source
 then holds W until its last beat. The first W beat can enter its register in
 the same cycle as its AW. W beats therefore follow AW order and never reach
 the port before their own AW. R and B are sent to the DMA for
@@ -304,11 +308,12 @@ IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
 The points below are known weaknesses of the implementation.
 
 * Bank write packets of a step are sent only after its last R beat.
-* The port misses its area budget of 40,000 cells with 82,167, and its
-  worst setup path misses 400 MHz by 200 ps. The path runs from the
-  outstanding count through the DMA AR request, the AXI merge and the tile
-  issue to the receive buffer. Both figures come from
-  ``syn/run_flow.sh synth <build> jv_sys_port rtl/sysport/sysport.f``.
+* The port misses its area budget of 40,000 cells with 104,924, of which
+  the wait buffer takes 20,860. Its worst setup path misses 400 MHz by
+  59 ps. It runs from the ``dma_hold`` input, under the 1,000 ps input
+  budget, through the step choice to the burst span registers of the mover.
+  Both figures come from ``make synth BUILD=build/syn TOP=jv_sys_port
+  FILELIST=rtl/sysport/sysport.f``.
 * A claim of a channel held by ``dma_hold`` lasts until the hold is
   released, and the tile requests waiting on it keep their wait entries
   that long.

@@ -71,30 +71,34 @@ module jv_sys_dma_axi (
   // ==========================================================================
   // Read address
   // ==========================================================================
-  // Both sources take turns when both are valid. The chosen request is
-  // copied into the output register whenever it is empty or being taken.
+  // The sources take turns through a registered turn bit, so the tile ready
+  // depends on flip-flops only and the DMA order-table lookup behind
+  // d_arvalid never reaches the tile issue stage. A DMA request that was
+  // passed over gets the next load, and the tile source loads otherwise.
   logic                ar_valid_q;
   logic [AXI_ID_W-1:0] ar_id_q;
   logic [  AXI_AW-1:0] ar_addr_q;
   logic [         7:0] ar_len_q;
-  logic                ar_turn_q;
+  logic                ar_dma_turn_q;
   logic                ar_load;
   logic                ar_dma;
+  logic                ar_tile;
 
   assign ar_load   = rst_ni && (!ar_valid_q || m_arready);
-  assign ar_dma    = d_arvalid && (!t_arvalid || ar_turn_q);
-  assign t_arready = ar_load && !ar_dma;
-  assign d_arready = ar_load && ar_dma;
+  assign t_arready = ar_load && !ar_dma_turn_q;
+  assign d_arready = ar_load && (ar_dma_turn_q || !t_arvalid);
+  assign ar_dma    = d_arvalid && d_arready;
+  assign ar_tile   = t_arvalid && t_arready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_turn_q  <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= t_arvalid || d_arvalid;
-      if (t_arvalid && d_arvalid) begin
-        ar_turn_q <= !ar_dma;
+      ar_valid_q    <= 1'b0;
+      ar_dma_turn_q <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_q <= ar_dma || ar_tile;
       end
+      ar_dma_turn_q <= d_arvalid && !ar_dma;
     end
   end
 
@@ -120,50 +124,52 @@ module jv_sys_dma_axi (
   // ahead of their own AW.
   logic                wr_lock_q;
   logic                wr_src_q;
-  logic                aw_turn_q;
+  logic                aw_dma_turn_q;
   logic                aw_valid_q;
   logic [AXI_ID_W-1:0] aw_id_q;
   logic [  AXI_AW-1:0] aw_addr_q;
   logic [         7:0] aw_len_q;
   logic                aw_load;
   logic                aw_dma;
+  logic                aw_tile;
   logic                w_valid_q;
   logic [  AXI_DW-1:0] w_data_q;
   logic [AXI_DW/8-1:0] w_strb_q;
   logic                w_last_q;
+  logic                w_space;
   logic                w_load;
   logic                w_src;
   logic                w_in;
   logic                w_in_last;
-  logic                aw_new;
 
   assign aw_load   = rst_ni && !wr_lock_q && (!aw_valid_q || m_awready);
-  assign aw_dma    = d_awvalid && (!t_awvalid || aw_turn_q);
-  assign t_awready = aw_load && !aw_dma;
-  assign d_awready = aw_load && aw_dma;
+  assign t_awready = aw_load && !aw_dma_turn_q;
+  assign d_awready = aw_load && (aw_dma_turn_q || !t_awvalid);
+  assign aw_dma    = d_awvalid && d_awready;
+  assign aw_tile   = t_awvalid && t_awready;
 
-  assign aw_new    = aw_load && (t_awvalid || d_awvalid);
+  // The tile W ready is written without aw_dma, which cannot be set while
+  // the tile loads its AW, to keep the DMA lookup off the tile path
+  assign w_space   = !w_valid_q || m_wready;
   assign w_src     = wr_lock_q ? wr_src_q : aw_dma;
-  assign w_load    = rst_ni && (wr_lock_q || aw_new) && (!w_valid_q || m_wready);
-  assign t_wready  = w_load && !w_src;
+  assign w_load    = rst_ni && (wr_lock_q || aw_dma || aw_tile) && w_space;
+  assign t_wready  = rst_ni && (wr_lock_q ? !wr_src_q : aw_tile) && w_space;
   assign d_wready  = w_load && w_src;
   assign w_in      = w_src ? d_wvalid : t_wvalid;
   assign w_in_last = w_src ? d_wlast : t_wlast;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_turn_q  <= 1'b0;
-      wr_lock_q  <= 1'b0;
-      wr_src_q   <= 1'b0;
-      w_valid_q  <= 1'b0;
+      aw_valid_q    <= 1'b0;
+      aw_dma_turn_q <= 1'b0;
+      wr_lock_q     <= 1'b0;
+      wr_src_q      <= 1'b0;
+      w_valid_q     <= 1'b0;
     end else begin
+      aw_dma_turn_q <= d_awvalid && !aw_dma;
       if (aw_load) begin
-        aw_valid_q <= t_awvalid || d_awvalid;
-        if (t_awvalid && d_awvalid) begin
-          aw_turn_q <= !aw_dma;
-        end
-        if (aw_new) begin
+        aw_valid_q <= aw_dma || aw_tile;
+        if (aw_dma || aw_tile) begin
           wr_lock_q <= 1'b1;
           wr_src_q  <= aw_dma;
         end
