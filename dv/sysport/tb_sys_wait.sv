@@ -397,6 +397,13 @@ module tb_sys_wait;
           error($sformatf("line %h issued against the claim of channel %0d", u_dut.line, c));
         end
       end
+      for (int b = 0; b < N_DMA_SLOTS; b++) begin
+        if ((slot_wr_claim[b] || (slot_rd_claim[b] && u_dut.issue_wr))
+            && slot_span[b].page == u_dut.line[LINE_W-1:6]
+            && slot_span[b].first <= u_dut.line[5:0] && u_dut.line[5:0] <= slot_span[b].last) begin
+          error($sformatf("line %h issued against the claim of burst slot %0d", u_dut.line, b));
+        end
+      end
     end
     if (rst_n) begin
       int unsigned used;
@@ -492,6 +499,24 @@ module tb_sys_wait;
     drain("the B response");
   endtask
 
+  // A channel hands its first lines to a burst slot, whose claim takes over
+  // in the same cycle, as the DMA engine does
+  task automatic hand_to_slot(int c, int b);
+    int unsigned count;
+    @(negedge clk);
+    count = $urandom_range(1, 4);
+    if (chan_last[c] - chan_first[c] + 1 < LINE_W'(count)) begin
+      count = int'(chan_last[c] - chan_first[c]) + 1;
+    end
+    slot_span[b].page  = chan_first[c][LINE_W-1:6];
+    slot_span[b].first = chan_first[c][5:0];
+    slot_span[b].last  = chan_first[c][5:0] + 6'(count - 1);
+    slot_wr_claim[b]   = chan_to_dram[c];
+    slot_rd_claim[b]   = !chan_to_dram[c];
+    if (chan_first[c] + LINE_W'(count) > chan_last[c]) chan_claim[c] = 1'b0;
+    else chan_first[c] = chan_first[c] + LINE_W'(count);
+  endtask
+
   // Random requests on a few lines, claims rising and falling on their own
   // schedule, random read delays and held B responses
   task automatic run_random(int unsigned count);
@@ -502,7 +527,13 @@ module tb_sys_wait;
         int c;
         wait_cycles($urandom_range(1, 60));
         c = $urandom_range(N_DMA - 1);
-        if (chan_claim[c]) begin
+        if (slot_rd_claim[c] || slot_wr_claim[c]) begin
+          @(negedge clk);
+          slot_rd_claim[c] = 1'b0;
+          slot_wr_claim[c] = 1'b0;
+        end else if (chan_claim[c] && $urandom_range(2) != 0) begin
+          hand_to_slot(c, c);
+        end else if (chan_claim[c]) begin
           set_claim(c, 1'b0, 1'b0, '0, '0);
         end else begin
           logic [LINE_W-1:0] first;
@@ -522,7 +553,9 @@ module tb_sys_wait;
       end
     join
     for (int c = 0; c < N_DMA; c++) set_claim(c, 1'b0, 1'b0, '0, '0);
-    hold_b = 1'b0;
+    slot_rd_claim = '0;
+    slot_wr_claim = '0;
+    hold_b        = 1'b0;
     drain("the random phase");
   endtask
 
