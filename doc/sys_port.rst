@@ -113,6 +113,8 @@ below.
   that older request in it.
 * No entry leaves in a cycle in which a DMA transfer is accepted, because
   the new claim is not yet in the evaluated conditions.
+* A burst claim starts only on lines that its channel claimed in the cycle
+  before, so the hand-over of a step adds no new claim.
 
 The receiver stalls on a wait only when all four entries are in use and the
 request at its head must wait as well. A fifth request that must wait at the
