@@ -212,8 +212,8 @@ Targets and budgets missed or not measured:
   present schedule has not been run whole. From the CPU seconds of
   `dv/tests.cost` and of single runs of the proofs, lint, elaboration and
   mutants it needs about 12,200 CPU seconds, estimated at 26 minutes on
-  eight cores and 102 minutes on two, over the 100 minutes a two-core run
-  must stay within. These are estimates, not measurements, and four of the
+  eight cores and 102 minutes on two, above the 100 minutes kept as margin
+  under the 120-minute limit of a CI run. These are estimates, not measurements, and four of the
   unit-bench builds are themselves estimated. The two-core figure is set by
   the tests (4,060 s), the mutants (3,590 s, of which 1,450 s are the 17
   array rebuilds and up to 1,200 s the mesh watchdog of rows 2 and 3) and
