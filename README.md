@@ -211,13 +211,13 @@ Targets and budgets missed or not measured:
   earlier schedule, against the half hour the requirements aim at. The
   present schedule has not been run whole. From the CPU seconds of
   `dv/tests.cost` and of single runs of the proofs, lint, elaboration and
-  mutants it needs about 12,800 CPU seconds, estimated at 27 minutes on
-  eight cores and 107 minutes on two, above the 100 minutes kept as margin
+  mutants it needs about 12,700 CPU seconds, estimated at 27 minutes on
+  eight cores and 105 minutes on two, above the 100 minutes kept as margin
   under the 120-minute limit of a CI run. These are estimates, not
-  measurements, and four of the unit-bench builds are themselves estimated.
-  The two-core figure is set by the tests (4,060 s), the mutants (4,180 s, of
+  measurements, and the 4x4 and mesh builds in them are extrapolated. The
+  two-core figure is set by the tests (4,060 s), the mutants (4,130 s, of
   which about 2,000 s are the 17 array rebuilds and up to 1,200 s the mesh
-  watchdog of rows 2 and 3) and the bench builds (3,140 s, of which 1,650 s
+  watchdog of rows 2 and 3) and the bench builds (3,050 s, of which 1,650 s
   are the 4x4 array's).
 - The mesh testbench's watchdog is fixed at 200,000 cycles and does not read
   `+max_cycles`. At about 330 cycles per CPU second a mutant that stops the
