@@ -463,6 +463,35 @@ built.
        seeds)
      - exists
    * - top2x2
+     - ``sync_mbox_status``
+     - Host ``MBOX_STATUS`` after every host send and receive, tile sends
+       with one parked on the full mailbox, and tile receives with one
+       parked on the empty mailbox. The count, ``EMPTY`` and ``FULL`` must
+       equal the reference model's mailbox whenever no access to it is in
+       flight
+     - exists
+   * - top2x2
+     - ``sync_doorbell_irq``
+     - The host rings each tile's doorbell with ``mie.MEIE`` clear, so only
+       ``mip.MEIP`` rises and only in that tile, and the ``DOORBELL`` load
+       returns 1 and then 0. With ``MEIE`` set every ring is taken once.
+       Every tile rings the host, and ``HOST_DOORBELL``, ``IRQ_STATUS.MBOX``,
+       ``IRQ_ENABLE`` and ``irq_o`` are checked. The cycles from a ring's
+       write response to the ``DOORBELL`` load of a tile polling ``mip``,
+       and to the handler's load, are printed but not checked, because the
+       specified one-cycle delay of ``mip.MEIP`` cannot be observed at the
+       array's ports and the rest of the path has no specified figure
+     - exists
+   * - top2x2
+     - ``top_reset_sync_live``
+     - Array reset with three tiles parked at a barrier of generation 3,
+       a tile sending into a partly filled mailbox, host words in another
+       mailbox and a tile doorbell set. ``MBOX_STATUS`` is read in the first
+       cycle after the reset ends, then every mailbox, both doorbell
+       registers and the mailbox data registers. A barrier round must
+       count from generation 1 and a mailbox round must pass
+     - exists
+   * - top2x2
      - ``partctrl_join_barrier``, ``partctrl_drain_barrier``,
        ``top_reset_parked``, ``partctrl_leave_race``,
        ``top_drain_timeout_barrier``

@@ -1780,6 +1780,30 @@ module tb_array
 
   initial begin
     wait (dispatched);
+    if (test_name == "sync_mbox_status") begin
+      sys_tests::test_sync_mbox_status();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "sync_doorbell_irq") begin
+      sys_tests::test_sync_doorbell_irq();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_reset_sync_live") begin
+      sys_tests::test_top_reset_sync_live();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
     if (test_name == "dma_basic") begin
       sys_tests::test_dma_basic();
       test_done = 1'b1;
@@ -1868,6 +1892,8 @@ module tb_array
                                         "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
                                         "dma_bounds", "dma_axi_error", "dma_backpressure",
                                         "dma_commit_other", "axil_map_random"});
+    named = named || (test_name inside {"sync_mbox_status", "sync_doorbell_irq",
+                                        "top_reset_sync_live"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

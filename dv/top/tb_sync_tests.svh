@@ -666,3 +666,395 @@
         end
       end
     endtask
+
+    // =========================================================================
+    // Mailbox status, doorbells and array reset
+    // =========================================================================
+    // Host MBOX_STATUS of mailbox i against the model. The count must be exact
+    // whenever the model holds no send or receive in flight for the mailbox.
+    static task automatic mbox_status_check(int mbox, string when, int want = -1);
+      logic [31:0] status;
+      logic [31:0] expect_status;
+      logic [1:0]  resp;
+      int          low;
+      int          high;
+      u_host.read(MBOX_DATA + REG_AW'(8 * mbox + 4), status, resp);
+      model_ref.mbox_bounds(mbox, low, high);
+      if (low != high) begin
+        fail($sformatf("%s: mailbox %0d not settled in the model (%0d to %0d words)", when, mbox,
+                       low, high));
+        return;
+      end
+      if (want >= 0 && want != low) begin
+        fail($sformatf("%s: model holds %0d words in mailbox %0d, the test expects %0d", when,
+                       low, mbox, want));
+      end
+      expect_status = {24'd0, 4'(low), 2'b00, low == int'(MBOX_WORDS), low == 0};
+      if (resp != AXI_OKAY || status != expect_status) begin
+        fail($sformatf("%s: MBOX_STATUS %0d reads %h (resp %0d), expected %h", when, mbox, status,
+                       resp, expect_status));
+      end
+    endtask
+
+    // Waits until tile has ended its program
+    static task automatic wait_tile_end(int tile, int unsigned limit, string what);
+      longint unsigned start;
+      start = cycle;
+      while (!u_dram.tohost_seen[tile] && cycle - start < limit) repeat (32) @(posedge clk);
+      if (!u_dram.tohost_seen[tile]) begin
+        fail($sformatf("%s: tile %0d does not end within %0d cycles", what, tile, limit));
+      end else if (u_dram.tohost[tile] != 64'd1) begin
+        fail($sformatf("%s: tile %0d reports failure code 0x%0h", what, tile,
+                       u_dram.tohost[tile] >> 1));
+      end
+    endtask
+
+    // MBOX_STATUS after host sends and receives, tile sends, a parked send,
+    // tile receives and a parked receive, all on mailbox 1 of partition 0
+    static task automatic test_sync_mbox_status();
+      localparam int MBOX     = 1;
+      localparam int SENDER   = 0;
+      localparam int RECEIVER = 1;
+      logic [63:0] word;
+      logic [1:0]  resp;
+      logic [31:0] data;
+      int          next_host;
+      begin_part_test("top_reconfig");
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE);
+      mbox_status_check(MBOX, "after reset", 0);
+
+      // Host fills and empties the mailbox
+      for (int i = 0; i < MBOX_WORDS; i++) begin
+        host_send(MBOX, host_word(MBOX, i) >> 32, 32'(i));
+        mbox_status_check(MBOX, $sformatf("host send %0d", i), i + 1);
+      end
+      host_send(MBOX, host_word(MBOX, MBOX_WORDS) >> 32, 32'(MBOX_WORDS), AXI_SLVERR);
+      mbox_status_check(MBOX, "host send to the full mailbox", MBOX_WORDS);
+      for (int i = 0; i < MBOX_WORDS; i++) begin
+        host_receive(MBOX, word, 100);
+        if (word != host_word(MBOX, i)) fail($sformatf("host receives %h, expected word %0d", word, i));
+        mbox_status_check(MBOX, $sformatf("host receive %0d", i), MBOX_WORDS - 1 - i);
+      end
+      u_host.read(MBOX_DATA + REG_AW'(8 * MBOX), data, resp);
+      if (resp != AXI_SLVERR) fail($sformatf("host receive from the empty mailbox answered %0d", resp));
+      mbox_status_check(MBOX, "host receive from the empty mailbox", 0);
+
+      // Five host words, then six tile sends: the fourth parks on the full
+      // mailbox and is not counted
+      for (int i = 0; i < 5; i++) host_send(MBOX, host_word(MBOX, i) >> 32, 32'(i));
+      mbox_status_check(MBOX, "five host words", 5);
+      set_role(SENDER, MODE_SEND, MBOX, 6);
+      start_roles(tile_bit(SENDER));
+      wait_progress(tile_bit(SENDER), 2, 20000, "tile sends before the full mailbox");
+      repeat (2000) @(posedge clk);
+      if (progress(SENDER) != 3) fail($sformatf("tile sender at %0d sends, expected 3 and a parked send",
+                                                progress(SENDER)));
+      mbox_status_check(MBOX, "parked send", MBOX_WORDS);
+
+      // Each host receive releases one parked send
+      for (int i = 0; i < 3; i++) begin
+        host_receive(MBOX, word, 100);
+        if (word != host_word(MBOX, i)) fail($sformatf("host receives %h, expected word %0d", word, i));
+      end
+      wait_tile_end(SENDER, 20000, "tile sends");
+      mbox_status_check(MBOX, "tile sends done", MBOX_WORDS);
+      next_host = 3;
+      for (int i = 0; i < MBOX_WORDS; i++) begin
+        logic [63:0] want;
+        want = i < 2 ? host_word(MBOX, next_host + i) : {8'(SENDER), 8'(MBOX), 48'(i - 2)};
+        host_receive(MBOX, word, 100);
+        if (word != want) fail($sformatf("host receives %h, expected %h", word, want));
+        mbox_status_check(MBOX, $sformatf("host receive %0d after the tile sends", i),
+                          MBOX_WORDS - 1 - i);
+      end
+
+      // Tile receives four of six host words, then parks on the empty mailbox.
+      // The receive role keeps its sequence per sender in DRAM across runs.
+      for (int i = 0; i < 6; i++) host_send(MBOX, host_word(MBOX, i) >> 32, 32'(i));
+      set_role(RECEIVER, MODE_RECEIVE, MBOX, 4);
+      start_roles(tile_bit(RECEIVER));
+      wait_tile_end(RECEIVER, 20000, "tile receives");
+      mbox_status_check(MBOX, "tile receives done", 2);
+      set_role(RECEIVER, MODE_RECEIVE, MBOX, 3);
+      restart_role(RECEIVER);
+      wait_progress(tile_bit(RECEIVER), 1, 20000, "tile receives before the empty mailbox");
+      repeat (2000) @(posedge clk);
+      if (u_dram.tohost_seen[RECEIVER]) fail("tile receive from the empty mailbox does not park");
+      mbox_status_check(MBOX, "parked receive", 0);
+      host_send(MBOX, host_word(MBOX, 6) >> 32, 32'(6));
+      wait_tile_end(RECEIVER, 20000, "parked receive");
+      mbox_status_check(MBOX, "parked receive served", 0);
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask
+
+    // Issue cycle of the next DOORBELL load of tile, 0 after limit cycles
+    static task automatic doorbell_load(int tile, int unsigned limit, output longint unsigned issue);
+      longint unsigned start;
+      issue = 0;
+      start = cycle;
+      while (issue == 0 && cycle - start < limit) begin
+        @(negedge clk);
+        foreach (model_ref.port_q[tile][jv_ref_pkg::PORT_LSU][i]) begin
+          jv_ref_pkg::jv_ref_txn txn;
+          txn = model_ref.port_q[tile][jv_ref_pkg::PORT_LSU][i];
+          if (txn.target == jv_ref_pkg::DEST_SYNC && txn.sync_kind == jv_ref_pkg::SYNC_BELL
+              && txn.op == OP_READ) begin
+            issue = txn.issue_cycle;
+          end
+        end
+      end
+    endtask
+
+    // Rings a tile doorbell while the tile's DOORBELL load is watched, so a
+    // load issued before the write response is seen as well
+    static task automatic ring_tile(logic [REG_AW-1:0] addr, logic [31:0] bits, int tile,
+                                    output longint unsigned rang, output longint unsigned issue);
+      longint unsigned answered;
+      longint unsigned seen;
+      fork
+        begin
+          reg_write(addr, bits);
+          answered = model_ref.now_cycle;
+        end
+        doorbell_load(tile, 20000, seen);
+      join
+      rang  = answered;
+      issue = seen;
+    endtask
+
+    // The host rings each tile's doorbell with the external interrupt masked,
+    // then enabled, and every tile rings the host. The program checks mip,
+    // the trap count and the DOORBELL values, and reports its step and trap
+    // count in its control block. The cycles from a ring's write response to
+    // the DOORBELL load of a tile polling mip, and to the load of its
+    // handler, are printed and not checked. The specified delay of MEIP
+    // behind the doorbell is one cycle, but these figures also hold the
+    // host write's own timing, the core pipeline and, for the handler, its
+    // fetch from DRAM, none of which has a specified figure.
+    static task automatic test_sync_doorbell_irq();
+      localparam logic [REG_AW-1:0] TILE_BELL  = 16'h4008;
+      localparam logic [REG_AW-1:0] HOST_BELL  = 16'h400C;
+      localparam int                C_TRAPS    = 4;
+      localparam int                RINGS      = 4;
+      localparam logic [31:0]       IRQ_MBOX   = 32'h8;
+      logic [31:0]     data;
+      logic [31:0]     all_tiles;
+      longint unsigned rang;
+      longint unsigned issue;
+      longint unsigned worst;
+      longint unsigned first;
+      longint unsigned poll_worst;
+      all_tiles = 32'((64'd1 << N_TILES) - 1);
+      begin_part_test("sync_doorbell_irq");
+      reg_write(REG_IRQ_ENABLE, IRQ_MBOX);
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_IDLE, 0, RINGS);
+      start_roles('1);
+      wait_progress('1, 0, 20000, "program start");
+      reg_read(TILE_BELL, data);
+      if (data != 0) fail($sformatf("TILE_DOORBELL reads %h before any ring", data));
+
+      // Masked: mip.MEIP only, and the ring reaches its own tile alone
+      poll_worst = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        ring_tile(TILE_BELL, 32'(tile_bit(t)) | ~all_tiles, t, rang, issue);
+        if (issue == 0) fail($sformatf("tile %0d does not see its doorbell", t));
+        else if (issue > rang && issue - rang > poll_worst) poll_worst = issue - rang;
+        wait_progress(tile_bit(t), 1, 20000, "masked doorbell");
+        repeat (500) @(posedge clk);
+        for (int u = t + 1; u < N_TILES; u++) begin
+          if (progress(u) != 1) fail($sformatf("ring of tile %0d moves tile %0d", t, u));
+        end
+        reg_read(TILE_BELL, data);
+        if (data != 0) fail($sformatf("TILE_DOORBELL reads %h after tile %0d cleared it", data, t));
+      end
+
+      $display("tb: doorbell to DOORBELL load of a polling tile %0d cycles at most", poll_worst);
+
+      // Enabled: one trap per ring, from the ring's write response to the
+      // handler's DOORBELL load
+      worst = 0;
+      first = 0;
+      for (int t = 0; t < N_TILES; t++) begin
+        wait_progress(tile_bit(t), 2, 20000, "interrupt enable");
+        for (int k = 0; k < RINGS; k++) begin
+          ring_tile(TILE_BELL, 32'(tile_bit(t)), t, rang, issue);
+          if (issue == 0) begin
+            fail($sformatf("tile %0d takes no interrupt for ring %0d", t, k));
+            break;
+          end
+          if (k == 0 && issue > rang) first = issue - rang;
+          if (k > 0 && issue > rang && issue - rang > worst) worst = issue - rang;
+          while (role_word(t, C_TRAPS) <= 64'(k) && model_ref.now_cycle - issue < 20000) begin
+            @(posedge clk);
+          end
+          for (int u = 0; u < N_TILES; u++) begin
+            if (role_word(u, C_TRAPS) != 64'(u < t ? RINGS : (u == t ? k + 1 : 0))) begin
+              fail($sformatf("tile %0d counts %0d traps after ring %0d of tile %0d", u,
+                             role_word(u, C_TRAPS), k, t));
+            end
+          end
+        end
+      end
+      $display("tb: doorbell to handler load %0d cycles at most on a first ring, %0d later",
+               first, worst);
+
+      // Every tile rings the host
+      tile_mask = '1;
+      wait_tohost();
+      reg_read(HOST_BELL, data);
+      if (data != all_tiles) fail($sformatf("HOST_DOORBELL reads %h, expected %h", data, all_tiles));
+      reg_read(REG_IRQ_STATUS, data);
+      if (data != IRQ_MBOX) fail($sformatf("IRQ_STATUS reads %h after the host rings", data));
+      repeat (2) @(posedge clk);
+      if (!irq_o) fail("irq_o low with IRQ_STATUS.MBOX set and enabled");
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+      repeat (2) @(posedge clk);
+      if (irq_o) fail("irq_o high with IRQ_ENABLE.MBOX clear");
+      reg_write(REG_IRQ_ENABLE, IRQ_MBOX);
+      repeat (2) @(posedge clk);
+      if (!irq_o) fail("irq_o low after IRQ_ENABLE.MBOX is set again");
+      reg_write(REG_IRQ_STATUS, IRQ_MBOX);
+      repeat (2) @(posedge clk);
+      if (irq_o) fail("irq_o high after IRQ_STATUS.MBOX is cleared");
+      reg_read(HOST_BELL, data);
+      if (data != all_tiles) fail("clearing IRQ_STATUS.MBOX changes HOST_DOORBELL");
+      reg_write(HOST_BELL, 32'(tile_bit(0)));
+      reg_read(HOST_BELL, data);
+      if (data != (all_tiles & ~32'(tile_bit(0)))) begin
+        fail($sformatf("HOST_DOORBELL reads %h after clearing bit 0", data));
+      end
+      reg_write(HOST_BELL, 32'hFFFF_FFFF);
+      reg_read(HOST_BELL, data);
+      if (data != 0) fail($sformatf("HOST_DOORBELL reads %h after clearing every bit", data));
+
+      // Tile doorbells hold until their tile clears them, which the ended
+      // programs no longer do
+      reg_write(TILE_BELL, all_tiles);
+      reg_write(TILE_BELL, 32'h0);
+      reg_read(TILE_BELL, data);
+      if (data != all_tiles) fail($sformatf("TILE_DOORBELL reads %h after ringing every tile", data));
+      reg_write(REG_IRQ_ENABLE, 32'h3);
+      finish_part_test();
+    endtask
+
+    // Array reset while every tile but the last is parked at a barrier of
+    // generation 3, the last sends slowly into a mailbox and the host has
+    // words in another. The first host access after the reset and every
+    // later one see empty mailboxes and doorbells, and a barrier round and
+    // a mailbox round then run from generation zero.
+    static task automatic test_top_reset_sync_live();
+      localparam int                BARRIER   = 2;
+      localparam int                MBOX      = 0;
+      localparam int                HOST_MBOX = 1;
+      localparam int                SENDER    = LAST_TILE;
+      localparam int                RECEIVER  = 1;
+      localparam logic [REG_AW-1:0] TILE_BELL = 16'h4008;
+      localparam logic [REG_AW-1:0] HOST_BELL = 16'h400C;
+      logic [N_TILES-1:0] parked;
+      logic [31:0]        data;
+      logic [1:0]         resp;
+      logic [63:0]        word;
+      longint unsigned    start;
+      int                 low;
+      int                 high;
+      parked = ~tile_bit(SENDER);
+      begin_part_test("top_reconfig");
+      for (int t = 0; t < N_TILES; t++) set_role(t, MODE_BARRIER, BARRIER, 3, 0, 1);
+      start_roles('1);
+      tile_mask = '1;
+      wait_tohost();
+
+      // Live state: parked arrivals, a partly filled mailbox on each side
+      // and a tile doorbell
+      for (int t = 0; t < N_TILES; t++) begin
+        if (parked[t]) begin
+          set_role(t, MODE_BARRIER, BARRIER, 1, 0, 1);
+          restart_role(t);
+        end
+      end
+      set_role(SENDER, MODE_SEND, MBOX, 40, 300);
+      restart_role(SENDER);
+      for (int i = 0; i < 3; i++) host_send(HOST_MBOX, host_word(HOST_MBOX, i) >> 32, 32'(i));
+      reg_write(TILE_BELL, 32'(tile_bit(SENDER)));
+      start = cycle;
+      do begin
+        repeat (16) @(posedge clk);
+        model_ref.mbox_bounds(MBOX, low, high);
+      end while (low < 3 && cycle - start < 100000);
+      if (low < 3) fail($sformatf("mailbox %0d holds %0d words before the reset", MBOX, low));
+      for (int t = 0; t < N_TILES; t++) begin
+        bit waiting;
+        waiting = 1'b0;
+        foreach (model_ref.port_q[t][jv_ref_pkg::PORT_LSU][i]) begin
+          if (model_ref.port_q[t][jv_ref_pkg::PORT_LSU][i].target == jv_ref_pkg::DEST_SYNC
+              && model_ref.port_q[t][jv_ref_pkg::PORT_LSU][i].sync_kind == jv_ref_pkg::SYNC_BAR) begin
+            waiting = 1'b1;
+          end
+        end
+        if (parked[t] && (!waiting || progress(t) != 0)) begin
+          fail($sformatf("tile %0d is not parked at barrier %0d before the reset", t, BARRIER));
+        end
+      end
+      if (progress(SENDER) >= 40) fail("mailbox traffic over before the reset");
+      $display("tb: array reset at cycle %0d, mailbox %0d holds %0d words, sender at %0d", cycle,
+               MBOX, low, progress(SENDER));
+
+      rst_ni <= 1'b0;
+      repeat (4 + $urandom_range(8)) @(posedge clk);
+      rst_ni <= 1'b1;
+
+      // First cycle after the reset ends, as in reset_array
+      @(posedge clk);
+      @(posedge clk);
+      u_host.read(MBOX_DATA + REG_AW'(8 * MBOX + 4), data, resp);
+      if (!first_arvalid) fail("status read not presented in the first cycle after reset");
+      if (resp != AXI_OKAY || data != 32'h1) begin
+        fail($sformatf("MBOX_STATUS %0d in the first cycle after reset reads %h (resp %0d)", MBOX,
+                       data, resp));
+      end
+      for (int m = 0; m < 4 * int'(N_PARTS); m++) mbox_status_check(m, "after reset", 0);
+      u_host.read(MBOX_DATA + REG_AW'(8 * HOST_MBOX), data, resp);
+      if (resp != AXI_SLVERR) fail($sformatf("host receive after reset answered %0d", resp));
+      reg_read(TILE_BELL, data);
+      if (data != 0) fail($sformatf("TILE_DOORBELL reads %h after reset", data));
+      reg_read(HOST_BELL, data);
+      if (data != 0) fail($sformatf("HOST_DOORBELL reads %h after reset", data));
+      reg_read(MBOX_RX_HI, data);
+      if (data != 0) fail($sformatf("MBOX_RX_HI reads %h after reset", data));
+      reg_read(MBOX_TX_HI, data);
+      if (data != 0) fail($sformatf("MBOX_TX_HI reads %h after reset", data));
+
+      // Barrier round from generation zero with every tile
+      begin_part_test("top_reconfig");
+      for (int t = 0; t < N_TILES; t++) begin
+        set_role(t, MODE_BARRIER, BARRIER, BARRIER_ROUNDS, $urandom_range(40), 1);
+      end
+      start_roles('1);
+      tile_mask = '1;
+      wait_tohost();
+      for (int t = 0; t < N_TILES; t++) begin
+        if (role_word(t, R_RESULT) != BARRIER_ROUNDS) begin
+          fail($sformatf("tile %0d last generation %0d after reset, expected %0d", t,
+                         role_word(t, R_RESULT), BARRIER_ROUNDS));
+        end
+      end
+
+      // Mailbox round between two tiles and with the host
+      set_role(0, MODE_SEND, MBOX, 2 * MBOX_WORDS);
+      set_role(RECEIVER, MODE_RECEIVE, MBOX, 2 * MBOX_WORDS, 20);
+      restart_role(0);
+      restart_role(RECEIVER);
+      for (int i = 0; i < 3; i++) host_send(HOST_MBOX, host_word(HOST_MBOX, i) >> 32, 32'(i));
+      for (int i = 0; i < 3; i++) begin
+        host_receive(HOST_MBOX, word, 100);
+        if (word != host_word(HOST_MBOX, i)) begin
+          fail($sformatf("host receives %h after reset, expected word %0d", word, i));
+        end
+      end
+      wait_tile_end(0, 50000, "mailbox round");
+      wait_tile_end(RECEIVER, 50000, "mailbox round");
+      mbox_status_check(MBOX, "after the mailbox round", 0);
+      model_ref.mbox_expect_empty();
+      finish_part_test();
+    endtask

@@ -236,3 +236,14 @@ Verification gaps:
 - The vector trace takes arithmetic values at a tap on each lane's VRF
   write port and finds its monitor by an upward name. Element addresses are
   compared only through later loads of the stored memory.
+- `sync_doorbell_irq` prints the interrupt timing and does not check it,
+  because the specified one-cycle delay of `mip.MEIP` behind the doorbell
+  cannot be seen at the array's ports. From a ring's write response, a tile
+  polling `mip` loads `DOORBELL` within 21 cycles, and the handler loads it
+  after 363 cycles on the first ring and up to 303 on later rings, when its
+  code should already be cached. The 303 cycles were not analysed.
+- No test drives a synchronization access from a tile in no partition,
+  because a running tile cannot make one (Julier-VPU Interface
+  Specification, section 4.2). Such a tile has an invalid partition entry,
+  so every remote access faults in the tile, fetches included, and the
+  unit's error for a tile that is not a powered member is left untested.
