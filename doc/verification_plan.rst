@@ -110,6 +110,14 @@ accesses. The checks it makes are listed below.
      - Retry only for a tile that was draining while its request was open.
        An error exactly for an offset not in the map, a store to a barrier
        or status register, or a tile that is not a powered member
+   * - DMA against tile order
+     - For a tile request taken by its requester after a transfer's
+       ``START`` was answered, a read of a word the transfer writes returns
+       the transfer's data or a later version, a tile write reaches DRAM
+       after the transfer's write of the word, and a transfer's read never
+       returns the tile's write. A transfer's read returns a version held
+       since its start. The AXI monitor takes the transfers' data from the
+       R and W beats of IDs 12 to 15
    * - End of test
      - No request unanswered, no packet unmatched, no commit result
        outstanding, memory equal to the expected image where the test
@@ -485,6 +493,59 @@ built.
      - Every channel both ways, four channels with tile traffic to the same
        banks and DRAM, bounds errors, AXI errors in mid-burst, AXI
        backpressure, and a commit of another partition while a channel runs
+     - exists
+   * - top2x2
+     - ``top_vec_load_behind_stores``, ``top_vec_masked_behind_stores``
+     - A DRAM store and masked DRAM accesses that wait for a remote request
+       slot behind 16 strided DRAM stores, followed by a TCM load into the
+       store's data register and by writes of v0 and of the store data,
+       compared with Spike
+     - exists
+   * - top2x2
+     - ``top_vec_load_over_divide``
+     - TCM loads into registers of both source groups of a running
+       ``vdivu.vv`` or ``vremu.vv`` at SEW 64 and LMUL 8, one behind three
+       queued divides, compared with Spike
+     - exists
+   * - top2x2
+     - ``top_vec_early_end_release``, ``top_vec_early_end_commit``
+     - Loads that leave destination registers unwritten (PMP fault at element
+       7 of an LMUL 4 ``vlse64``, a fault-only-first trim, fully masked
+       registers, segment loads), each followed by readers of every
+       destination register and compared with Spike; the second runs the same
+       program and moves the tile at every early end, each move completing
+       within 2,000 cycles
+     - exists
+   * - top2x2
+     - ``top_move_queued_divides``
+     - A move written just after six ``vdivu.vv`` at SEW 64 and LMUL 8 are
+       dispatched to the tile, against the 2,000-cycle move target
+     - exists
+   * - top2x2
+     - ``top_move_loads_in_flight``
+     - A move of two tiles that each hold 16 one-request vector loads in
+       flight (model outstanding count), after which every tile goes on
+       loading and the model finds no response missing
+     - exists
+   * - top2x2
+     - ``vec_rate_seg_reduce_slide``
+     - Cycles per ``vlseg2e16.v`` at LMUL 4 from the TCM, ``vredsum.vs`` and
+       ``vslidedown.vx`` at LMUL 8 and SEW 16, printed as figures from a
+       second tile, and access faults inside segment loads with ``vstart`` at
+       the segment, compared with Spike
+     - exists
+   * - top2x2
+     - ``dma_claim_no_stall``
+     - A store that waits on a DMA channel's claim in one partition while the
+       tiles of the others stream DRAM loads and stores, each of which must
+       progress in every 500-cycle window; their mean load latency before
+       and during the wait is printed
+     - exists
+   * - top2x2
+     - ``dma_order_random``
+     - Random DRAM loads and stores of every tile on the lines of four
+       channels' random transfers with AXI backpressure and an ``SLVERR``
+       line, checked by the model's DMA order rules (section 2)
      - exists
    * - top2x2
      - ``axil_map_random``

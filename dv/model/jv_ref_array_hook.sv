@@ -59,6 +59,36 @@ module jv_ref_array_hook
       .rresp  (dut.s_axil_rresp)
   );
 
+  // ==========================================================================
+  // DRAM port, DMA bursts only
+  // ==========================================================================
+  jv_ref_axi_mon u_axi_mon (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .awvalid(dut.m_axi_awvalid),
+      .awready(dut.m_axi_awready),
+      .awid   (dut.m_axi_awid),
+      .awaddr (dut.m_axi_awaddr),
+      .wvalid (dut.m_axi_wvalid),
+      .wready (dut.m_axi_wready),
+      .wdata  (dut.m_axi_wdata),
+      .wlast  (dut.m_axi_wlast),
+      .bvalid (dut.m_axi_bvalid),
+      .bready (dut.m_axi_bready),
+      .bid    (dut.m_axi_bid),
+      .bresp  (dut.m_axi_bresp),
+      .arvalid(dut.m_axi_arvalid),
+      .arready(dut.m_axi_arready),
+      .arid   (dut.m_axi_arid),
+      .araddr (dut.m_axi_araddr),
+      .rvalid (dut.m_axi_rvalid),
+      .rready (dut.m_axi_rready),
+      .rid    (dut.m_axi_rid),
+      .rdata  (dut.m_axi_rdata),
+      .rresp  (dut.m_axi_rresp),
+      .rlast  (dut.m_axi_rlast)
+  );
+
   for (genvar n = 0; n < N_NODES; n++) begin : g_node
 
     // ========================================================================

@@ -19,6 +19,7 @@ package jv_ref_pkg;
   localparam int unsigned PORT_ICACHE = 0;
   localparam int unsigned PORT_LSU    = 1;
   localparam int unsigned PORT_VLSU   = 2;
+  localparam int unsigned DMA_ORDER_CHANNELS = 4;
   localparam int unsigned N_PORTS     = 3;
 
   typedef enum int {
@@ -245,6 +246,38 @@ package jv_ref_pkg;
     endfunction
   endclass
 
+  typedef class jv_ref_txn;
+
+  // ==========================================================================
+  // DMA transfer as seen by the DRAM order checks
+  // ==========================================================================
+  // Words are 64-byte AXI words. A tile request counts as later than the
+  // transfer when its requester took it after the START write was answered,
+  // because it then reaches the system port after the transfer's acceptance.
+  class jv_ref_dma_xfer;
+    int unsigned     serial;
+    bit              to_dram;
+    longint          first_word;
+    int unsigned     words;
+    longint unsigned start;
+    bit              error;
+    int              version_at_start[longint];
+    word_t           data[longint];
+    logic [1:0]      halves[longint];
+    word_t           late_data[longint][$];
+    wmask_t          late_mask[longint][$];
+    jv_ref_txn       deferred[$];
+
+    function bit covers(longint word);
+      return word >= first_word && word < first_word + longint'(words);
+    endfunction
+
+    function void add_late(longint word, word_t wdata, wmask_t wmask);
+      late_data[word].push_back(wdata);
+      late_mask[word].push_back(wmask);
+    endfunction
+  endclass
+
   // ==========================================================================
   // Requester transaction
   // ==========================================================================
@@ -273,6 +306,7 @@ package jv_ref_pkg;
     bit                   sync_err;
     bit                   drain_seen;
     longint unsigned      issue_cycle;
+    jv_ref_dma_xfer       after_xfer[$];
 
     function string show();
       return $sformatf("#%0d tile %0d %s op=%s size=%0d addr=%08h", id, tile,
@@ -418,6 +452,11 @@ package jv_ref_pkg;
     int unsigned n_sc_fail;
     int unsigned n_owner_err;
     int unsigned n_foreign;
+    int unsigned n_order_reads;
+    int unsigned n_order_words;
+    int unsigned n_order_late;
+    jv_ref_dma_xfer dma_xfer[DMA_ORDER_CHANNELS];
+    int unsigned    dma_serial;
 
     static function jv_ref_model get();
       if (inst == null) begin
@@ -487,6 +526,7 @@ package jv_ref_pkg;
       expect_rsp.delete();
       expect_bank.delete();
       pending_link.delete();
+      foreach (dma_xfer[c]) dma_xfer[c] = null;
       part_reset();
     endfunction
 
@@ -730,6 +770,7 @@ package jv_ref_pkg;
           t.rsp.beat_checked = (t.rsp.status == ST_OK && op == OP_READ && size <= SZ_16);
           t.rsp.compare = '0;
           t.dram_version = dram_version(longint'(t.net_addr));
+          dma_order_request(t);
           n_dram++;
         end
         default: begin
@@ -801,6 +842,7 @@ package jv_ref_pkg;
       compare_chunk(where, t, e, chunk, data);
       if (t.target == DEST_DRAM && e.status == ST_OK && t.op == OP_READ) begin
         check_dram_chunk(where, t, chunk, data);
+        dma_order_read(where, t, chunk, data);
       end
 
       t.beats_seen++;
@@ -2204,6 +2246,186 @@ package jv_ref_pkg;
     // ------------------------------------------------------------------------
     // End of test
     // ------------------------------------------------------------------------
+    // ------------------------------------------------------------------------
+    // DMA against tile order on DRAM words
+    // ------------------------------------------------------------------------
+    // Checked for tile requests taken after a transfer's START was answered:
+    // a read of a word the transfer writes returns the transfer's data or a
+    // later version, a tile write reaches DRAM only after the transfer's own
+    // write of the word, and a transfer that reads the word never returns
+    // the tile's write. Earlier tile requests are held to the version rule
+    // of check_dram_chunk alone, since their order against the transfer is
+    // decided at the system port.
+    function void dma_order_start(int channel, bit to_dram, longint axi_addr, int unsigned words);
+      jv_ref_dma_xfer x;
+      x = new();
+      x.serial     = dma_serial++;
+      x.to_dram    = to_dram;
+      x.first_word = axi_addr >> WORD_OFS_W;
+      x.words      = words;
+      x.start      = now_cycle;
+      for (longint w = x.first_word; w < x.first_word + longint'(words); w++) begin
+        x.version_at_start[w] = dram_hist_data.exists(w) ? dram_hist_data[w].size() : 0;
+      end
+      dma_xfer[channel] = x;
+    endfunction
+
+    // Reads answered before the transfer wrote their word stay open until
+    // its end, when they fail unless an error stopped the transfer
+    function void dma_order_end(int channel);
+      jv_ref_dma_xfer x;
+      x = dma_xfer[channel];
+      if (x == null) return;
+      if (!x.error) begin
+        foreach (x.deferred[i]) begin
+          fail($sformatf("DMA %0d transfer %0d: %s taken after the start was answered before the transfer wrote its word",
+                         channel, x.serial, x.deferred[i].show()));
+        end
+      end
+      dma_xfer[channel] = null;
+    endfunction
+
+    function void dma_order_request(jv_ref_txn t);
+      longint word;
+      word = longint'(t.net_addr) >> WORD_OFS_W;
+      foreach (dma_xfer[c]) begin
+        if (dma_xfer[c] != null && now_cycle > dma_xfer[c].start && dma_xfer[c].covers(word)) begin
+          if (t.op == OP_READ) begin
+            if (dma_xfer[c].to_dram) t.after_xfer.push_back(dma_xfer[c]);
+          end else begin
+            dma_xfer[c].add_late(word, t.wdata, t.wmask);
+            n_order_late++;
+          end
+        end
+      end
+    endfunction
+
+    function bit word_matches(word_t a, word_t b, wmask_t mask);
+      for (int i = 0; i < WORD_BYTES; i++) begin
+        if (mask[i] && a[8*i+:8] !== b[8*i+:8]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Version index of word at or after from whose known bytes hold data
+    function int find_version(longint word, int from, word_t data);
+      if (!dram_hist_data.exists(word)) return -1;
+      for (int v = (from < 0) ? 0 : from; v < dram_hist_data[word].size(); v++) begin
+        if (dram_hist_known[word][v] != '0
+            && word_matches(dram_hist_data[word][v], data, dram_hist_known[word][v])) begin
+          return v;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void dma_order_read(string where, jv_ref_txn t, int chunk,
+                                 logic [FLIT_DATA_W-1:0] data);
+      longint word;
+      wmask_t want;
+      int     first;
+      bit     match;
+      word = longint'(t.net_addr) >> WORD_OFS_W;
+      want = access_mask(t.addr[5:0], t.size);
+      foreach (t.after_xfer[k]) begin
+        jv_ref_dma_xfer x;
+        x = t.after_xfer[k];
+        if (x.halves.exists(word) && x.halves[word] == 2'b11) begin
+          first = find_version(word, x.version_at_start[word], x.data[word]);
+          if (first < 0) begin
+            fail($sformatf("%s for %s: DMA transfer %0d data of AXI word %h not found in DRAM", where,
+                           t.show(), x.serial, word << WORD_OFS_W));
+            continue;
+          end
+          if (first < t.dram_version - 1) first = t.dram_version - 1;
+          match = 1'b0;
+          for (int v = first; v < dram_hist_data[word].size(); v++) begin
+            bit ok;
+            ok = 1'b1;
+            for (int i = 0; i < 16; i++) begin
+              int b;
+              b = 16 * chunk + i;
+              if (want[b] && dram_hist_known[word][v][b]
+                  && dram_hist_data[word][v][8*b+:8] !== data[8*i+:8]) begin
+                ok = 1'b0;
+              end
+            end
+            match |= ok;
+          end
+          n_order_reads++;
+          if (!match) begin
+            fail($sformatf("%s for %s: data %h is older than DMA transfer %0d, which it follows",
+                           where, t.show(), data, x.serial));
+          end
+        end else if (!x.error) begin
+          x.deferred.push_back(t);
+        end
+      end
+    endfunction
+
+    // One 32-byte beat of a DMA burst on R (to_dram clear) or W
+    function void dma_order_beat(int channel, bit write, longint axi_addr,
+                                 logic [AXI_DW-1:0] data, bit error);
+      jv_ref_dma_xfer x;
+      longint word;
+      int     half;
+      x = dma_xfer[channel];
+      if (x == null) return;
+      if (error) begin
+        x.error = 1'b1;
+        return;
+      end
+      if (write != x.to_dram) begin
+        fail($sformatf("DMA %0d: %s beat at %h against the direction of transfer %0d", channel,
+                       write ? "W" : "R", axi_addr, x.serial));
+        return;
+      end
+      word = axi_addr >> WORD_OFS_W;
+      half = int'(axi_addr[5]);
+      if (!x.covers(word)) return;
+      if (!x.halves.exists(word)) begin
+        x.halves[word] = 2'b00;
+        x.data[word]   = '0;
+      end
+      x.data[word][256*half+:256] = data;
+      x.halves[word][half]        = 1'b1;
+      if (x.halves[word] != 2'b11) return;
+      n_order_words++;
+
+      // A later tile write must not be in DRAM ahead of the transfer's write
+      if (write && x.late_data.exists(word) && dram_hist_data.exists(word)) begin
+        foreach (x.late_data[word][i]) begin
+          for (int v = x.version_at_start[word]; v < dram_hist_data[word].size(); v++) begin
+            if ((dram_hist_known[word][v] & x.late_mask[word][i]) == x.late_mask[word][i]
+                && word_matches(dram_hist_data[word][v], x.late_data[word][i],
+                                x.late_mask[word][i])) begin
+              fail($sformatf("DMA %0d transfer %0d: a tile write of AXI word %h taken after the start reached DRAM before the transfer's write",
+                             channel, x.serial, word << WORD_OFS_W));
+              break;
+            end
+          end
+        end
+      end
+
+      // A transfer's read sees the word as it was at its start or later,
+      // never a tile write taken after the start
+      if (!write) begin
+        if (dram_hist_data.exists(word) && x.version_at_start[word] > 0
+            && find_version(word, x.version_at_start[word] - 1, x.data[word]) < 0) begin
+          fail($sformatf("DMA %0d transfer %0d read AXI word %h as %h, which no version since its start holds",
+                         channel, x.serial, word << WORD_OFS_W, x.data[word]));
+        end
+        if (x.late_data.exists(word)) begin
+          foreach (x.late_data[word][i]) begin
+            if (word_matches(x.data[word], x.late_data[word][i], x.late_mask[word][i])) begin
+              fail($sformatf("DMA %0d transfer %0d read a tile write of AXI word %h taken after its start",
+                             channel, x.serial, word << WORD_OFS_W));
+            end
+          end
+        end
+      end
+    endfunction
+
     function void final_check();
       int unsigned pending;
       pending = 0;
@@ -2225,6 +2447,10 @@ package jv_ref_pkg;
                n_local_err, n_dram, n_dram_data_checks, n_sc_ok, n_sc_fail);
       $display("jv_ref: %0d ownership errors, %0d other sources, %0d errors", n_owner_err,
                n_foreign, errors);
+      if (n_order_words != 0) begin
+        $display("jv_ref: DMA order, %0d transfer words, %0d later tile reads, %0d later tile writes",
+                 n_order_words, n_order_reads, n_order_late);
+      end
       if (sequence_busy()) begin
         fail($sformatf("%0d commit results still outstanding at the end", outcomes.size()));
       end

@@ -1454,6 +1454,7 @@ module tb_array
     `include "dv/top/tb_sync_tests.svh"
     `include "dv/top/tb_target_tests.svh"
     `include "dv/top/tb_dma_tests.svh"
+    `include "dv/top/tb_vec_tests.svh"
   endclass
 
   // ==========================================================================
@@ -1834,6 +1835,62 @@ module tb_array
     end
   end
 
+  initial begin
+    wait (dispatched);
+    if (test_name inside {"top_vec_load_behind_stores", "top_vec_masked_behind_stores"}) begin
+      sys_tests::test_vec_program_peak(16);
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_vec_early_end_commit") begin
+      sys_tests::test_top_vec_early_end_commit();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_move_queued_divides") begin
+      sys_tests::test_top_move_queued_divides();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_move_loads_in_flight") begin
+      sys_tests::test_top_move_loads_in_flight();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "vec_rate_seg_reduce_slide") begin
+      sys_tests::test_vec_rate_seg_reduce_slide();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_claim_no_stall") begin
+      sys_tests::test_dma_claim_no_stall();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "dma_order_random") begin
+      sys_tests::test_dma_order_random();
+      test_done = 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1868,6 +1925,11 @@ module tb_array
                                         "top_drain_timeout_barrier", "dma_basic", "dma_concurrent",
                                         "dma_bounds", "dma_axi_error", "dma_backpressure",
                                         "dma_commit_other", "axil_map_random"});
+    named = named || (test_name inside {"top_vec_load_behind_stores",
+                                        "top_vec_masked_behind_stores", "top_vec_early_end_commit",
+                                        "top_move_queued_divides", "top_move_loads_in_flight",
+                                        "vec_rate_seg_reduce_slide", "dma_claim_no_stall",
+                                        "dma_order_random"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

@@ -158,6 +158,27 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   later; each alone passes. The register block executes the write and the
   read one after the other. Not analysed further.
 
+- `top_move_queued_divides`: tile 1 dispatches blocks of six `vdivu.vv` at
+  SEW 64 and LMUL 8, 3,381 cycles a block, and a move written just after a
+  block is dispatched takes 3,349 cycles against the 2,000-cycle move
+  target. No drain bound that covers queued arithmetic is stated, so the
+  test holds the move to the target.
+- `top_move_loads_in_flight`: tiles 1 and 2 stream independent 64-byte
+  `vle64.v` loads from one bank but reach at most 4 vector requests in
+  flight (model count) in 50,000 cycles, against the 16 the test needs,
+  because the load group keeps four instructions in flight
+  (Julier-VPU Architecture, section 5.3). The move of both tiles took 73
+  cycles and every tile went on loading.
+- `dma_claim_no_stall`: tile 2 stores to the last line of a 3,000-word DMA
+  transfer into P2 and is held 21,958 cycles by the channel's claim. The
+  DRAM streams of tiles 0 and 1 in P0 and P1 make no progress for 22,024
+  cycles of that, because a request waiting on a claim stalls the system
+  port's request input (Julier-VPU System Port, section 4.4). Their mean
+  load latency is 79.8 cycles before the transfer and 85.5 cycles over the
+  few loads that completed during the wait. The test was written from the
+  system port specification in main, and its wait buffer, now being
+  specified, is meant to remove the stall.
+
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
@@ -212,6 +233,15 @@ Targets and budgets missed or not measured:
 
 Verification gaps:
 
+- The specification states no drain bound that includes queued vector
+  arithmetic and no latency bound for tile DRAM requests that share the
+  system port with a DMA transfer. `top_move_queued_divides` is held to
+  the 2,000-cycle move target instead, and `dma_claim_no_stall` prints the
+  latencies without a check.
+- The DMA order rules of the model (`dma_order_random`) have not been run
+  against a system port with a deliberately broken order, so it is not
+  shown that they catch one. A seed checks about 40 later tile reads and
+  120 later tile writes.
 - Of the cover points of the verification plan (section 4.1) only the 18
   written as `cover property` statements in the checkers are collected. The
   rows for bank request kinds, queue occupancy, read-modify-write hazards,
