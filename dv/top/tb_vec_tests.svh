@@ -373,13 +373,17 @@
     // Every tile loads and stores at random in the first lines of the area,
     // and four channels at a time move random blocks over the area and past
     // it, where one line answers SLVERR. The model checks each transfer
-    // against the tile requests taken after its start.
+    // against the tile requests taken after its start. With
+    // +dma_order_probe the model is told of each start 2,000 cycles early,
+    // so tile requests that precede the transfer are held to its order, and
+    // the checks must then fail.
     static task automatic test_dma_order_random();
       localparam logic [31:0] AREA     = 32'h0060_0000;
       localparam int          LINES    = 64;
       localparam int          ROUNDS   = 24;
       localparam logic [31:0] ERR_LINE = AREA + 32'(64 * (LINES + 16));
       localparam logic [31:0] SHARED   = 32'h0000_4000;
+      localparam int          PROBE_LEAD = 2000;
       logic [31:0] status;
       logic [31:0] dram_ofs[DMA_CHANNELS];
       bit          dir     [DMA_CHANNELS];
@@ -387,6 +391,8 @@
       logic [31:0] err_ofs [DMA_CHANNELS];
       bit          hits    [DMA_CHANNELS];
       int unsigned errors;
+      bit          probe;
+      probe = $test$plusargs("dma_order_probe");
       begin_part_test("dma_order_traffic");
       dma_layout();
       u_dram.add_error_range(40'(ERR_LINE), 40'(ERR_LINE) + 40'd64, AXI_SLVERR);
@@ -420,8 +426,14 @@
           dma_setup(c, c % 3, dir[c], dram_ofs[c], SHARED * c, words[c]);
         end
         for (int c = 0; c < DMA_CHANNELS; c++) begin
-          dma_start(c);
-          model_ref.dma_order_start(c, dir[c], longint'(dram_ofs[c]), words[c]);
+          if (probe) begin
+            model_ref.dma_order_start(c, dir[c], longint'(dram_ofs[c]), words[c]);
+            repeat (PROBE_LEAD) @(posedge clk);
+            dma_start(c);
+          end else begin
+            dma_start(c);
+            model_ref.dma_order_start(c, dir[c], longint'(dram_ofs[c]), words[c]);
+          end
           repeat ($urandom_range(64)) @(posedge clk);
         end
         for (int c = 0; c < DMA_CHANNELS; c++) begin

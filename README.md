@@ -239,9 +239,11 @@ Verification gaps:
   the 2,000-cycle move target instead, and `dma_claim_no_stall` prints the
   latencies without a check.
 - The DMA order rules of the model (`dma_order_random`) have not been run
-  against a system port with a deliberately broken order, so it is not
-  shown that they catch one. A seed checks about 40 later tile reads and
-  120 later tile writes.
+  against a system port with a broken order. With `+dma_order_probe` the
+  model is told of each transfer's start 2,000 cycles early, and seed 610
+  then fails in its first round on the rule that a transfer never reads a
+  later tile write. The other rules were not shown to fail. A seed checks
+  about 40 later tile reads and 120 later tile writes.
 - Of the cover points of the verification plan (section 4.1) only the 18
   written as `cover property` statements in the checkers are collected. The
   rows for bank request kinds, queue occupancy, read-modify-write hazards,
