@@ -545,7 +545,9 @@ built.
      - ``dma_order_random``
      - Random DRAM loads and stores of every tile on the lines of four
        channels' random transfers with AXI backpressure and an ``SLVERR``
-       line, checked by the model's DMA order rules (section 2)
+       line, checked by the model's DMA order rules (section 2). With
+       ``+dma_order_probe`` the model learns of each start 2,000 cycles early
+       and the run must fail
      - exists
    * - top2x2
      - ``axil_map_random``
