@@ -90,11 +90,12 @@ module jv_smem_bank_chk
   // ==========================================================================
   // Reset
   // ==========================================================================
-  a_reset_quiet: assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid && (req_credit == '0))
-    else $error("smem: response or credit during reset");
+  a_reset_quiet: assert property (@(posedge clk_i) !rst_ni |-> !rsp_valid)
+    else $error("smem: response during reset");
 
   // The bank does not mask the link with reset, so senders must be quiet
-  // once their own reset has been applied
+  // once their own reset has been applied. The credit register clears on the
+  // first reset edge.
   logic [1:0] reset_edges_q;
 
   initial reset_edges_q = '0;
@@ -110,6 +111,10 @@ module jv_smem_bank_chk
   a_reset_no_flit: assert property (@(posedge clk_i) disable iff (1'b0)
     !rst_ni && (reset_edges_q >= 2'd2) |-> !req_valid
   ) else $error("smem: request flit after the first reset cycle");
+
+  a_reset_no_credit: assert property (@(posedge clk_i) disable iff (1'b0)
+    !rst_ni && (reset_edges_q >= 2'd1) |-> (req_credit == '0)
+  ) else $error("smem: credit after the first reset cycle");
 
 
   // ==========================================================================

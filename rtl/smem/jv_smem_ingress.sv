@@ -110,7 +110,10 @@ module jv_smem_ingress
     end
   end
 
-  assign in_credit_o = rst_ni ? credit_q : '0;
+  // The credit is not masked with rst_ni, which would put reset on the path
+  // through the stop back into issue and the macro enables. A credit left in
+  // the first reset cycle reaches a sender that is reset in the same cycle.
+  assign in_credit_o = credit_q;
 
   // ==========================================================================
   // Packet assembly
