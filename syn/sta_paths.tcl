@@ -16,6 +16,7 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 }
 read_liberty $lib_dir/fakeram7_256x256.lib
 read_liberty $lib_dir/fakeram7_64x256.lib
+read_liberty $lib_dir/fakeram7_128x64.lib
 read_verilog $::env(RESULTS)/1_2_yosys.v
 link_design $::env(TOP)
 read_sdc $::env(RESULTS)/1_synth.sdc

@@ -35,6 +35,15 @@ module jv_sram_sp #(
         .clk    (clk_i),
         .ce_in  (en_i)
     );
+  end else if (WORDS == 128 && WIDTH == 64) begin : g_macro_128x64
+    fakeram7_128x64 u_macro (
+        .rd_out (rdata_o),
+        .addr_in(addr_i),
+        .we_in  (we_i),
+        .wd_in  (wdata_i),
+        .clk    (clk_i),
+        .ce_in  (en_i)
+    );
   end else begin : g_flops
     if (WORDS * WIDTH > 4096) begin : g_too_big
       $error("jv_sram_sp: %0dx%0d has no ASAP7 macro", WORDS, WIDTH);

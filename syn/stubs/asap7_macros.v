@@ -25,6 +25,17 @@ module fakeram7_64x256 (
 endmodule
 
 (* blackbox *)
+module fakeram7_128x64 (
+    output [63:0] rd_out,
+    input  [6:0]  addr_in,
+    input         we_in,
+    input  [63:0] wd_in,
+    input         clk,
+    input         ce_in
+);
+endmodule
+
+(* blackbox *)
 module ICGx1_ASAP7_75t_R (
     input  CLK,
     input  ENA,
