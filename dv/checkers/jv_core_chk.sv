@@ -32,6 +32,11 @@ module jv_core_chk
     input logic        imem_rsp_ready,
     input logic [1:0]  imem_rsp_beat,
     input logic        imem_rsp_last,
+    input logic        tag_write,
+    input logic        tag_row_read,
+    input logic        tag_row_capture,
+    input logic        tag_ok,
+    input logic        f1_read,
     input logic        dmem_req_valid,
     input logic        dmem_req_ready,
     input logic [31:0] dmem_req_addr,
@@ -130,6 +135,11 @@ module jv_core_chk
   end
 
   a_imem_beat_order: assert property (imem_rsp_valid && imem_rsp_ready |-> imem_rsp_beat == beat_expect_q);
+
+  // Tag RAM port: the fill write never meets the row read of its refill, and
+  // F1 looks up only a row read for its own address
+  a_tag_write_alone: assert property (tag_write |-> !tag_row_read && !tag_row_capture);
+  a_tag_row_fresh: assert property (f1_read |-> tag_ok);
 
   // At most four remote requests outstanding
   logic [3:0] remote_count_q;
@@ -234,6 +244,11 @@ bind jv_core jv_core_chk u_core_chk (
     .imem_rsp_ready(imem.rsp_ready),
     .imem_rsp_beat (imem.rsp_beat),
     .imem_rsp_last (imem.rsp_last),
+    .tag_write     (u_fetch.u_icache.tag_write),
+    .tag_row_read  (u_fetch.u_icache.row_read_q),
+    .tag_row_capture(u_fetch.u_icache.row_capture_q),
+    .tag_ok        (u_fetch.u_icache.tag_ok_q),
+    .f1_read       (u_fetch.u_icache.f1_read_i),
     .dmem_req_valid(dmem.req_valid),
     .dmem_req_ready(dmem.req_ready),
     .dmem_req_addr (dmem.req_addr),

@@ -41,6 +41,9 @@ module jv_ni_chk
     input logic [RSP_PL_W-1:0] rx_payload,
     input logic [    N_VC-1:0] rx_credit,
 
+    // Skid buffers of the requester ports
+    input logic [N_PORTS-1:0] parked,
+
     // Internal state
     input logic      [N_VC-1:0][$clog2(VC_DEPTH+1)-1:0] credit_q,
     input logic                                         quiesced,
@@ -89,6 +92,11 @@ module jv_ni_chk
     ))
     else $error("jv_ni: response changed under backpressure on port %0d", p);
   end
+
+  // A request parked at a port leaves before any request taken later
+  a_parked_first :
+  assert property (disable iff (!rst_ni) ((req_ready & ~parked) != '0) |-> (parked == '0))
+  else $error("jv_ni: a later request overtook a parked one");
 
   a_one_accept :
   assert property (disable iff (!rst_ni) $onehot0(req_ready))
@@ -344,6 +352,7 @@ bind jv_ni jv_ni_chk #(
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .node_i    (node_i),
+    .parked    (parked),
     .req_valid (u_req.req_valid_i),
     .req_ready (u_req.req_ready_o),
     .req_op    (u_req.req_op_i),

@@ -1,1 +1,2 @@
 dv/checkers/jv_ni_chk.sv
+dv/checkers/jv_ni_slice_chk.sv

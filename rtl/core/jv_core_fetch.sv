@@ -157,6 +157,21 @@ module jv_core_fetch
   // the macro output must stay stable until then.
   assign write_allow = !(f2_valid_q && f2_hit && !f2_move);
 
+  // Next F1 address, which also starts the tag read one cycle ahead
+  logic [63:0] pc_f1_d;
+
+  always_comb begin
+    if (redirect_i) begin
+      pc_f1_d = redirect_pc_i;
+    end else if (f2_replay) begin
+      pc_f1_d = f2_pc_q;
+    end else if (f1_go) begin
+      pc_f1_d = pc_f1_q + 64'd4;
+    end else begin
+      pc_f1_d = pc_f1_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pc_f1_q      <= RESET_PC;
@@ -166,14 +181,12 @@ module jv_core_fetch
       f2_fault_q   <= 1'b0;
       f2_counter_q <= '0;
     end else begin
+      pc_f1_q <= pc_f1_d;
       if (redirect_i) begin
-        pc_f1_q    <= redirect_pc_i;
         f2_valid_q <= 1'b0;
       end else if (f2_replay) begin
-        pc_f1_q    <= f2_pc_q;
         f2_valid_q <= 1'b0;
       end else if (f1_go) begin
-        pc_f1_q      <= pc_f1_q + 64'd4;
         f2_valid_q   <= 1'b1;
         f2_pc_q      <= pc_f1_q;
         f2_hit_way_q <= (f1_window_ok && f1_pmp_ok) ? f1_hit_way : 2'b00;
@@ -193,6 +206,7 @@ module jv_core_fetch
   jv_core_icache u_icache (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .f0_addr_i     (pc_f1_d[31:0]),
       .f1_addr_i     (pc_f1_q[31:0]),
       .f1_read_i     (f1_go && !redirect_i),
       .f1_hit_way_o  (f1_hit_way),

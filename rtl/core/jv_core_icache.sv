@@ -8,6 +8,9 @@ module jv_core_icache
     input  logic        clk_i,
     input  logic        rst_ni,
 
+    // F0: tag read for the next F1 address
+    input  logic [31:0] f0_addr_i,
+
     // F1: lookup and macro read
     input  logic [31:0] f1_addr_i,
     input  logic        f1_read_i,
@@ -45,6 +48,7 @@ module jv_core_icache
   localparam int unsigned WORDS    = 256;
   localparam int unsigned LINE_W   = 256;
   localparam int unsigned RAM_AW   = 8;
+  localparam int unsigned ROW_W    = 64;
 
   // Address helpers take the whole address and use a field of it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -60,14 +64,23 @@ module jv_core_icache
   // ==========================================================================
   // Tags, valid bits and replacement state
   // ==========================================================================
-  logic [CACHE_TAG_W-1:0] tag_q   [WAYS][SETS];
+  // The tags of both ways share one RAM row per set. The row of the next F1
+  // address is read in the cycle before, so F1 compares against the RAM
+  // output. Valid and replacement bits stay in flops for flush and reset.
+  typedef struct packed {
+    logic [ROW_W-WAYS*CACHE_TAG_W-1:0] pad;
+    logic [WAYS-1:0][CACHE_TAG_W-1:0]  tag;
+  } tag_row_t;
+
+  tag_row_t         tag_row;
+  logic             tag_ok_q;
   logic [SETS-1:0]  valid_q [WAYS];
   logic [SETS-1:0]  lru_q;
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       f1_hit_way_o[w] = valid_q[w][set_of(f1_addr_i)] &&
-                        (tag_q[w][set_of(f1_addr_i)] == tag_of(f1_addr_i));
+                        (tag_row.tag[w] == tag_of(f1_addr_i));
     end
   end
 
@@ -95,6 +108,8 @@ module jv_core_icache
   logic               inval_ack_q;
   logic               filled_q;
   logic [31:6]        filled_line_q;
+  logic               row_read_q;
+  tag_row_t           fill_row_q;
 
   logic               victim;
   logic               rsp_fire;
@@ -136,10 +151,12 @@ module jv_core_icache
       filled_line_q <= '0;
       pending_q     <= 1'b0;
       half_q        <= 1'b0;
+      row_read_q    <= 1'b0;
     end else begin
       // The line just written, for an F2 miss looked up before it was valid
       filled_q      <= fill_done && !failed_q && !poison_q && !flush_now;
       filled_line_q <= line_q;
+      row_read_q    <= (state_q == RF_IDLE) && refill_start_i;
       unique case (state_q)
         RF_IDLE: begin
           if (refill_start_i) begin
@@ -232,30 +249,54 @@ module jv_core_icache
     end
   end
 
-  // Each tag row has its own clock gate instead of a hold multiplexer per
-  // bit. The row data comes from line_q, which is stable while a refill runs,
-  // so the gated flops see the same value as ungated ones would.
-  logic tag_write;
+  // ==========================================================================
+  // Tag RAM
+  // ==========================================================================
+  // The macro has no write mask, so a fill writes the whole row. The row of
+  // the line is read once in the first request cycle and kept, because only
+  // the refill in flight writes tags. Each read or write for the refill takes
+  // the port for one cycle, and F1 waits for the row of its own address.
+  logic              tag_write;
+  logic              tag_port_steal;
+  logic [SET_W-1:0]  tag_addr;
+  tag_row_t          tag_wdata;
+  logic              row_capture_q;
 
-  assign tag_write = fill_done && !failed_q;
+  assign tag_write      = fill_done && !failed_q;
+  assign tag_port_steal = tag_write || row_read_q;
+  assign tag_addr       = tag_port_steal ? line_q[12:6] : set_of(f0_addr_i);
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_tag_way
-    for (genvar t = 0; t < SETS; t++) begin : g_tag_set
-      logic                   row_clk;
-      logic [CACHE_TAG_W-1:0] row_q;
+  always_comb begin
+    tag_wdata = fill_row_q;
+    tag_wdata.tag[way_q] = line_q[31:13];
+  end
 
-      jv_clock_gate u_row_cg (
-          .clk_i    (clk_i),
-          .en_i     (tag_write && (way_q == 1'(w)) && (line_q[12:6] == SET_W'(t))),
-          .test_en_i(1'b0),
-          .clk_o    (row_clk)
-      );
+  jv_sram_sp #(
+      .WORDS(SETS),
+      .WIDTH(ROW_W)
+  ) u_tag (
+      .clk_i  (clk_i),
+      .en_i   (1'b1),
+      .we_i   (tag_write),
+      .addr_i (tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_row)
+  );
 
-      always_ff @(posedge row_clk) begin
-        row_q <= line_q[31:13];
-      end
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      tag_ok_q      <= 1'b0;
+      row_capture_q <= 1'b0;
+    end else begin
+      tag_ok_q      <= !tag_port_steal;
+      row_capture_q <= row_read_q;
+    end
+  end
 
-      assign tag_q[w][t] = row_q;
+  always_ff @(posedge clk_i) begin
+    if (row_capture_q) begin
+      fill_row_q     <= tag_row;
+      fill_row_q.pad <= '0;
     end
   end
 
@@ -263,7 +304,7 @@ module jv_core_icache
   assign f2_filled_o   = filled_q && (filled_line_q == f2_addr_i[31:6]);
   assign refill_busy_o = (state_q != RF_IDLE);
   assign inval_ack_o   = inval_ack_q;
-  assign sram_busy_o   = sram_write;
+  assign sram_busy_o   = sram_write || !tag_ok_q;
 
   // ==========================================================================
   // Data macros, one per way

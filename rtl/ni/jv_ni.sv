@@ -39,30 +39,149 @@ module jv_ni
   logic  [N_PORTS-1:0][     LINE_W-1:0] req_wdata;
   logic  [N_PORTS-1:0][LINE_MASK_W-1:0] req_wmask;
 
-  assign req_valid[PORT_ICACHE] = icache.req_valid;
-  assign req_op[PORT_ICACHE]    = icache.req_op;
-  assign req_size[PORT_ICACHE]  = icache.req_size;
-  assign req_addr[PORT_ICACHE]  = icache.req_addr;
-  assign req_wdata[PORT_ICACHE] = {(LINE_W / XLEN) {icache.req_wdata}};
+  typedef struct packed {
+    op_e                op;
+    size_e              size;
+    logic [PADDR_W-1:0] addr;
+  } port_head_t;
+
+  typedef struct packed {
+    port_head_t      head;
+    logic [XLEN-1:0] wdata;
+  } scalar_req_t;
+
+  typedef struct packed {
+    port_head_t             head;
+    logic [     LINE_W-1:0] wdata;
+    logic [LINE_MASK_W-1:0] wmask;
+  } vector_req_t;
+
+  logic [N_PORTS-1:0]              slice_valid;
+  logic [N_PORTS-1:0]              parked;
+  logic [N_PORTS-1:0]              park;
+  logic [N_PORTS-1:0]              tag_next;
+  logic [N_PORTS-1:0]              oldest;
+  logic [N_PORTS-1:0][N_PORTS-1:0] older_q;
+
+  port_head_t  icache_in;
+  port_head_t  icache_out;
+  scalar_req_t lsu_in;
+  scalar_req_t lsu_out;
+  vector_req_t vlsu_in;
+  vector_req_t vlsu_out;
+
+  // Every requester port enters through a skid buffer
+  assign icache_in = '{op: icache.req_op, size: icache.req_size, addr: icache.req_addr};
+
+  jv_ni_slice #(
+      .WIDTH($bits(port_head_t))
+  ) u_slice_icache (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .allow_i    (tag_next[PORT_ICACHE]),
+      .in_valid_i (icache.req_valid),
+      .in_ready_o (icache.req_ready),
+      .in_data_i  (icache_in),
+      .out_valid_o(slice_valid[PORT_ICACHE]),
+      .out_ready_i(req_ready[PORT_ICACHE]),
+      .out_data_o (icache_out),
+      .parked_o   (parked[PORT_ICACHE]),
+      .park_o     (park[PORT_ICACHE])
+  );
+
+  assign lsu_in = '{
+      head: '{op: lsu.req_op, size: lsu.req_size, addr: lsu.req_addr},
+      wdata: lsu.req_wdata
+  };
+
+  jv_ni_slice #(
+      .WIDTH($bits(scalar_req_t))
+  ) u_slice_lsu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .allow_i    (tag_next[PORT_LSU]),
+      .in_valid_i (lsu.req_valid),
+      .in_ready_o (lsu.req_ready),
+      .in_data_i  (lsu_in),
+      .out_valid_o(slice_valid[PORT_LSU]),
+      .out_ready_i(req_ready[PORT_LSU]),
+      .out_data_o (lsu_out),
+      .parked_o   (parked[PORT_LSU]),
+      .park_o     (park[PORT_LSU])
+  );
+
+  assign vlsu_in = '{
+      head: '{op: vlsu.req_op, size: vlsu.req_size, addr: vlsu.req_addr},
+      wdata: vlsu.req_wdata,
+      wmask: vlsu.req_wmask
+  };
+
+  jv_ni_slice #(
+      .WIDTH($bits(vector_req_t))
+  ) u_slice_vlsu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .allow_i    (tag_next[PORT_VLSU]),
+      .in_valid_i (vlsu.req_valid),
+      .in_ready_o (vlsu.req_ready),
+      .in_data_i  (vlsu_in),
+      .out_valid_o(slice_valid[PORT_VLSU]),
+      .out_ready_i(req_ready[PORT_VLSU]),
+      .out_data_o (vlsu_out),
+      .parked_o   (parked[PORT_VLSU]),
+      .park_o     (park[PORT_VLSU])
+  );
+
+  // Requests leave in the order the ports took them. A parked request goes
+  // before every request taken after it, and requests taken in the same cycle
+  // are ordered by the arbiter. older_q[i][j] is set while the request parked
+  // at port i came before the one parked at port j.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N_PORTS; i++) begin
+        if (park[i]) begin
+          for (int unsigned j = 0; j < N_PORTS; j++) begin
+            older_q[j][i] <= parked[j];
+            older_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_PORTS; i++) begin
+      oldest[i] = 1'b1;
+      for (int unsigned j = 0; j < N_PORTS; j++) begin
+        if (parked[j] && older_q[j][i]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+      req_valid[i] = slice_valid[i] && (parked[i] ? oldest[i] : (parked == '0));
+    end
+  end
+
+  // The instruction cache only reads, and the window check refuses any other
+  // operation from it, so its write data is not carried
+  assign req_op[PORT_ICACHE]    = icache_out.op;
+  assign req_size[PORT_ICACHE]  = icache_out.size;
+  assign req_addr[PORT_ICACHE]  = icache_out.addr;
+  assign req_wdata[PORT_ICACHE] = '0;
   assign req_wmask[PORT_ICACHE] = '1;
 
-  assign req_valid[PORT_LSU] = lsu.req_valid;
-  assign req_op[PORT_LSU]    = lsu.req_op;
-  assign req_size[PORT_LSU]  = lsu.req_size;
-  assign req_addr[PORT_LSU]  = lsu.req_addr;
-  assign req_wdata[PORT_LSU] = {(LINE_W / XLEN) {lsu.req_wdata}};
-  assign req_wmask[PORT_LSU] = '1;
+  assign req_op[PORT_LSU]       = lsu_out.head.op;
+  assign req_size[PORT_LSU]     = lsu_out.head.size;
+  assign req_addr[PORT_LSU]     = lsu_out.head.addr;
+  assign req_wdata[PORT_LSU]    = {(LINE_W / XLEN) {lsu_out.wdata}};
+  assign req_wmask[PORT_LSU]    = '1;
 
-  assign req_valid[PORT_VLSU] = vlsu.req_valid;
-  assign req_op[PORT_VLSU]    = vlsu.req_op;
-  assign req_size[PORT_VLSU]  = vlsu.req_size;
-  assign req_addr[PORT_VLSU]  = vlsu.req_addr;
-  assign req_wdata[PORT_VLSU] = vlsu.req_wdata;
-  assign req_wmask[PORT_VLSU] = vlsu.req_wmask;
-
-  assign icache.req_ready = req_ready[PORT_ICACHE];
-  assign lsu.req_ready    = req_ready[PORT_LSU];
-  assign vlsu.req_ready   = req_ready[PORT_VLSU];
+  assign req_op[PORT_VLSU]      = vlsu_out.head.op;
+  assign req_size[PORT_VLSU]    = vlsu_out.head.size;
+  assign req_addr[PORT_VLSU]    = vlsu_out.head.addr;
+  assign req_wdata[PORT_VLSU]   = vlsu_out.wdata;
+  assign req_wmask[PORT_VLSU]   = vlsu_out.wmask;
 
   // ==========================================================================
   // Configuration and control
@@ -179,6 +298,7 @@ module jv_ni
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_ready_o    (tag_free[PORT_ICACHE]),
+      .alloc_ready_next_o(tag_next[PORT_ICACHE]),
       .alloc_idx_o      (tag_idx[PORT_ICACHE]),
       .alloc_i          (alloc[PORT_ICACHE]),
       .alloc_multi_i    (alloc_multi),
@@ -215,6 +335,7 @@ module jv_ni
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_ready_o    (tag_free[PORT_LSU]),
+      .alloc_ready_next_o(tag_next[PORT_LSU]),
       .alloc_idx_o      (tag_idx[PORT_LSU]),
       .alloc_i          (alloc[PORT_LSU]),
       .alloc_multi_i    (alloc_multi),
@@ -251,6 +372,7 @@ module jv_ni
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_ready_o    (tag_free[PORT_VLSU]),
+      .alloc_ready_next_o(tag_next[PORT_VLSU]),
       .alloc_idx_o      (tag_idx[PORT_VLSU]),
       .alloc_i          (alloc[PORT_VLSU]),
       .alloc_multi_i    (alloc_multi),
@@ -285,13 +407,14 @@ module jv_ni
   // ==========================================================================
   // Idle for the quiesced report
   // ==========================================================================
-  assign ni_idle = (req_valid == '0) && req_idle && rsp_idle && (rob_idle == '1);
+  assign ni_idle = ({vlsu.req_valid, lsu.req_valid, icache.req_valid} == '0) && (parked == '0)
+                   && req_idle && rsp_idle && (rob_idle == '1);
 
   // The scalar ports carry no byte mask of their own: the bytes written
   // follow from address and size. Beat bit 0 is not needed to pick a word.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_port;
-  assign unused_port = ^{icache.req_wmask, lsu.req_wmask, rsp_beat[0]};
+  assign unused_port = ^{icache.req_wdata, icache.req_wmask, lsu.req_wmask, rsp_beat[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -20,6 +20,7 @@ module jv_ni_rob
 
     // Allocation, in issue order
     output logic                 alloc_ready_o,
+    output logic                 alloc_ready_next_o,
     output logic [MAX_IDX_W-1:0] alloc_idx_o,
     input  logic                 alloc_i,
     input  logic                 alloc_multi_i,
@@ -110,6 +111,7 @@ module jv_ni_rob
   // A tag is held until its last beat leaves the output queue, so a
   // requester never has more requests open than it has tags
   assign alloc_ready_o = (held_q != CNT_W'(TAGS));
+  assign alloc_ready_next_o = (held_q + CNT_W'(alloc_i) - CNT_W'(pop && rsp_last_o) != CNT_W'(TAGS));
   assign alloc_idx_o = MAX_IDX_W'(alloc_q);
   assign head_idx_o = MAX_IDX_W'(head_q);
   assign ret_beat_o = ret_beat_q;

@@ -1,4 +1,5 @@
 rtl/ni/jv_ni_pkg.sv
+rtl/ni/jv_ni_slice.sv
 rtl/ni/jv_ni_cfg.sv
 rtl/ni/jv_ni_req.sv
 rtl/ni/jv_ni_rob.sv
