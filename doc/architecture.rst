@@ -290,6 +290,12 @@ count.
 The instruction cache has 16 KiB in two ways of 128 sets with 64-byte lines
 and pseudo-LRU replacement. A miss sends one 64-byte read. ``fence.i`` and a
 configuration change of partition, bank list or DRAM window invalidate it.
+The tags of both ways share one row of a 128 by 64 RAM. The row is read with
+the next PC in the cycle before F1, so F1 compares the RAM output and a hit
+still delivers one instruction per cycle. A refill reads the row of its set
+once and writes it back with the new tag, because the RAM has no write mask.
+Each of these two accesses holds F1 for one cycle. The valid and replacement
+bits stay in flip-flops, so a flush clears them in one cycle.
 The BHT holds 512 two-bit counters. The CSR set covers M and U mode, eight PMP
 entries (OFF, TOR, NA4, NAPOT, L bit), the vector CSRs and the bus-error CSRs
 of section 4.3 of the interface specification. Interrupts are machine timer,
@@ -477,6 +483,59 @@ changes the partition, bank list or DRAM window invalidates the instruction
 cache before the epoch is acknowledged. The NI reports quiesced when the core
 has stopped at an instruction boundary, the vector unit is idle, no tag is
 outstanding and every buffer is empty.
+
+5.7 Unit boundaries
+-------------------
+
+Inside the tile a path between registers may cross at most one unit
+boundary, which needs a register on at least one side of every interface.
+The table below gives that register for each interface. A request into the NI passes a
+skid buffer (``jv_ni_slice``) whose ``req_ready`` is a flip-flop that is set
+while its one entry is empty and the port has a tag free for the next cycle.
+A request goes straight through the empty buffer and waits in it only when
+the NI's arbiter does not take it, so the buffer adds no cycle and a requester
+can still send one request per cycle. A waiting request goes to the arbiter
+ahead of every request taken after it, so requests are still injected in the
+order the ports took them. Requests taken in the same cycle are ordered by
+the arbiter.
+
+.. list-table:: Registered side of each tile interface
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Interface
+     - Registered side
+     - Register
+   * - Instruction cache request (``icache_mem``)
+     - Both
+     - Refill state and line address in the cache, ``req_ready`` from the
+       NI skid buffer
+   * - Scalar LSU request (``lsu_mem``)
+     - NI
+     - ``req_ready`` from the NI skid buffer
+   * - VLSU request (``vlsu_mem``)
+     - Both
+     - Request register in the VLSU issue stage, ``req_ready`` from the NI
+       skid buffer
+   * - Responses of all three requester ports
+     - NI
+     - Output queue of each reorder buffer drives ``rsp_valid`` and the
+       response fields, ``rsp_ready`` ends in its counters
+   * - VRF write ports (``vlsu_ld``, write side of ``vxl``)
+     - Lane
+     - VRF flip-flops
+   * - VRF read ports (``vlsu_st``, ``vlsu_ix``, read side of ``vxl``)
+     - None
+     - The lane returns ``rd_data`` in the cycle of ``rd_reg``
+
+Two open points remain, and both lie in units outside the NI. First, a VRF
+read goes from the VLSU or the cross-lane unit into the lane and back within
+one cycle, so it crosses the lane boundary twice. The lane must register its
+read data, and the VLSU and the cross-lane unit must issue each read one
+cycle earlier. Second, ``rd_en`` of the VLSU read ports and ``wr_en`` of its
+write port are the sequencer's grants passed through the VLSU, so a path from
+the sequencer reaches the lane across two boundaries. The grants must come
+from flip-flops in the sequencer or the VLSU.
 
 6 Shared-Memory Bank
 ====================

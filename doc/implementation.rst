@@ -45,7 +45,7 @@ RTL.
      - ``-D JV_ASAP7``
      - Selects the ASAP7 macros in the RAM and clock gate wrappers
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_256x256``, ``fakeram7_64x256``
+     - ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeram7_128x64``
      - The only macros behind ``jv_sram_sp``
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
@@ -68,9 +68,9 @@ RTL.
 
 The flow refuses any inferred memory larger than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). ``jv_sram_sp`` therefore maps a 256 by 256 array
-to ``fakeram7_256x256`` and a 64 by 256 array to ``fakeram7_64x256``, and
-keeps smaller arrays in flip-flops. ``jv_clock_gate`` maps to
-``ICGx1_ASAP7_75t_R``. The ASAP7 macros and the clock gate cell are read from
+to ``fakeram7_256x256``, a 64 by 256 array to ``fakeram7_64x256`` and a 128 by
+64 array to ``fakeram7_128x64``, and keeps smaller arrays in flip-flops.
+``jv_clock_gate`` maps to ``ICGx1_ASAP7_75t_R``. The ASAP7 macros and the clock gate cell are read from
 their Liberty views as black boxes.
 
 1.2 Running a block
@@ -178,7 +178,7 @@ and without wire load, so it is optimistic for long nets.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
-   :widths: 12 9 9 8 9 9 22 22
+   :widths: 11 8 8 8 7 8 20 20 10
 
    * - Unit
      - Cells
@@ -188,6 +188,7 @@ and without wire load, so it is optimistic for long nets.
      - Slack (ps)
      - Worst endpoint (start)
      - Command
+     - Tree
    * - ``jv_core``
      - 101,998
      - 60,000
@@ -196,6 +197,7 @@ and without wire load, so it is optimistic for long nets.
      - +107
      - Instruction cache ``valid_q[0][121]`` (``dmem.rsp_valid``)
      - ``syn/run_flow.sh synth build/flow jv_core rtl/core/core.f``
+     - older tree
    * - ``jv_ni``
      - 38,861
      - 30,000
@@ -204,6 +206,7 @@ and without wire load, so it is optimistic for long nets.
      - +101
      - ``vlsu.req_ready`` (``icache.req_valid``)
      - ``syn/run_flow.sh synth build/flow jv_ni rtl/ni/ni.f``
+     - older tree
    * - ``jv_tcm``
      - 19,539
      - see ``jv_vlsu``
@@ -212,6 +215,7 @@ and without wire load, so it is optimistic for long nets.
      - +205
      - ``scalar.req_ready`` (``scalar.req_addr[7]``)
      - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
+     - older tree
    * - ``jv_vseq``
      - 39,026
      - 30,000
@@ -220,6 +224,7 @@ and without wire load, so it is optimistic for long nets.
      - -42
      - ``vmem.sr_gnt`` (``vmem.sr_id[0]``)
      - ``syn/run_flow.sh synth build/h_vseq/flow2 jv_vseq rtl/vseq/vseq.f``
+     - older tree
    * - ``jv_vlane``, run A
      - 79,411
      - 40,000
@@ -228,6 +233,7 @@ and without wire load, so it is optimistic for long nets.
      - +113
      - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
      - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
+     - older tree
    * - ``jv_vxlane``
      - 30,323
      - 30,000
@@ -236,6 +242,7 @@ and without wire load, so it is optimistic for long nets.
      - +342
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
+     - older tree
    * - ``jv_vlsu``, older RTL
      - 72,963
      - 40,000 with ``jv_tcm``
@@ -244,6 +251,7 @@ and without wire load, so it is optimistic for long nets.
      - -623
      - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
      - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
+     - older tree
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -252,6 +260,7 @@ and without wire load, so it is optimistic for long nets.
      - +284
      - Input 4 ``count_q[1]`` (``north_i.dst[5]``)
      - ``syn/run_flow.sh synth build/h_impl/unit jv_router rtl/router/router.f``
+     - older tree
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
      - 43,240
      - none
@@ -260,6 +269,7 @@ and without wire load, so it is optimistic for long nets.
      - not timed alone
      - Counted inside the system node run of section 4.2
      - ``syn/synth_stat.py build/h_impl/node_sys2/jv_node/reports/asap7/jv_node/jv/synth_stat.txt stop``
+     - older tree
    * - ``jv_smem_bank``
      - 58,650
      - 20,000
@@ -268,6 +278,7 @@ and without wire load, so it is optimistic for long nets.
      - +301
      - Macro ``u_array/g_depth[0].g_col[0].u_sram`` (``req_in.valid``)
      - ``syn/run_flow.sh synth build/h_reconfig/flow jv_smem_bank rtl/smem/smem.f``
+     - older tree
    * - ``jv_part_ctrl``
      - 48,518
      - 20,000
@@ -276,6 +287,7 @@ and without wire load, so it is optimistic for long nets.
      - +846
      - ``u_regs/shadow_members_o[8]`` (``reg_bus.req_addr[5]``)
      - ``syn/run_flow.sh synth build/h_reconfig/flow jv_part_ctrl rtl/partctrl/partctrl.f``
+     - older tree
    * - ``jv_sync``
      - 26,967
      - 20,000
@@ -284,6 +296,7 @@ and without wire load, so it is optimistic for long nets.
      - +296
      - ``req_in.credit[0]`` (``rst_ni``)
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
+     - older tree
    * - ``jv_sys_port``
      - 82,167
      - 40,000
@@ -292,6 +305,7 @@ and without wire load, so it is optimistic for long nets.
      - -200
      - ``u_req_rx/pkt_o[491]`` (``u_dram/tbl_rd_out_o[7]``)
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sys_port rtl/sysport/sysport.f``
+     - older tree
 
 Each row was run on the tree as it stood at the time of the run, except the
 lane row, which is described below. The sources of the sequencer, partition
@@ -607,21 +621,12 @@ attempt that the result follows.
      - -1,443 ps
      - 0 ps or more
      -
-   * - ``jv_node``, system class
-     - Setup slack at WC
-     - -16 ps
-     - 0 ps or more
-     -
-   * - ``jv_node``, sync class
-     - Setup slack at WC
-     - -62 ps
-     - 0 ps or more
-     -
-   * - ``jv_node``, plain class
-     - Setup slack at WC
-     - -45 ps
-     - 0 ps or more
-     -
+   * - ``jv_node``, all classes
+     - Macro enables from flip-flops
+     - Formed at issue, +930 ps
+     - From flip-flops
+     - Not changed, because a register would break the 40-cycle
+       farthest-bank read (section 4.2)
    * - ``jv_array``, nodes empty
      - Setup slack at WC
      - -267 ps
@@ -766,6 +771,48 @@ endpoint has its own four-flit buffer. A shared buffer per VC with one
 queue of slot numbers per endpoint would keep the endpoints independent at a
 quarter or half of the storage. This has not been built.
 
+3.4 Storage in Flip-Flops
+-------------------------
+
+The tags of the instruction cache (two ways of 128 sets of 19 bits, 4,864
+flip-flops) have moved into one ``fakeram7_128x64`` macro behind
+``jv_sram_sp``. Each 64-bit word holds the tags of both ways of one set, and
+the upper 26 bits are unused. The read is issued with the next PC one cycle
+ahead of F1 (architecture section 5.1). The valid and replacement bits (384
+flip-flops) stay in flip-flops, because a flush clears them in one cycle.
+
+No other array of the core, the NI, the router, the stop, the bank or the tile
+top holds more than 4,096 bits, so none of them is mapped to a macro. The
+largest arrays that stay in flip-flops are listed below with the reason.
+
+.. list-table:: Largest arrays in flip-flops
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Array
+     - Bits
+     - Reason
+   * - Bank write data queue (``u_ingress``), four entries of 576 bits
+     - 2,304
+     - Below 4,096 bits. Data flits are written while issue reads the oldest
+       entry in the same cycle, which one port cannot serve, and the 576-bit
+       entry would take three 256-bit macros.
+   * - Bank response queue (``u_egress.u_rsp_q``), four entries of 526 bits
+     - 2,104
+     - Below 4,096 bits. A response bypasses the empty queue in the cycle it
+       is made. Through a RAM every response would wait one more cycle for
+       the read, and the farthest-bank read is already at its 40-cycle target.
+   * - Bank request header queue and two VC flit buffers (``u_ingress``)
+     - about 1,800 together
+     - Below 4,096 bits each. Both are bypassed when empty, so a head can
+       issue in the cycle it arrives, which a RAM read would delay by one.
+   * - Core register file, 32 by 64 bits
+     - 2,048
+     - Below 4,096 bits. Two reads and one write per cycle.
+   * - Reorder output queues of the NI, four beats of 128 bits per port
+     - 512 per port
+     - Below 4,096 bits. The queue drives the requester's response port.
+
 4 Array
 =======
 
@@ -843,7 +890,7 @@ measured by ``/usr/bin/time``.
 
 .. list-table:: Array levels at 400 MHz
    :header-rows: 1
-   :widths: 15 9 8 6 8 8 22 24
+   :widths: 14 8 8 6 7 8 20 21 8
 
    * - Level
      - Cells
@@ -853,6 +900,7 @@ measured by ``/usr/bin/time``.
      - Time, memory
      - Worst endpoint (start)
      - Command
+     - Tree
    * - ``jv_tile``, lanes empty
      - 347,372
      - 36,806
@@ -861,30 +909,34 @@ measured by ``/usr/bin/time``.
      - 39 min, 1.3 GB
      - ``u_core/u_fetch/u_icache/valid_q[0][20]`` (``u_vec.u_vlsu/u_ret``)
      - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/h_impl/flow jv_tile rtl/jv_array_4x4.f``
+     - older tree
    * - ``jv_node``, system class, tile empty
-     - 129,731
-     - 22,309
+     - 129,740
+     - 22,317
      - 16
-     - -16
+     - +85
      - 7 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sys2 jv_node syn/node_level.f "HAS_SYS 1"``
+     - ``sys_rsp_o.dst[0]`` (``sys_rsp_o.credit[0]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sys jv_node syn/node_level.f "HAS_SYS 1"``
+     - ``9787c3d``
    * - ``jv_node``, sync class, tile empty
-     - 121,464
-     - 20,499
+     - 121,514
+     - 20,507
      - 16
-     - -62
+     - +292
      - 6 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
+     - ``sync_req_o.valid`` (``sync_req_o.credit[0]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
+     - ``9787c3d``
    * - ``jv_node``, plain class, tile empty
-     - 135,951
+     - 135,932
      - 23,109
      - 16
-     - -45
-     - 6 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_plain2 jv_node syn/node_level.f``
+     - +252
+     - 9 min, 0.6 GB
+     - ``u_req_router/g_input[4].g_on.u_input/route_q[0]`` (``req_north_i.dst[3]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_plain jv_node syn/node_level.f``
+     - ``9787c3d``
    * - ``jv_array``, nodes empty
      - 157,348
      - 22,337
@@ -893,13 +945,14 @@ measured by ``/usr/bin/time``.
      - 18 min, 1.1 GB
      - ``u_sys_port/u_req_rx/pkt_o[205]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
      - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/h_impl/array jv_array syn/array_level.f``
+     - older tree
 
 The ten worst endpoints of each level were listed with ``PATHS=10``, for
 example:
 
 .. code-block:: sh
 
-   TOP=jv_node PATHS=10 RESULTS=build/h_impl/node_sync/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node PATHS=10 RESULTS=build/syn/node_sync/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
 They are summarized in the table below.
@@ -915,14 +968,16 @@ They are summarized in the table below.
      - ``u_core/u_fetch/u_icache/valid_q``, ten bits of both ways
      - -1,443 to -1,421
    * - System node
-     - ``we_in`` of ten of the 16 bank macros
-     - -16
+     - ``sys_rsp_o``, destination, tail and payload bits
+     - +85 to +87
    * - Sync node
-     - ``we_in`` of ten of the 16 bank macros
-     - -62
+     - ``sync_req_o.valid`` and the ``tile_ctrl`` outputs ``ack_epoch``,
+       ``quiesced`` and ``stopped``
+     - +292 to +413
    * - Plain node
-     - ``we_in`` of ten of the 16 bank macros
-     - -45
+     - ``route_q`` and ``count_q`` of request router input 4 and response
+       router input 1
+     - +252 to +285
    * - Array
      - ``u_sys_port/u_req_rx/pkt_o``, bits 205 to 214
      - -267
@@ -934,12 +989,28 @@ request path, the core LSU and the fetch stage to the instruction cache
 ``valid_q``, which it reaches at 3,885 ps against 2,442 ps. The total
 negative slack is -6,276,107 ps. The lanes are empty boxes in this run.
 
-Every failing path of a node starts at ``rst_ni``. In the bank the reset
-reaches the credit returned to the stop, the stop's ejection of a request
-into the bank and the write enables of the 16 bank macros without a
-register, and the reservation flags ``u_bank/u_resv/valid_q`` miss by 22 ps
-in the sync class. Before placement the reset net is one unbuffered net with
-the 1,000 ps input budget of a port, so these figures are pessimistic.
+Every node class now meets setup. In the earlier runs every failing path of
+a node started at ``rst_ni``, which gated the credit that the bank returns to
+the stop. The stop spends a credit in the cycle it arrives, so the reset
+reached the ejection of a request into the bank, issue and the write enables
+of the 16 bank macros. The credit now comes straight from its flip-flop. A
+credit left in the first reset cycle reaches a stop that is reset in the
+same cycle, and the bank checker allows a credit only in that cycle. No path
+from ``rst_ni`` to a macro pin is left in any of the three classes, as
+reported by ``MACROS=1``, which times the paths into the macro pins:
+
+.. code-block:: sh
+
+   TOP=jv_node MACROS=1 RESULTS=build/syn/node_sys/jv_node/results/asap7/jv_node/jv \
+     sta -exit syn/sta_paths.tcl
+
+The macro enables do not come from flip-flops. ``en_i`` and ``we_i`` of the
+bank array are formed in the cycle of issue from the head that the stop
+ejects from the router's output register, and they reach ``we_in`` at
+1,470 ps in the system class (+930 ps). A register in front of the macros
+would add one cycle to every bank access, and the farthest-bank read
+(``latency_far_bank``) is already at its 40-cycle target. This is listed as
+open in section 3.1.
 
 Every failing path of the array level lies inside the system port. It runs
 from the DRAM table read (``u_sys_port/u_dram``) through the DMA mover to the

@@ -47,3 +47,14 @@ if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
   set_input_delay -max 1000 -clock core_clk $from_ports
   report_checks -path_delay max -from $from_ports
 }
+
+# ============================================================================
+# Paths into macro pins
+# ============================================================================
+# MACROS reports the worst path to any input pin of a macro and the worst
+# path from rst_ni to one.
+if {[info exists ::env(MACROS)] && $::env(MACROS) ne ""} {
+  set macro_pins [get_pins -hierarchical *u_macro/*_in*]
+  report_checks -path_delay max -to $macro_pins -digits 0
+  report_checks -path_delay max -from [get_ports rst_ni] -to $macro_pins -digits 0
+}
