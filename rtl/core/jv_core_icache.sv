@@ -62,27 +62,11 @@ module jv_core_icache
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // Tags, valid bits and replacement state
+  // Valid bits and replacement state
   // ==========================================================================
-  // The tags of both ways share one RAM row per set. The row of the next F1
-  // address is read in the cycle before, so F1 compares against the RAM
-  // output. Valid and replacement bits stay in flops for flush and reset.
-  typedef struct packed {
-    logic [ROW_W-WAYS*CACHE_TAG_W-1:0] pad;
-    logic [WAYS-1:0][CACHE_TAG_W-1:0]  tag;
-  } tag_row_t;
-
-  tag_row_t         tag_row;
-  logic             tag_ok_q;
+  // Kept in flops, so a flush clears them in one cycle
   logic [SETS-1:0]  valid_q [WAYS];
   logic [SETS-1:0]  lru_q;
-
-  always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      f1_hit_way_o[w] = valid_q[w][set_of(f1_addr_i)] &&
-                        (tag_row.tag[w] == tag_of(f1_addr_i));
-    end
-  end
 
   // ==========================================================================
   // Refill sequencer
@@ -108,8 +92,6 @@ module jv_core_icache
   logic               inval_ack_q;
   logic               filled_q;
   logic [31:6]        filled_line_q;
-  logic               row_read_q;
-  tag_row_t           fill_row_q;
 
   logic               victim;
   logic               rsp_fire;
@@ -151,12 +133,10 @@ module jv_core_icache
       filled_line_q <= '0;
       pending_q     <= 1'b0;
       half_q        <= 1'b0;
-      row_read_q    <= 1'b0;
     end else begin
       // The line just written, for an F2 miss looked up before it was valid
       filled_q      <= fill_done && !failed_q && !poison_q && !flush_now;
       filled_line_q <= line_q;
-      row_read_q    <= (state_q == RF_IDLE) && refill_start_i;
       unique case (state_q)
         RF_IDLE: begin
           if (refill_start_i) begin
@@ -252,15 +232,35 @@ module jv_core_icache
   // ==========================================================================
   // Tag RAM
   // ==========================================================================
+  // The tags of both ways share one RAM row per set. The row of the next F1
+  // address is read in the cycle before, so F1 compares against the RAM
+  // output.
+  typedef struct packed {
+    logic [ROW_W-WAYS*CACHE_TAG_W-1:0] pad;
+    logic [WAYS-1:0][CACHE_TAG_W-1:0]  tag;
+  } tag_row_t;
+
+  tag_row_t          tag_row;
+  logic              tag_ok_q;
+
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      f1_hit_way_o[w] = valid_q[w][set_of(f1_addr_i)] &&
+                        (tag_row.tag[w] == tag_of(f1_addr_i));
+    end
+  end
+
   // The macro has no write mask, so a fill writes the whole row. The row of
   // the line is read once in the first request cycle and kept, because only
   // the refill in flight writes tags. Each read or write for the refill takes
   // the port for one cycle, and F1 waits for the row of its own address.
+  logic              row_read_q;
+  logic              row_capture_q;
+  tag_row_t          fill_row_q;
   logic              tag_write;
   logic              tag_port_steal;
   logic [SET_W-1:0]  tag_addr;
   tag_row_t          tag_wdata;
-  logic              row_capture_q;
 
   assign tag_write      = fill_done && !failed_q;
   assign tag_port_steal = tag_write || row_read_q;
@@ -286,9 +286,11 @@ module jv_core_icache
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tag_ok_q      <= 1'b0;
+      row_read_q    <= 1'b0;
       row_capture_q <= 1'b0;
     end else begin
       tag_ok_q      <= !tag_port_steal;
+      row_read_q    <= (state_q == RF_IDLE) && refill_start_i;
       row_capture_q <= row_read_q;
     end
   end
