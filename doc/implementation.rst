@@ -307,8 +307,11 @@ and without wire load, so it is optimistic for long nets.
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sys_port rtl/sysport/sysport.f``
      - older tree
 
-Each row was run on the tree as it stood at the time of the run, except the
-lane row, which is described below. The sources of the sequencer, partition
+Every row of this table is from an older tree than the present one, as its
+last column says. The core and the NI have changed since their runs (skid
+buffers on the requester ports, instruction cache tags in a RAM), and neither
+has been run again. Each row was run on the tree as it stood at the time of
+the run, except the lane row, which is described below. The sources of the sequencer, partition
 controller, bank, sync unit and system port were edited again after their
 runs, and those of the core, NI and cross-lane unit after their earlier runs,
 so a repeat run of these units can differ. The router row was run on the RTL
@@ -618,9 +621,10 @@ attempt that the result follows.
      - Second
    * - ``jv_tile``, lanes empty
      - Setup slack at WC
-     - -1,443 ps
+     - -1,443 ps, older tree
      - 0 ps or more
-     -
+     - First, NI part of the path removed, run on the present tree not
+       finished (section 4.2)
    * - ``jv_node``, all classes
      - Macro enables from flip-flops
      - Formed at issue, +930 ps
@@ -982,12 +986,28 @@ They are summarized in the table below.
      - ``u_sys_port/u_req_rx/pkt_o``, bits 205 to 214
      - -267
 
-The tile misses setup by 1,443 ps on a path that no unit run can see. It
-starts at the VLSU return stage (``u_vec.u_vlsu/u_ret``) and passes without a
-register through the sequencer memory stage, the VLSU issue stage, the NI
-request path, the core LSU and the fetch stage to the instruction cache
-``valid_q``, which it reaches at 3,885 ps against 2,442 ps. The total
-negative slack is -6,276,107 ps. The lanes are empty boxes in this run.
+The tile row is from the older tree. That tile missed setup by 1,443 ps on a
+path that no unit run can see. It started at the VLSU return stage
+(``u_vec.u_vlsu/u_ret``) and passed without a register through the sequencer
+memory stage, the VLSU issue stage, the NI request path, the core LSU and the
+fetch stage to the instruction cache ``valid_q``, which it reached at 3,885 ps
+against 2,442 ps. The total negative slack was -6,276,107 ps. The lanes were
+empty boxes in that run.
+
+The NI part of that path is gone. The NI arbiter used to form the ready of
+each requester port from the valid of every port, so a valid of the VLSU
+reached the ready of the core LSU in the same cycle. Every port now enters
+the NI through a skid buffer whose ready is a flip-flop (architecture section
+5.7), which ends every requester path at a register inside the NI. The paths
+that remain inside the vector unit (VLSU return to the sequencer and back to
+the VLSU issue, and the VRF ports) lie in units outside this change and are
+listed in architecture section 5.7. A tile run on the new RTL, with the lanes
+empty as before, was started
+(``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile
+rtl/jv_array_4x4.f``) but had not finished its technology mapping when this
+table was written, so no new tile figure is given. The lanes cannot be kept in
+the tile run within the time of one run, because a lane alone took 46 minutes
+(section 3).
 
 Every node class now meets setup. In the earlier runs every failing path of
 a node started at ``rst_ni``, which gated the credit that the bank returns to
@@ -1093,11 +1113,91 @@ router count includes its input ports.
      - 58,681
      - 58,689
 
+4.4 Layout Partition
+--------------------
+
+``make pnr`` lays out the one module named by ``TOP`` with the configuration
+of section 1. The layout flow needs about 18 GB for 60,000 cells on the
+project machine, whose 24 GB are shared, so a block is laid out whole only
+below about 60,000 cells. A larger block is laid out as the sub-units named
+below, each in its own ``make pnr`` run, for example
+``make pnr TOP=jv_ni FILELIST=rtl/ni/ni.f``. The flow has no step that places
+the sub-unit layouts inside their parent, so the glue logic of a parent and
+its top-level routing are not covered. The cell counts are those of sections
+3 and 4, most of them from the older tree.
+
+.. list-table:: Layout of each block
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Block
+     - Cells
+     - Taken
+     - Sub-units
+   * - ``jv_tile``
+     - 347,372 without lanes
+     - As sub-units
+     - ``jv_core`` (split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``,
+       ``jv_vxlane``, ``jv_vlsu`` and ``jv_vlane`` (both split as below)
+   * - ``jv_core``
+     - 101,998
+     - As sub-units
+     - ``jv_core_fetch`` with the instruction cache, ``jv_core_lsu``,
+       ``jv_core_csr``, ``jv_core_vdecode``, ``jv_core_mul``,
+       ``jv_core_div``
+   * - ``jv_vlsu``
+     - 72,963
+     - As sub-units
+     - ``jv_vlsu_issue``, ``jv_vlsu_addr``, ``jv_vlsu_ret``
+   * - ``jv_vlane``
+     - 79,411
+     - As sub-units
+     - ``jv_vlane_vrf`` (39,452), ``jv_vlane_mac`` (21,479),
+       ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp``
+   * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
+     - 19,539 to 39,026
+     - Whole
+     -
+   * - ``jv_node``, each class, tile empty
+     - 121,514 to 135,932
+     - As sub-units
+     - ``jv_smem_bank``, two ``jv_router``, ``jv_mesh_stop``
+   * - ``jv_smem_bank``
+     - 58,645
+     - Whole
+     - Just below the limit, taken from the plain node run
+   * - ``jv_router``, ``jv_mesh_stop``
+     - 13,645 to 43,240
+     - Whole
+     -
+   * - ``jv_array``, nodes empty
+     - 157,348
+     - As sub-units
+     - ``jv_sys_port`` (split as below), ``jv_part_ctrl``, ``jv_sync``
+   * - ``jv_sys_port``
+     - 82,167
+     - As sub-units
+     - ``jv_sys_dram``, ``jv_sys_dma_regs``, the DMA mover with its buffer
+       (``jv_sys_dma_move``), ``jv_sys_req_rx``, ``jv_sys_rsp_tx``
+   * - ``jv_part_ctrl``, ``jv_sync``
+     - 26,967 to 48,518
+     - Whole
+     -
+
+The 2x2 array, which ``make pnr`` takes without ``TOP``, is far above the
+limit and is not a layout target on this machine. No layout has been started
+on the present tree.
+
 5 Not Run
 =========
 
 The following has not been run, so no figure is given for it:
 
+* Synthesis of the tile and the core on the present tree. The tile run was
+  started and had not finished when the results were written (section 4.2),
+  and the core run waits for it, because only one synthesis runs at a time
+  on the shared machine.
+* Synthesis of the tile with its lanes. A lane alone takes 46 minutes.
 * Place and route of every unit (``pnr``). A layout of ``jv_tcm`` completed
   floorplan, macro placement, tap cells and the power grid and was stopped
   during global placement, so no layout result exists.

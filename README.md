@@ -192,12 +192,19 @@ Targets and budgets missed or not measured:
 - Setup at 400 MHz after synthesis: the sequencer misses by 42 ps (an input
   to output path, `vmem.sr_id` to `vmem.sr_gnt`), the system port by 200 ps
   (DRAM order table through the DMA read request and the AXI merge to the
-  request receiver), the tile by 1,443 ps on a path through five units in
-  one cycle (load-store unit return to the instruction cache; the unit's
-  requests now come from flip-flops, but the tile was not run again), the
-  node classes by 16, 62 and 45 ps from `rst_ni` to the bank macros' write
-  enables, and the array level by 267 ps inside the system port. The VLSU
-  was not synthesized after its change to a separate PMP stage.
+  request receiver), the tile by 1,443 ps in a run on an older tree, on a
+  path through five units in one cycle (load-store unit return to the
+  instruction cache), and the array level by 267 ps inside the system port.
+  The NI part of the tile path is removed (skid buffers with a registered
+  ready on every requester port), but the tile run on the present tree had
+  not finished, and the core has not been run again since its instruction
+  cache tags moved into a RAM. The VRF read ports still cross the lane
+  boundary twice in one cycle, and the sequencer's grants reach the lanes
+  through the VLSU (Julier-VPU Architecture, section 5.7). The node classes
+  now meet setup (+85, +292 and +252 ps), but the bank macros' enables are
+  formed at issue and not taken from flip-flops, because a register there
+  would add a cycle to the 40-cycle farthest-bank read. The VLSU was not
+  synthesized after its change to a separate PMP stage.
 - CI took 67 minutes on an 8-core machine (clean clone, empty home), against
   the half hour the requirements aim at. A 2-core machine would take several
   times longer, which was not measured. The 4x4 testbench alone compiles
@@ -208,7 +215,12 @@ Targets and budgets missed or not measured:
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
   macros without the 64 lanes (Julier-VPU Implementation, section 4). No
-  flat run was made, and no block has been placed and routed.
+  flat run was made, and no block has been placed and routed. `make pnr`
+  takes a block whole only below about 60,000 cells (about 18 GB of the
+  machine's 24 GB). The tile, the core, the VLSU, the lane, the node classes,
+  the array top and the system port are taken as named sub-units, which the
+  flow does not join into their parent (Julier-VPU Implementation, section
+  4.4).
 
 Verification gaps:
 
