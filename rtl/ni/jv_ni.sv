@@ -52,23 +52,23 @@ module jv_ni
 
   typedef struct packed {
     port_head_t             head;
-    logic [     LINE_W-1:0] wdata;
+    logic [LINE_W-1:0]      wdata;
     logic [LINE_MASK_W-1:0] wmask;
   } vector_req_t;
 
-  logic [N_PORTS-1:0]              slice_valid;
-  logic [N_PORTS-1:0]              parked;
-  logic [N_PORTS-1:0]              park;
-  logic [N_PORTS-1:0]              tag_next;
-  logic [N_PORTS-1:0]              oldest;
-  logic [N_PORTS-1:0][N_PORTS-1:0] older_q;
+  logic        [N_PORTS-1:0]              slice_valid;
+  logic        [N_PORTS-1:0]              parked;
+  logic        [N_PORTS-1:0]              park;
+  logic        [N_PORTS-1:0]              tag_next;
+  logic        [N_PORTS-1:0]              oldest;
+  logic        [N_PORTS-1:0][N_PORTS-1:0] older_q;
 
-  port_head_t  icache_in;
-  port_head_t  icache_out;
-  scalar_req_t lsu_in;
-  scalar_req_t lsu_out;
-  vector_req_t vlsu_in;
-  vector_req_t vlsu_out;
+  port_head_t                             icache_in;
+  port_head_t                             icache_out;
+  scalar_req_t                            lsu_in;
+  scalar_req_t                            lsu_out;
+  vector_req_t                            vlsu_in;
+  vector_req_t                            vlsu_out;
 
   // Every requester port enters through a skid buffer
   assign icache_in = '{op: icache.req_op, size: icache.req_size, addr: icache.req_addr};
@@ -90,9 +90,9 @@ module jv_ni
   );
 
   assign lsu_in = '{
-      head: '{op: lsu.req_op, size: lsu.req_size, addr: lsu.req_addr},
-      wdata: lsu.req_wdata
-  };
+          head: '{op: lsu.req_op, size: lsu.req_size, addr: lsu.req_addr},
+          wdata: lsu.req_wdata
+      };
 
   jv_ni_slice #(
       .WIDTH($bits(scalar_req_t))
@@ -111,10 +111,10 @@ module jv_ni
   );
 
   assign vlsu_in = '{
-      head: '{op: vlsu.req_op, size: vlsu.req_size, addr: vlsu.req_addr},
-      wdata: vlsu.req_wdata,
-      wmask: vlsu.req_wmask
-  };
+          head: '{op: vlsu.req_op, size: vlsu.req_size, addr: vlsu.req_addr},
+          wdata: vlsu.req_wdata,
+          wmask: vlsu.req_wmask
+      };
 
   jv_ni_slice #(
       .WIDTH($bits(vector_req_t))
@@ -295,36 +295,36 @@ module jv_ni
       .MULTI    (1'b1),
       .RAM_WORDS(2 * ICACHE_TAGS)
   ) u_rob_icache (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_ready_o    (tag_free[PORT_ICACHE]),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_ready_o     (tag_free[PORT_ICACHE]),
       .alloc_ready_next_o(tag_next[PORT_ICACHE]),
-      .alloc_idx_o      (tag_idx[PORT_ICACHE]),
-      .alloc_i          (alloc[PORT_ICACHE]),
-      .alloc_multi_i    (alloc_multi),
-      .local_fail_i     (refuse && (refuse_port == PORT_ICACHE)),
-      .local_fail_idx_i (refuse_idx),
-      .net_fail_i       (rsp_fail[PORT_ICACHE]),
-      .net_fail_idx_i   (rsp_idx),
-      .net_fail_status_i(rsp_status),
-      .head_idx_o       (head_idx[PORT_ICACHE]),
-      .ret_beat_o       (ret_beat[PORT_ICACHE]),
-      .bypass_open_o    (bypass_open[PORT_ICACHE]),
-      .ram_free_o       (ram_free[PORT_ICACHE]),
-      .multi_o          (icache_multi),
-      .bypass_i         (rsp_bypass[PORT_ICACHE]),
-      .bypass_data_i    (rsp_data),
-      .write_i          (rsp_write[PORT_ICACHE]),
-      .write_idx_i      (rsp_idx),
-      .write_word_i     (rsp_beat[1]),
-      .write_data_i     (rsp_pair_data),
-      .rsp_valid_o      (icache.rsp_valid),
-      .rsp_ready_i      (icache.rsp_ready),
-      .rsp_status_o     (icache.rsp_status),
-      .rsp_beat_o       (icache.rsp_beat),
-      .rsp_last_o       (icache.rsp_last),
-      .rsp_data_o       (icache.rsp_data),
-      .idle_o           (rob_idle[PORT_ICACHE])
+      .alloc_idx_o       (tag_idx[PORT_ICACHE]),
+      .alloc_i           (alloc[PORT_ICACHE]),
+      .alloc_multi_i     (alloc_multi),
+      .local_fail_i      (refuse && (refuse_port == PORT_ICACHE)),
+      .local_fail_idx_i  (refuse_idx),
+      .net_fail_i        (rsp_fail[PORT_ICACHE]),
+      .net_fail_idx_i    (rsp_idx),
+      .net_fail_status_i (rsp_status),
+      .head_idx_o        (head_idx[PORT_ICACHE]),
+      .ret_beat_o        (ret_beat[PORT_ICACHE]),
+      .bypass_open_o     (bypass_open[PORT_ICACHE]),
+      .ram_free_o        (ram_free[PORT_ICACHE]),
+      .multi_o           (icache_multi),
+      .bypass_i          (rsp_bypass[PORT_ICACHE]),
+      .bypass_data_i     (rsp_data),
+      .write_i           (rsp_write[PORT_ICACHE]),
+      .write_idx_i       (rsp_idx),
+      .write_word_i      (rsp_beat[1]),
+      .write_data_i      (rsp_pair_data),
+      .rsp_valid_o       (icache.rsp_valid),
+      .rsp_ready_i       (icache.rsp_ready),
+      .rsp_status_o      (icache.rsp_status),
+      .rsp_beat_o        (icache.rsp_beat),
+      .rsp_last_o        (icache.rsp_last),
+      .rsp_data_o        (icache.rsp_data),
+      .idle_o            (rob_idle[PORT_ICACHE])
   );
 
   jv_ni_rob #(
@@ -332,36 +332,36 @@ module jv_ni
       .MULTI    (1'b0),
       .RAM_WORDS(LSU_TAGS)
   ) u_rob_lsu (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_ready_o    (tag_free[PORT_LSU]),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_ready_o     (tag_free[PORT_LSU]),
       .alloc_ready_next_o(tag_next[PORT_LSU]),
-      .alloc_idx_o      (tag_idx[PORT_LSU]),
-      .alloc_i          (alloc[PORT_LSU]),
-      .alloc_multi_i    (alloc_multi),
-      .local_fail_i     (refuse && (refuse_port == PORT_LSU)),
-      .local_fail_idx_i (refuse_idx),
-      .net_fail_i       (rsp_fail[PORT_LSU]),
-      .net_fail_idx_i   (rsp_idx),
-      .net_fail_status_i(rsp_status),
-      .head_idx_o       (head_idx[PORT_LSU]),
-      .ret_beat_o       (ret_beat[PORT_LSU]),
-      .bypass_open_o    (bypass_open[PORT_LSU]),
-      .ram_free_o       (ram_free[PORT_LSU]),
-      .multi_o          (lsu_multi),
-      .bypass_i         (rsp_bypass[PORT_LSU]),
-      .bypass_data_i    (rsp_data),
-      .write_i          (rsp_write[PORT_LSU]),
-      .write_idx_i      (rsp_idx),
-      .write_word_i     (rsp_beat[1]),
-      .write_data_i     (rsp_data),
-      .rsp_valid_o      (lsu.rsp_valid),
-      .rsp_ready_i      (lsu.rsp_ready),
-      .rsp_status_o     (lsu.rsp_status),
-      .rsp_beat_o       (lsu.rsp_beat),
-      .rsp_last_o       (lsu.rsp_last),
-      .rsp_data_o       (lsu.rsp_data),
-      .idle_o           (rob_idle[PORT_LSU])
+      .alloc_idx_o       (tag_idx[PORT_LSU]),
+      .alloc_i           (alloc[PORT_LSU]),
+      .alloc_multi_i     (alloc_multi),
+      .local_fail_i      (refuse && (refuse_port == PORT_LSU)),
+      .local_fail_idx_i  (refuse_idx),
+      .net_fail_i        (rsp_fail[PORT_LSU]),
+      .net_fail_idx_i    (rsp_idx),
+      .net_fail_status_i (rsp_status),
+      .head_idx_o        (head_idx[PORT_LSU]),
+      .ret_beat_o        (ret_beat[PORT_LSU]),
+      .bypass_open_o     (bypass_open[PORT_LSU]),
+      .ram_free_o        (ram_free[PORT_LSU]),
+      .multi_o           (lsu_multi),
+      .bypass_i          (rsp_bypass[PORT_LSU]),
+      .bypass_data_i     (rsp_data),
+      .write_i           (rsp_write[PORT_LSU]),
+      .write_idx_i       (rsp_idx),
+      .write_word_i      (rsp_beat[1]),
+      .write_data_i      (rsp_data),
+      .rsp_valid_o       (lsu.rsp_valid),
+      .rsp_ready_i       (lsu.rsp_ready),
+      .rsp_status_o      (lsu.rsp_status),
+      .rsp_beat_o        (lsu.rsp_beat),
+      .rsp_last_o        (lsu.rsp_last),
+      .rsp_data_o        (lsu.rsp_data),
+      .idle_o            (rob_idle[PORT_LSU])
   );
 
   jv_ni_rob #(
@@ -369,40 +369,40 @@ module jv_ni
       .MULTI    (1'b1),
       .RAM_WORDS(64)
   ) u_rob_vlsu (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_ready_o    (tag_free[PORT_VLSU]),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_ready_o     (tag_free[PORT_VLSU]),
       .alloc_ready_next_o(tag_next[PORT_VLSU]),
-      .alloc_idx_o      (tag_idx[PORT_VLSU]),
-      .alloc_i          (alloc[PORT_VLSU]),
-      .alloc_multi_i    (alloc_multi),
-      .local_fail_i     (refuse && (refuse_port == PORT_VLSU)),
-      .local_fail_idx_i (refuse_idx),
-      .net_fail_i       (rsp_fail[PORT_VLSU]),
-      .net_fail_idx_i   (rsp_idx),
-      .net_fail_status_i(rsp_status),
-      .head_idx_o       (head_idx[PORT_VLSU]),
-      .ret_beat_o       (ret_beat[PORT_VLSU]),
-      .bypass_open_o    (bypass_open[PORT_VLSU]),
-      .ram_free_o       (ram_free[PORT_VLSU]),
-      .multi_o          (multi[PORT_VLSU]),
-      .bypass_i         (rsp_bypass[PORT_VLSU]),
-      .bypass_data_i    (rsp_data),
-      .write_i          (rsp_write[PORT_VLSU]),
-      .write_idx_i      (rsp_idx),
-      .write_word_i     (rsp_beat[1]),
-      .write_data_i     (rsp_pair_data),
-      .rsp_valid_o      (vlsu.rsp_valid),
-      .rsp_ready_i      (vlsu.rsp_ready),
-      .rsp_status_o     (vlsu.rsp_status),
-      .rsp_beat_o       (vlsu.rsp_beat),
-      .rsp_last_o       (vlsu.rsp_last),
-      .rsp_data_o       (vlsu.rsp_data),
-      .idle_o           (rob_idle[PORT_VLSU])
+      .alloc_idx_o       (tag_idx[PORT_VLSU]),
+      .alloc_i           (alloc[PORT_VLSU]),
+      .alloc_multi_i     (alloc_multi),
+      .local_fail_i      (refuse && (refuse_port == PORT_VLSU)),
+      .local_fail_idx_i  (refuse_idx),
+      .net_fail_i        (rsp_fail[PORT_VLSU]),
+      .net_fail_idx_i    (rsp_idx),
+      .net_fail_status_i (rsp_status),
+      .head_idx_o        (head_idx[PORT_VLSU]),
+      .ret_beat_o        (ret_beat[PORT_VLSU]),
+      .bypass_open_o     (bypass_open[PORT_VLSU]),
+      .ram_free_o        (ram_free[PORT_VLSU]),
+      .multi_o           (multi[PORT_VLSU]),
+      .bypass_i          (rsp_bypass[PORT_VLSU]),
+      .bypass_data_i     (rsp_data),
+      .write_i           (rsp_write[PORT_VLSU]),
+      .write_idx_i       (rsp_idx),
+      .write_word_i      (rsp_beat[1]),
+      .write_data_i      (rsp_pair_data),
+      .rsp_valid_o       (vlsu.rsp_valid),
+      .rsp_ready_i       (vlsu.rsp_ready),
+      .rsp_status_o      (vlsu.rsp_status),
+      .rsp_beat_o        (vlsu.rsp_beat),
+      .rsp_last_o        (vlsu.rsp_last),
+      .rsp_data_o        (vlsu.rsp_data),
+      .idle_o            (rob_idle[PORT_VLSU])
   );
 
   assign multi[PORT_ICACHE] = VLSU_TAGS'(icache_multi);
-  assign multi[PORT_LSU]    = VLSU_TAGS'(lsu_multi);
+  assign multi[PORT_LSU] = VLSU_TAGS'(lsu_multi);
 
   // ==========================================================================
   // Idle for the quiesced report
