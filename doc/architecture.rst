@@ -459,7 +459,9 @@ Responses return in order and are written to the VRF in element order.
 The NI accepts requests on three requester ports (``jv_mem_if``): the
 instruction cache (``icache_mem``, ``DATA_W`` 64, reads only), the scalar LSU
 (``lsu_mem``, ``DATA_W`` 64) and the VLSU (``vlsu_mem``, ``DATA_W`` 512). A
-request is taken when ``req_valid`` and ``req_ready`` are both high. Write data
+request is taken when ``req_valid`` and ``req_ready`` are both high.
+``req_ready`` comes from a flip-flop in the NI and can be high without a
+request, and it is low in reset and in the first cycle after it. Write data
 and operands sit in their natural byte lanes of the ``DATA_W``-wide aligned
 block holding the address, and ``req_wmask`` marks the bytes to write. Each
 response beat is passed to the requester with the network's beat, data and
