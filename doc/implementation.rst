@@ -623,8 +623,8 @@ attempt that the result follows.
      - Setup slack at WC
      - -1,443 ps, older tree
      - 0 ps or more
-     - First, NI part of the path removed, run on the present tree not
-       finished (section 4.2)
+     - First, NI part of the path removed, run on the present tree stopped
+       unfinished (section 4.2)
    * - ``jv_node``, all classes
      - Macro enables from flip-flops
      - Formed at issue, +930 ps
@@ -1002,10 +1002,11 @@ the NI through a skid buffer whose ready is a flip-flop (architecture section
 that remain inside the vector unit (VLSU return to the sequencer and back to
 the VLSU issue, and the VRF ports) lie in units outside this change and are
 listed in architecture section 5.7. A tile run on the new RTL, with the lanes
-empty as before, was started
+empty as before
 (``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile
-rtl/jv_array_4x4.f``) but had not finished its technology mapping when this
-table was written, so no new tile figure is given. The lanes cannot be kept in
+rtl/jv_array_4x4.f``), had mapped 13 of its modules after 46 minutes on the
+loaded machine and was stopped to free the one synthesis slot for the core,
+so no new tile figure is given. The lanes cannot be kept in
 the tile run within the time of one run, because a lane alone took 46 minutes
 (section 3).
 
@@ -1193,10 +1194,9 @@ on the present tree.
 
 The following has not been run, so no figure is given for it:
 
-* Synthesis of the tile and the core on the present tree. The tile run was
-  started and had not finished when the results were written (section 4.2),
-  and the core run waits for it, because only one synthesis runs at a time
-  on the shared machine.
+* Synthesis of the tile on the present tree. The run was stopped unfinished
+  (section 4.2), because only one synthesis runs at a time on the shared
+  machine.
 * Synthesis of the tile with its lanes. A lane alone takes 46 minutes.
 * Place and route of every unit (``pnr``). A layout of ``jv_tcm`` completed
   floorplan, macro placement, tap cells and the power grid and was stopped

@@ -196,11 +196,10 @@ Targets and budgets missed or not measured:
   path through five units in one cycle (load-store unit return to the
   instruction cache), and the array level by 267 ps inside the system port.
   The NI part of the tile path is removed (skid buffers with a registered
-  ready on every requester port), but the tile run on the present tree had
-  not finished, and the core has not been run again since its instruction
-  cache tags moved into a RAM. The VRF read ports still cross the lane
-  boundary twice in one cycle, and the sequencer's grants reach the lanes
-  through the VLSU (Julier-VPU Architecture, section 5.7). The node classes
+  ready on every requester port), but the tile run on the present tree was
+  stopped unfinished to free the synthesis slot. The VRF read ports still
+  cross the lane boundary twice in one cycle, and the sequencer's grants
+  reach the lanes through the VLSU (Julier-VPU Architecture, section 5.7). The node classes
   now meet setup (+85, +292 and +252 ps), but the bank macros' enables are
   formed at issue and not taken from flip-flops, because a register there
   would add a cycle to the 40-cycle farthest-bank read. The VLSU was not
