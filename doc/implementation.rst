@@ -190,14 +190,14 @@ and without wire load, so it is optimistic for long nets.
      - Command
      - Tree
    * - ``jv_core``
-     - 101,998
+     - 101,578
      - 60,000
-     - 12,042
-     - 2
-     - +107
-     - Instruction cache ``valid_q[0][121]`` (``dmem.rsp_valid``)
-     - ``syn/run_flow.sh synth build/flow jv_core rtl/core/core.f``
-     - older tree
+     - 7,321
+     - 3
+     - -99
+     - Instruction cache ``valid_q[0][9]`` (``vdisp.vstore_unsent``)
+     - ``syn/run_flow.sh synth build/syn/core jv_core rtl/core/core.f``
+     - ``3137968``
    * - ``jv_ni``
      - 38,861
      - 30,000
@@ -307,10 +307,11 @@ and without wire load, so it is optimistic for long nets.
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sys_port rtl/sysport/sysport.f``
      - older tree
 
-Every row of this table is from an older tree than the present one, as its
-last column says. The core and the NI have changed since their runs (skid
-buffers on the requester ports, instruction cache tags in a RAM), and neither
-has been run again. Each row was run on the tree as it stood at the time of
+The last column names the tree of each row. The core row was run after its
+instruction cache tags moved into a RAM, and every other row is from an older
+tree. The earlier core run gave 101,998 cells, 12,042 flip-flops, two macros
+and +107 ps. The NI has changed since its run (skid buffers on the requester
+ports) and has not been run again. Each row was run on the tree as it stood at the time of
 the run, except the lane row, which is described below. The sources of the sequencer, partition
 controller, bank, sync unit and system port were edited again after their
 runs, and those of the core, NI and cross-lane unit after their earlier runs,
@@ -551,9 +552,14 @@ attempt that the result follows.
      - Attempt
    * - ``jv_core``
      - Cells
-     - 101,998
+     - 101,578
      - 60,000
      - Second, in earlier runs
+   * - ``jv_core``
+     - Setup slack at WC
+     - -99 ps
+     - 0 ps or more
+     - First, found in the run after the tag RAM change
    * - ``jv_ni``
      - Cells
      - 38,861
@@ -636,6 +642,13 @@ attempt that the result follows.
      - -267 ps
      - 0 ps or more
      -
+
+The core misses setup by 99 ps (total -9,358 ps) on paths from the input
+``vdisp.vstore_unsent`` with its 1,000 ps port budget through the LSU stall
+and the fetch control to the instruction cache ``valid_q``, which they reach
+at 2,529 ps against 2,431 ps. The tags left for the RAM took 4,721 flip-flops
+with them (12,042 before, 7,321 now), and the cell count hardly changed
+(101,578 against 101,998). The run took 27 minutes and 0.85 GB.
 
 The failing paths of the sequencer are listed in its post-synthesis report.
 The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
@@ -1141,7 +1154,7 @@ its top-level routing are not covered. The cell counts are those of sections
      - ``jv_core`` (split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``,
        ``jv_vxlane``, ``jv_vlsu`` and ``jv_vlane`` (both split as below)
    * - ``jv_core``
-     - 101,998
+     - 101,578
      - As sub-units
      - ``jv_core_fetch`` with the instruction cache, ``jv_core_lsu``,
        ``jv_core_csr``, ``jv_core_vdecode``, ``jv_core_mul``,

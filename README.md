@@ -192,7 +192,9 @@ Targets and budgets missed or not measured:
 - Setup at 400 MHz after synthesis: the sequencer misses by 42 ps (an input
   to output path, `vmem.sr_id` to `vmem.sr_gnt`), the system port by 200 ps
   (DRAM order table through the DMA read request and the AXI merge to the
-  request receiver), the tile by 1,443 ps in a run on an older tree, on a
+  request receiver), the core by 99 ps (input `vdisp.vstore_unsent` through
+  the LSU stall and fetch control to the instruction cache valid bits), the
+  tile by 1,443 ps in a run on an older tree, on a
   path through five units in one cycle (load-store unit return to the
   instruction cache), and the array level by 267 ps inside the system port.
   The NI part of the tile path is removed (skid buffers with a registered
