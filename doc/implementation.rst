@@ -646,9 +646,10 @@ attempt that the result follows.
 The core misses setup by 99 ps (total -9,358 ps) on paths from the input
 ``vdisp.vstore_unsent`` with its 1,000 ps port budget through the LSU stall
 and the fetch control to the instruction cache ``valid_q``, which they reach
-at 2,529 ps against 2,431 ps. The tags left for the RAM took 4,721 flip-flops
-with them (12,042 before, 7,321 now), and the cell count hardly changed
-(101,578 against 101,998). The run took 27 minutes and 0.85 GB.
+at 2,529 ps against 2,431 ps. The flip-flops fell from 12,042 to 7,321 with
+the 4,864 tag flip-flops gone, and the cells hardly changed (101,578 against
+101,998). The earlier run was on an older tree, so the difference is not the
+tag change alone. The run took 27 minutes and 0.85 GB.
 
 The failing paths of the sequencer are listed in its post-synthesis report.
 The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
