@@ -1043,8 +1043,10 @@ The macro enables do not come from flip-flops. ``en_i`` and ``we_i`` of the
 bank array are formed in the cycle of issue from the head that the stop
 ejects from the router's output register, and they reach ``we_in`` at
 1,470 ps in the system class (+930 ps). A register in front of the macros
-would add one cycle to every bank access, and the farthest-bank read
-(``latency_far_bank``) is already at its 40-cycle target. This is listed as
+would add one cycle to every bank access, and the farthest-bank read is
+already at its 40-cycle target. With the NI skid buffers in place,
+``latency_far_bank`` still measures 40 cycles (``dv/bin/run_tests --bench top
+--test latency_far_bank``, the 4x4 testbench of ``make test``). This is listed as
 open in section 3.1.
 
 Every failing path of the array level lies inside the system port. It runs
