@@ -45,7 +45,7 @@ RTL.
      - ``-D JV_ASAP7``
      - Selects the ASAP7 macros in the RAM and clock gate wrappers
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_256x256``, ``fakeram7_64x256``
+     - ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeram7_128x64``
      - The only macros behind ``jv_sram_sp``
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
@@ -68,9 +68,9 @@ RTL.
 
 The flow refuses any inferred memory larger than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). ``jv_sram_sp`` therefore maps a 256 by 256 array
-to ``fakeram7_256x256`` and a 64 by 256 array to ``fakeram7_64x256``, and
-keeps smaller arrays in flip-flops. ``jv_clock_gate`` maps to
-``ICGx1_ASAP7_75t_R``. The ASAP7 macros and the clock gate cell are read from
+to ``fakeram7_256x256``, a 64 by 256 array to ``fakeram7_64x256`` and a 128 by
+64 array to ``fakeram7_128x64``, and keeps smaller arrays in flip-flops.
+``jv_clock_gate`` maps to ``ICGx1_ASAP7_75t_R``. The ASAP7 macros and the clock gate cell are read from
 their Liberty views as black boxes.
 
 1.2 Running a block
@@ -178,7 +178,7 @@ and without wire load, so it is optimistic for long nets.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
-   :widths: 12 9 9 8 9 9 22 22
+   :widths: 11 8 8 8 7 8 20 20 10
 
    * - Unit
      - Cells
@@ -188,14 +188,16 @@ and without wire load, so it is optimistic for long nets.
      - Slack (ps)
      - Worst endpoint (start)
      - Command
+     - Tree
    * - ``jv_core``
-     - 101,998
+     - 101,578
      - 60,000
-     - 12,042
-     - 2
-     - +107
-     - Instruction cache ``valid_q[0][121]`` (``dmem.rsp_valid``)
-     - ``syn/run_flow.sh synth build/flow jv_core rtl/core/core.f``
+     - 7,321
+     - 3
+     - -99
+     - Instruction cache ``valid_q[0][9]`` (``vdisp.vstore_unsent``)
+     - ``syn/run_flow.sh synth build/syn/core jv_core rtl/core/core.f``
+     - ``3137968``
    * - ``jv_ni``
      - 38,861
      - 30,000
@@ -204,6 +206,7 @@ and without wire load, so it is optimistic for long nets.
      - +101
      - ``vlsu.req_ready`` (``icache.req_valid``)
      - ``syn/run_flow.sh synth build/flow jv_ni rtl/ni/ni.f``
+     - older tree
    * - ``jv_tcm``
      - 19,539
      - see ``jv_vlsu``
@@ -212,6 +215,7 @@ and without wire load, so it is optimistic for long nets.
      - +205
      - ``scalar.req_ready`` (``scalar.req_addr[7]``)
      - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
+     - older tree
    * - ``jv_vseq``
      - 39,026
      - 30,000
@@ -220,6 +224,7 @@ and without wire load, so it is optimistic for long nets.
      - -42
      - ``vmem.sr_gnt`` (``vmem.sr_id[0]``)
      - ``syn/run_flow.sh synth build/h_vseq/flow2 jv_vseq rtl/vseq/vseq.f``
+     - older tree
    * - ``jv_vlane``, run A
      - 79,411
      - 40,000
@@ -228,6 +233,7 @@ and without wire load, so it is optimistic for long nets.
      - +113
      - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
      - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
+     - older tree
    * - ``jv_vxlane``
      - 30,323
      - 30,000
@@ -236,6 +242,7 @@ and without wire load, so it is optimistic for long nets.
      - +342
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
+     - older tree
    * - ``jv_vlsu``, older RTL
      - 72,963
      - 40,000 with ``jv_tcm``
@@ -244,6 +251,7 @@ and without wire load, so it is optimistic for long nets.
      - -623
      - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
      - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
+     - older tree
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -252,6 +260,7 @@ and without wire load, so it is optimistic for long nets.
      - +284
      - Input 4 ``count_q[1]`` (``north_i.dst[5]``)
      - ``syn/run_flow.sh synth build/h_impl/unit jv_router rtl/router/router.f``
+     - older tree
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
      - 43,240
      - none
@@ -260,6 +269,7 @@ and without wire load, so it is optimistic for long nets.
      - not timed alone
      - Counted inside the system node run of section 4.2
      - ``syn/synth_stat.py build/h_impl/node_sys2/jv_node/reports/asap7/jv_node/jv/synth_stat.txt stop``
+     - older tree
    * - ``jv_smem_bank``
      - 58,650
      - 20,000
@@ -268,6 +278,7 @@ and without wire load, so it is optimistic for long nets.
      - +301
      - Macro ``u_array/g_depth[0].g_col[0].u_sram`` (``req_in.valid``)
      - ``syn/run_flow.sh synth build/h_reconfig/flow jv_smem_bank rtl/smem/smem.f``
+     - older tree
    * - ``jv_part_ctrl``
      - 48,518
      - 20,000
@@ -276,6 +287,7 @@ and without wire load, so it is optimistic for long nets.
      - +846
      - ``u_regs/shadow_members_o[8]`` (``reg_bus.req_addr[5]``)
      - ``syn/run_flow.sh synth build/h_reconfig/flow jv_part_ctrl rtl/partctrl/partctrl.f``
+     - older tree
    * - ``jv_sync``
      - 26,967
      - 20,000
@@ -284,6 +296,7 @@ and without wire load, so it is optimistic for long nets.
      - +296
      - ``req_in.credit[0]`` (``rst_ni``)
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
+     - older tree
    * - ``jv_sys_port``
      - 104,924
      - 40,000
@@ -292,13 +305,19 @@ and without wire load, so it is optimistic for long nets.
      - -59
      - ``u_dma_move/span_o[4]`` (``ctrl.dma_hold[0]``)
      - ``make synth BUILD=build/syn TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
+     - ``5a295fe``
 
-Each row was run on the tree as it stood at the time of the run, except the
-lane row, which is described below. The system port row was run on the
+The last column names the tree of each row. The core row was run after its
+instruction cache tags moved into a RAM, and the system port row on the
 sources that add the wait buffer and the registered turn of the AXI merge
-(Julier-VPU System Port, sections 2.3 and 4.3). The sources of the
-sequencer, partition controller, bank and sync unit were edited again after
-their runs, and those of the core, NI and cross-lane unit after their earlier runs,
+(Julier-VPU System Port, sections 2.3 and 4.3). Every other row is from an
+older tree. The earlier core run gave 101,998 cells, 12,042 flip-flops, two
+macros and +107 ps. The NI has changed since its run (skid buffers on the
+requester ports) and has not been run again. Each row was run on the tree as
+it stood at the time of the run, except the lane row, which is described
+below. The sources of the sequencer, partition controller, bank and sync unit
+were edited again after their runs, and those of the core, NI and cross-lane
+unit after their earlier runs,
 so a repeat run of these units can differ. The router row was run on the RTL
 of section 3.3, with all five ports and the position on its straps.
 
@@ -536,9 +555,14 @@ attempt that the result follows.
      - Attempt
    * - ``jv_core``
      - Cells
-     - 101,998
+     - 101,578
      - 60,000
      - Second, in earlier runs
+   * - ``jv_core``
+     - Setup slack at WC
+     - -99 ps
+     - 0 ps or more
+     - First, found in the run after the tag RAM change
    * - ``jv_ni``
      - Cells
      - 38,861
@@ -606,29 +630,29 @@ attempt that the result follows.
      - Third
    * - ``jv_tile``, lanes empty
      - Setup slack at WC
-     - -1,443 ps
+     - -1,443 ps, older tree
      - 0 ps or more
-     -
-   * - ``jv_node``, system class
-     - Setup slack at WC
-     - -16 ps
-     - 0 ps or more
-     -
-   * - ``jv_node``, sync class
-     - Setup slack at WC
-     - -62 ps
-     - 0 ps or more
-     -
-   * - ``jv_node``, plain class
-     - Setup slack at WC
-     - -45 ps
-     - 0 ps or more
-     -
+     - First, NI part of the path removed, run on the present tree stopped
+       unfinished (section 4.2)
+   * - ``jv_node``, all classes
+     - Macro enables from flip-flops
+     - Formed at issue, +930 ps
+     - From flip-flops
+     - Not changed, because a register would break the 40-cycle
+       farthest-bank read (section 4.2)
    * - ``jv_array``, nodes empty
      - Setup slack at WC
      - -267 ps
      - 0 ps or more
      -
+
+The core misses setup by 99 ps (total -9,358 ps) on paths from the input
+``vdisp.vstore_unsent`` with its 1,000 ps port budget through the LSU stall
+and the fetch control to the instruction cache ``valid_q``, which they reach
+at 2,529 ps against 2,431 ps. The flip-flops fell from 12,042 to 7,321 with
+the 4,864 tag flip-flops gone, and the cells hardly changed (101,578 against
+101,998). The earlier run was on an older tree, so the difference is not the
+tag change alone. The run took 27 minutes and 0.85 GB.
 
 The failing paths of the sequencer are listed in its post-synthesis report.
 The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
@@ -787,6 +811,48 @@ endpoint has its own four-flit buffer. A shared buffer per VC with one
 queue of slot numbers per endpoint would keep the endpoints independent at a
 quarter or half of the storage. This has not been built.
 
+3.4 Storage in Flip-Flops
+-------------------------
+
+The tags of the instruction cache (two ways of 128 sets of 19 bits, 4,864
+flip-flops) have moved into one ``fakeram7_128x64`` macro behind
+``jv_sram_sp``. Each 64-bit word holds the tags of both ways of one set, and
+the upper 26 bits are unused. The read is issued with the next PC one cycle
+ahead of F1 (architecture section 5.1). The valid and replacement bits (384
+flip-flops) stay in flip-flops, because a flush clears them in one cycle.
+
+No other array of the core, the NI, the router, the stop, the bank or the tile
+top holds more than 4,096 bits, so none of them is mapped to a macro. The
+largest arrays that stay in flip-flops are listed below with the reason.
+
+.. list-table:: Largest arrays in flip-flops
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Array
+     - Bits
+     - Reason
+   * - Bank write data queue (``u_ingress``), four entries of 576 bits
+     - 2,304
+     - Below 4,096 bits. Data flits are written while issue reads the oldest
+       entry in the same cycle, which one port cannot serve, and the 576-bit
+       entry would take three 256-bit macros.
+   * - Bank response queue (``u_egress.u_rsp_q``), four entries of 526 bits
+     - 2,104
+     - Below 4,096 bits. A response bypasses the empty queue in the cycle it
+       is made. Through a RAM every response would wait one more cycle for
+       the read, and the farthest-bank read is already at its 40-cycle target.
+   * - Bank request header queue and two VC flit buffers (``u_ingress``)
+     - about 1,800 together
+     - Below 4,096 bits each. Both are bypassed when empty, so a head can
+       issue in the cycle it arrives, which a RAM read would delay by one.
+   * - Core register file, 32 by 64 bits
+     - 2,048
+     - Below 4,096 bits. Two reads and one write per cycle.
+   * - Reorder output queues of the NI, four beats of 128 bits per port
+     - 512 per port
+     - Below 4,096 bits. The queue drives the requester's response port.
+
 4 Array
 =======
 
@@ -864,7 +930,7 @@ measured by ``/usr/bin/time``.
 
 .. list-table:: Array levels at 400 MHz
    :header-rows: 1
-   :widths: 15 9 8 6 8 8 22 24
+   :widths: 14 8 8 6 7 8 20 21 8
 
    * - Level
      - Cells
@@ -874,6 +940,7 @@ measured by ``/usr/bin/time``.
      - Time, memory
      - Worst endpoint (start)
      - Command
+     - Tree
    * - ``jv_tile``, lanes empty
      - 347,372
      - 36,806
@@ -882,30 +949,34 @@ measured by ``/usr/bin/time``.
      - 39 min, 1.3 GB
      - ``u_core/u_fetch/u_icache/valid_q[0][20]`` (``u_vec.u_vlsu/u_ret``)
      - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/h_impl/flow jv_tile rtl/jv_array_4x4.f``
+     - older tree
    * - ``jv_node``, system class, tile empty
-     - 129,731
-     - 22,309
+     - 129,740
+     - 22,317
      - 16
-     - -16
+     - +85
      - 7 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sys2 jv_node syn/node_level.f "HAS_SYS 1"``
+     - ``sys_rsp_o.dst[0]`` (``sys_rsp_o.credit[0]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sys jv_node syn/node_level.f "HAS_SYS 1"``
+     - ``9787c3d``
    * - ``jv_node``, sync class, tile empty
-     - 121,464
-     - 20,499
+     - 121,514
+     - 20,507
      - 16
-     - -62
+     - +292
      - 6 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
+     - ``sync_req_o.valid`` (``sync_req_o.credit[0]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
+     - ``9787c3d``
    * - ``jv_node``, plain class, tile empty
-     - 135,951
+     - 135,932
      - 23,109
      - 16
-     - -45
-     - 6 min, 0.6 GB
-     - Macro ``u_bank/u_array/g_depth[0].g_col[0]`` ``we_in`` (``rst_ni``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/h_impl/node_plain2 jv_node syn/node_level.f``
+     - +252
+     - 9 min, 0.6 GB
+     - ``u_req_router/g_input[4].g_on.u_input/route_q[0]`` (``req_north_i.dst[3]``)
+     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_plain jv_node syn/node_level.f``
+     - ``9787c3d``
    * - ``jv_array``, nodes empty
      - 157,348
      - 22,337
@@ -914,13 +985,14 @@ measured by ``/usr/bin/time``.
      - 18 min, 1.1 GB
      - ``u_sys_port/u_req_rx/pkt_o[205]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
      - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/h_impl/array jv_array syn/array_level.f``
+     - older tree
 
 The ten worst endpoints of each level were listed with ``PATHS=10``, for
 example:
 
 .. code-block:: sh
 
-   TOP=jv_node PATHS=10 RESULTS=build/h_impl/node_sync/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node PATHS=10 RESULTS=build/syn/node_sync/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
 They are summarized in the table below.
@@ -936,31 +1008,68 @@ They are summarized in the table below.
      - ``u_core/u_fetch/u_icache/valid_q``, ten bits of both ways
      - -1,443 to -1,421
    * - System node
-     - ``we_in`` of ten of the 16 bank macros
-     - -16
+     - ``sys_rsp_o``, destination, tail and payload bits
+     - +85 to +87
    * - Sync node
-     - ``we_in`` of ten of the 16 bank macros
-     - -62
+     - ``sync_req_o.valid`` and the ``tile_ctrl`` outputs ``ack_epoch``,
+       ``quiesced`` and ``stopped``
+     - +292 to +413
    * - Plain node
-     - ``we_in`` of ten of the 16 bank macros
-     - -45
+     - ``route_q`` and ``count_q`` of request router input 4 and response
+       router input 1
+     - +252 to +285
    * - Array
      - ``u_sys_port/u_req_rx/pkt_o``, bits 205 to 214
      - -267
 
-The tile misses setup by 1,443 ps on a path that no unit run can see. It
-starts at the VLSU return stage (``u_vec.u_vlsu/u_ret``) and passes without a
-register through the sequencer memory stage, the VLSU issue stage, the NI
-request path, the core LSU and the fetch stage to the instruction cache
-``valid_q``, which it reaches at 3,885 ps against 2,442 ps. The total
-negative slack is -6,276,107 ps. The lanes are empty boxes in this run.
+The tile row is from the older tree. That tile missed setup by 1,443 ps on a
+path that no unit run can see. It started at the VLSU return stage
+(``u_vec.u_vlsu/u_ret``) and passed without a register through the sequencer
+memory stage, the VLSU issue stage, the NI request path, the core LSU and the
+fetch stage to the instruction cache ``valid_q``, which it reached at 3,885 ps
+against 2,442 ps. The total negative slack was -6,276,107 ps. The lanes were
+empty boxes in that run.
 
-Every failing path of a node starts at ``rst_ni``. In the bank the reset
-reaches the credit returned to the stop, the stop's ejection of a request
-into the bank and the write enables of the 16 bank macros without a
-register, and the reservation flags ``u_bank/u_resv/valid_q`` miss by 22 ps
-in the sync class. Before placement the reset net is one unbuffered net with
-the 1,000 ps input budget of a port, so these figures are pessimistic.
+The NI part of that path is gone. The NI arbiter used to form the ready of
+each requester port from the valid of every port, so a valid of the VLSU
+reached the ready of the core LSU in the same cycle. Every port now enters
+the NI through a skid buffer whose ready is a flip-flop (architecture section
+5.7), which ends every requester path at a register inside the NI. The paths
+that remain inside the vector unit (VLSU return to the sequencer and back to
+the VLSU issue, and the VRF ports) lie in units outside this change and are
+listed in architecture section 5.7. A tile run on the new RTL, with the lanes
+empty as before
+(``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile
+rtl/jv_array_4x4.f``), had mapped 13 of its modules after 46 minutes on the
+loaded machine and was stopped to free the one synthesis slot for the core,
+so no new tile figure is given. The lanes cannot be kept in
+the tile run within the time of one run, because a lane alone took 46 minutes
+(section 3).
+
+Every node class now meets setup. In the earlier runs every failing path of
+a node started at ``rst_ni``, which gated the credit that the bank returns to
+the stop. The stop spends a credit in the cycle it arrives, so the reset
+reached the ejection of a request into the bank, issue and the write enables
+of the 16 bank macros. The credit now comes straight from its flip-flop. A
+credit left in the first reset cycle reaches a stop that is reset in the
+same cycle, and the bank checker allows a credit only in that cycle. No path
+from ``rst_ni`` to a macro pin is left in any of the three classes, as
+reported by ``MACROS=1``, which times the paths into the macro pins:
+
+.. code-block:: sh
+
+   TOP=jv_node MACROS=1 RESULTS=build/syn/node_sys/jv_node/results/asap7/jv_node/jv \
+     sta -exit syn/sta_paths.tcl
+
+The macro enables do not come from flip-flops. ``en_i`` and ``we_i`` of the
+bank array are formed in the cycle of issue from the head that the stop
+ejects from the router's output register, and they reach ``we_in`` at
+1,470 ps in the system class (+930 ps). A register in front of the macros
+would add one cycle to every bank access, and the farthest-bank read is
+already at its 40-cycle target. With the NI skid buffers in place,
+``latency_far_bank`` still measures 40 cycles (``dv/bin/run_tests --bench top
+--test latency_far_bank``, the 4x4 testbench of ``make test``). This is listed as
+open in section 3.1.
 
 Every failing path of the array level lies inside the system port. It runs
 from the DRAM table read (``u_sys_port/u_dram``) through the DMA mover to the
@@ -1045,11 +1154,90 @@ router count includes its input ports.
      - 58,681
      - 58,689
 
+4.4 Layout Partition
+--------------------
+
+``make pnr`` lays out the one module named by ``TOP`` with the configuration
+of section 1. The layout flow needs about 18 GB for 60,000 cells on the
+project machine, whose 24 GB are shared, so a block is laid out whole only
+below about 60,000 cells. A larger block is laid out as the sub-units named
+below, each in its own ``make pnr`` run, for example
+``make pnr TOP=jv_ni FILELIST=rtl/ni/ni.f``. The flow has no step that places
+the sub-unit layouts inside their parent, so the glue logic of a parent and
+its top-level routing are not covered. The cell counts are those of sections
+3 and 4, most of them from the older tree.
+
+.. list-table:: Layout of each block
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Block
+     - Cells
+     - Taken
+     - Sub-units
+   * - ``jv_tile``
+     - 347,372 without lanes
+     - As sub-units
+     - ``jv_core`` (split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``,
+       ``jv_vxlane``, ``jv_vlsu`` and ``jv_vlane`` (both split as below)
+   * - ``jv_core``
+     - 101,578
+     - As sub-units
+     - ``jv_core_fetch`` with the instruction cache, ``jv_core_lsu``,
+       ``jv_core_csr``, ``jv_core_vdecode``, ``jv_core_mul``,
+       ``jv_core_div``
+   * - ``jv_vlsu``
+     - 72,963
+     - As sub-units
+     - ``jv_vlsu_issue``, ``jv_vlsu_addr``, ``jv_vlsu_ret``
+   * - ``jv_vlane``
+     - 79,411
+     - As sub-units
+     - ``jv_vlane_vrf`` (39,452), ``jv_vlane_mac`` (21,479),
+       ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp``
+   * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
+     - 19,539 to 39,026
+     - Whole
+     -
+   * - ``jv_node``, each class, tile empty
+     - 121,514 to 135,932
+     - As sub-units
+     - ``jv_smem_bank``, two ``jv_router``, ``jv_mesh_stop``
+   * - ``jv_smem_bank``
+     - 58,645
+     - Whole
+     - Just below the limit, taken from the plain node run
+   * - ``jv_router``, ``jv_mesh_stop``
+     - 13,645 to 43,240
+     - Whole
+     -
+   * - ``jv_array``, nodes empty
+     - 157,348
+     - As sub-units
+     - ``jv_sys_port`` (split as below), ``jv_part_ctrl``, ``jv_sync``
+   * - ``jv_sys_port``
+     - 82,167
+     - As sub-units
+     - ``jv_sys_dram``, ``jv_sys_dma_regs``, the DMA mover with its buffer
+       (``jv_sys_dma_move``), ``jv_sys_req_rx``, ``jv_sys_rsp_tx``
+   * - ``jv_part_ctrl``, ``jv_sync``
+     - 26,967 to 48,518
+     - Whole
+     -
+
+The 2x2 array, which ``make pnr`` takes without ``TOP``, is far above the
+limit and is not a layout target on this machine. No layout has been started
+on the present tree.
+
 5 Not Run
 =========
 
 The following has not been run, so no figure is given for it:
 
+* Synthesis of the tile on the present tree. The run was stopped unfinished
+  (section 4.2), because only one synthesis runs at a time on the shared
+  machine.
+* Synthesis of the tile with its lanes. A lane alone takes 46 minutes.
 * Place and route of every unit (``pnr``). A layout of ``jv_tcm`` completed
   floorplan, macro placement, tap cells and the power grid and was stopped
   during global placement, so no layout result exists.

@@ -16,6 +16,7 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 }
 read_liberty $lib_dir/fakeram7_256x256.lib
 read_liberty $lib_dir/fakeram7_64x256.lib
+read_liberty $lib_dir/fakeram7_128x64.lib
 read_verilog $::env(RESULTS)/1_2_yosys.v
 link_design $::env(TOP)
 read_sdc $::env(RESULTS)/1_synth.sdc
@@ -45,4 +46,15 @@ if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
   report_checks -path_delay max -from $from_ports
   set_input_delay -max 1000 -clock core_clk $from_ports
   report_checks -path_delay max -from $from_ports
+}
+
+# ============================================================================
+# Paths into macro pins
+# ============================================================================
+# MACROS reports the worst path to any input pin of a macro and the worst
+# path from rst_ni to one.
+if {[info exists ::env(MACROS)] && $::env(MACROS) ne ""} {
+  set macro_pins [get_pins -hierarchical *u_macro/*_in*]
+  report_checks -path_delay max -to $macro_pins -digits 0
+  report_checks -path_delay max -from [get_ports rst_ni] -to $macro_pins -digits 0
 }
