@@ -380,17 +380,50 @@ queues at least four dispatched instructions and issues in order to three
 groups: load, store and arithmetic. Each group is pipelined across
 instructions. The arithmetic group issues the next instruction's first element
 group in the cycle after the last element group of the previous one. The load
-and store groups each keep up to four instructions in flight.
+and store groups are bounded by the 16 remote requests of section 5.5, not by
+instruction slots, so a stream of one-request loads (``vle64.v`` at LMUL 2 is
+one 64-byte request) keeps 16 requests in flight.
 
 An element group is the 64-bit word of one register in every lane. The
-scoreboard keeps, for every instruction in flight, its register groups and a
-count of element groups written. A consumer may process element group g once
-its producer has written g, which gives chaining at element-group granularity
-and also resolves WAR and WAW hazards.
+scoreboard has eight entries. Each keeps, for an instruction in flight, its
+register groups and a count of element groups written. A consumer may process
+element group g once its producer has written g, which gives chaining at
+element-group granularity and also resolves WAR and WAW hazards.
 
-Scoreboard identifiers are given out in dispatch order and come back in
-program order, and an instruction is accepted from the core only once its
-identifier has come back. An instruction with no body element (vl of zero, or
+Instructions get identifiers 0 to 31 in dispatch order, and identifier i uses
+entry ``i mod 8``. An instruction is accepted from the core only once its
+identifier has come back, and allocated only once its entry is free.
+Identifiers come back in program order.
+
+A unit-stride load that passed the core's range check and has one field
+(including whole-register and mask loads) gives up its entry once its command
+is sent and keeps only its identifier. Its destination registers are then
+held by one pending-write bit per register, which is counted with every
+entry's own pending writes. The following rules keep the hazards that the
+entry kept:
+
+* Such a load is sent only when no older instruction in flight still reads or
+  writes its destination registers. At most one sent load therefore owes a
+  register, and every instruction that meets a pending-write bit is younger
+  than its load, so the load itself needs no grant.
+* An instruction that writes a register issues only when no older load or
+  store still owes a read of it. Every load or store that owes a read (store
+  data, index registers) keeps its entry until the load-store unit reports it
+  done. v0 of a masked access is taken with the command.
+* The load-store unit releases each destination register of such a load in
+  the cycle its data is written, and every register left unwritten (below
+  ``vstart``, past the tail, fully masked) when the instruction ends.
+* A load that keeps its entry and has one field writes its registers in
+  element order, and the grant to write register k releases the registers
+  below k. Segment loads fill their registers out of order, so they release
+  them only when they end. The unit reports an instruction done when it
+  retires, which releases every register still held, also after a trap, a
+  fault-only-first trim or a fully masked register. A fault is held until
+  then, so the core takes the trap after the release.
+
+The load-store unit names each store-data read one cycle ahead, and the
+sequencer grants it from a register in the cycle of the read. A register that
+is free of older writes stays free, so the registered grant is exact. An instruction with no body element (vl of zero, or
 ``vstart`` not below vl) passes through the lanes as one empty micro-op, so its
 completion is seen like that of any other. A masked instruction never reads v0
 as data or index, because such an encoding reads v0 at two element widths and
@@ -444,8 +477,12 @@ indexed accesses move up to four elements per cycle, fewer on bank conflicts.
 
 Remote unit-stride accesses are split into aligned 64-byte requests. Remote
 strided and indexed accesses send one request per element and merge
-neighbours in one 64-byte word. At most 16 remote requests are outstanding.
-Responses return in order and are written to the VRF in element order.
+neighbours in one 64-byte word. At most 16 remote requests are outstanding per
+tile. They are one pool shared by loads and stores (the NI's 16 VLSU tags),
+taken by as many consecutive memory instructions as they come from. The unit
+holds 16 instructions, each from acceptance until its last response is
+written (loads) or its last request is sent (stores). Responses return in
+order and are written to the VRF in element order.
 
 5.6 Network interface
 ---------------------
@@ -580,13 +617,28 @@ measured figures.
      - 38
 
 At 70% of peak bank bandwidth under uniform random reads each bank sends 0.7
-flits per cycle and the busiest response links run at 70%. With 256 reads in
-flight at 2.8 reads per cycle a loaded round trip of 91 cycles is allowed,
-against an unloaded mean of about 24. The 64-tap int16 FIR issues one
-``vle16`` and one ``vwmacc.vx`` per tap at LMUL 4 (8 MAC cycles), and the 85%
-target allows 1.4 idle MAC cycles per tap. A move of four tiles is budgeted
-at 800 cycles of drain (320 element requests at 16 outstanding) plus 64 cycles
-of sequence, against the 2,000-cycle target.
+flits per cycle and the busiest response links run at 70%. Each tile must
+deliver 11.2 bytes per cycle. With 256 reads in flight at 2.8 reads per cycle
+a loaded round trip of 91 cycles is allowed, against an unloaded mean of about
+24. This is why the load group keeps 16 reads per tile in flight even when each
+load instruction is one 64-byte read. Four instruction slots would cap such a
+stream at four reads per tile, 33% of peak at the 49-cycle round trip measured
+under this load.
+
+The 64-tap int16 FIR issues one ``vle16`` and one ``vwmacc.vx`` per tap at
+LMUL 4 (8 MAC cycles), and the 85% target allows 1.4 idle MAC cycles per tap.
+
+A move of four tiles is budgeted at 800 cycles of drain (320 element requests
+at 16 outstanding) plus 64 cycles of sequence, against the 2,000-cycle target,
+for tiles that hold memory work only. Queued arithmetic adds to the drain of a
+tile. At most seven arithmetic instructions are committed on a tile: two in
+the dispatch buffer, four in the operand queue and one executing. The longest
+is a divide at LMUL 8 and SEW 8, whose 8 element groups take 80 cycles each
+(eight elements of 10 cycles in the iterative divider), 640 cycles in all.
+Gathers and compresses at LMUL 8 produce one element per cycle, at most 256
+cycles. The drain of a tile is therefore bounded by 7 x 640 = 4,480 cycles of
+arithmetic followed by 800 cycles of memory requests, 5,280 cycles. The move
+target is met only for the workload of the requirements.
 
 The cell budgets for ASAP7 after synthesis, macros excluded, are given below.
 

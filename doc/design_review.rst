@@ -7,7 +7,9 @@ Julier-VPU Design Review
 
 The plan of the array was reviewed against concrete cases before design work,
 and reviewed again once the partition controller and the bank were planned in
-detail. Every fault found is listed below with its failing case, its severity,
+detail. Findings 22 to 27 come from a review of the change that bounds the
+load and store groups by the pool of remote requests instead of by
+instruction slots. Every fault found is listed below with its failing case, its severity,
 the fix taken into the specification and what covers it. A covering test is
 named as it appears in the test list, or as planned and marked "not yet
 built" when it does not exist yet. ``make model`` names the Murphi runs of the
@@ -226,3 +228,57 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        ``reconfig_gating`` with the fix holds its invariants, run without the
        progress check). ``partctrl_pwrup_timeout`` (array level, with the
        acknowledge withheld and a bank change of a running partition)
+   * - 22
+     - A stream of ``vle64.v`` at LMUL 2, one 64-byte read each, keeps four
+       reads per tile in flight, 64 in the array, which gives 33% of peak
+       bank bandwidth at the 49-cycle loaded round trip measured.
+     - Critical
+     - Loads and stores are bounded by the pool of 16 remote requests, not
+       by instruction slots (Julier-VPU Architecture, sections 5.3 and 5.5).
+     - ``smem_bw_uniform`` (its stream of independent one-request loads) and
+       ``vlsu_remote_pool`` (16 one-request loads outstanding at the NI with
+       refused requests and stalled responses)
+   * - 23
+     - ``vse64.v v8`` waits for a request slot behind 16 DRAM stores, and the
+       next ``vle64.v v8`` from the TCM writes v8 before the store reads it.
+       The same holds behind a long ``vdivu.vv`` reading v8.
+     - Critical
+     - A load issues only when no older instruction in flight still reads or
+       writes its destination registers.
+     - ``top_vec_load_behind_stores`` and ``top_vec_load_over_divide``,
+       compared with Spike
+   * - 24
+     - ``vle64.v v8, (a0), v0.t`` waits for a request slot while the next
+       ``vmsltu.vx`` writes v0.
+     - Critical
+     - An instruction that writes a register issues only when no older load
+       or store still owes a read of it. A masked access takes v0 with its
+       command.
+     - ``top_vec_masked_behind_stores``, compared with Spike
+   * - 25
+     - ``vlse64.v v8`` at LMUL 4 faults at element 7 and never writes v10 and
+       v11, so the next reader waits forever and every later commit times
+       out in the drain. Fault-only-first trims, fully masked registers and
+       segment loads do the same.
+     - Critical
+     - The load-store unit releases each destination register when its data
+       is written and every remaining one when the instruction ends, before
+       the core takes a trap.
+     - ``top_vec_early_end_release``, ``top_vec_pmp_fault_elem7``, and the
+       release checks of every load-store unit test (each register released
+       exactly once)
+   * - 26
+     - Five ``vdivu.vv`` at SEW 64 and LMUL 8 queued on a moving tile take
+       1,280 to 2,560 cycles before any memory work.
+     - Major
+     - The drain bound of a tile includes the longest arithmetic that can be
+       queued (Julier-VPU Architecture, section 11).
+     - ``top_move_queued_divides`` and ``top_move_loads_in_flight``
+   * - 27
+     - 16 outstanding requests per group would be 32 per tile, but the NI
+       has 16 VLSU tags, so a stream of DRAM stores could leave the load
+       group unable to send.
+     - Minor
+     - One pool of 16 shared by loads and stores.
+     - ``vlsu_remote_pool`` (loads behind 16 slow DRAM stores take each tag
+       as it frees)

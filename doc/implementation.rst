@@ -213,13 +213,13 @@ and without wire load, so it is optimistic for long nets.
      - ``scalar.req_ready`` (``scalar.req_addr[7]``)
      - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
    * - ``jv_vseq``
-     - 39,026
+     - 48,924
      - 30,000
-     - 3,800
+     - 3,935
      - 0
-     - -42
-     - ``vmem.sr_gnt`` (``vmem.sr_id[0]``)
-     - ``syn/run_flow.sh synth build/h_vseq/flow2 jv_vseq rtl/vseq/vseq.f``
+     - -30
+     - ``vmem.lw_gnt`` (``vmem.lw_reg[0]``)
+     - ``syn/run_flow.sh synth build/syn/flow jv_vseq rtl/vseq/vseq.f``
    * - ``jv_vlane``, run A
      - 79,411
      - 40,000
@@ -380,6 +380,15 @@ operand FIFO (5,771), the memory operand FIFO (5,125) and ``u_mem`` (4,473).
 The largest items left are the 8 by 8 by 32 busy matrices of ``u_sb``, the
 64-bit pc, rs1 and rs2 of each dispatch buffer entry, and the 64-bit base,
 stride and pc fields of the memory operand FIFO.
+
+The remote request pool (Julier-VPU Architecture, section 5.3) raised the
+sequencer from 39,026 to 48,924 cells and 3,935 flip-flops. Identifiers grew
+to five bits, 32 of them share the eight entries, and the scoreboard keeps a
+valid bit per identifier and a pending-write bit per register for the loads
+that gave up their entry. The scoreboard now takes 19,419 cells, ``u_mem``
+5,281, the queue 9,359 and the top level with the arithmetic operand FIFO
+9,740. The top level selects the busy masks, relayout masks and counts of the
+arithmetic instruction from 32 identifier views of the eight entries.
 
 The lane now synthesizes. Its row is run A, which was made on a copy of
 ``rtl/`` with the changes below and the earlier divider. The earlier run grew
@@ -544,14 +553,14 @@ attempt that the result follows.
      - Not run again
    * - ``jv_vseq``
      - Cells
-     - 39,026
+     - 48,924
      - 30,000
-     - Second
+     - Second, then the remote request pool
    * - ``jv_vseq``
      - Setup slack at WC
-     - -42 ps
+     - -30 ps
      - 0 ps or more
-     - Second
+     - Second, then the remote request pool
    * - ``jv_vlane``
      - Cells
      - 79,411
@@ -628,13 +637,15 @@ attempt that the result follows.
      - 0 ps or more
      -
 
-The failing paths of the sequencer are listed in its post-synthesis report.
-The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
-masks to the output ``vmem.sr_gnt`` without a register. The next runs from
-the input ``vxl.done_valid`` to ``u_mem/inflight_q`` (-8 ps), and the total
-negative slack is -101 ps. The
-decoder path to ``disp.ready`` of the earlier run (-148 ps) is gone, because
-``disp.ready`` now comes from a flip-flop.
+The failing endpoints of the sequencer were listed by ``syn/sta_paths.tcl``
+on the netlist of its run. The worst (-30 ps) runs from the input
+``vmem.lw_reg[0]`` through the busy masks to the output ``vmem.lw_gnt``
+without a register, and ``arith.valid`` fails by 15 ps. The total negative
+slack is -45 ps. The store-data grant ``vmem.sr_gnt`` now comes from a
+flip-flop, because the load-store unit names each store-data read a cycle
+ahead, so its path from ``vmem.sr_id`` (-42 ps in the earlier run) is gone.
+The decoder path to ``disp.ready`` of an earlier run (-148 ps) is gone,
+because ``disp.ready`` comes from a flip-flop.
 
 The worst path of the system port (-200 ps, total -135,386 ps) starts at the
 DRAM table read ``u_dram/tbl_rd_out_o[7]``. It passes the outstanding count,

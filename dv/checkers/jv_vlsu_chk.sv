@@ -4,19 +4,23 @@
 
 module jv_vlsu_chk
   import jv_vec_pkg::*;
+  import jv_vlsu_pkg::N_SLOTS;
+  import jv_vlsu_pkg::SLOT_W;
 (
     input logic clk_i,
     input logic rst_ni,
 
     // Commands and completion
-    input logic             cmd_valid,
-    input logic             cmd_ready,
-    input logic [VID_W-1:0] cmd_id,
-    input logic             cmd_range_ok,
-    input logic             done_valid,
-    input logic [VID_W-1:0] done_id,
-    input logic             chk_valid,
-    input logic             idle,
+    input logic                    cmd_valid,
+    input logic                    cmd_ready,
+    input logic      [  VID_W-1:0] cmd_id,
+    input logic                    cmd_range_ok,
+    input vmem_cmd_t               cmd,
+    input logic      [N_VREGS-1:0] wr_rel,
+    input logic                    done_valid,
+    input logic      [  VID_W-1:0] done_id,
+    input logic                    chk_valid,
+    input logic                    idle,
 
     // Register grants and VRF ports
     input logic lw_req,
@@ -50,13 +54,13 @@ module jv_vlsu_chk
     input logic                                     tcm_rsp_valid,
 
     // Issue stage
-    input logic            check_fault,
-    input logic            issue_load,
-    input logic [     1:0] issue_slot,
-    input logic            issue_end,
-    input logic [VL_W-1:0] issue_elem,
-    input logic            alloc,
-    input logic [     1:0] alloc_slot,
+    input logic              check_fault,
+    input logic              issue_load,
+    input logic [SLOT_W-1:0] issue_slot,
+    input logic              issue_end,
+    input logic [  VL_W-1:0] issue_elem,
+    input logic              alloc,
+    input logic [SLOT_W-1:0] alloc_slot,
 
     // Check report
     input logic check_valid,
@@ -109,11 +113,11 @@ module jv_vlsu_chk
   end
 
   // Program order of accepted ids and of the checks owed
-  logic [VID_W-1:0] id_q     [8];
-  logic [      2:0] id_wr_q;
-  logic [      2:0] id_rd_q;
-  logic [      3:0] ids_q;
-  logic [      3:0] checks_q;
+  logic [ VID_W-1:0] id_q     [N_SLOTS];
+  logic [SLOT_W-1:0] id_wr_q;
+  logic [SLOT_W-1:0] id_rd_q;
+  logic [  SLOT_W:0] ids_q;
+  logic [       3:0] checks_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -129,14 +133,38 @@ module jv_vlsu_chk
       if (done_valid) begin
         id_rd_q <= id_rd_q + 1'b1;
       end
-      ids_q    <= ids_q + 4'(accept) - 4'(done_valid);
+      ids_q    <= ids_q + (SLOT_W + 1)'(accept) - (SLOT_W + 1)'(done_valid);
       checks_q <= checks_q + 4'(accept && !cmd_range_ok) - 4'(chk_valid);
     end
   end
 
+  // Registers owed by unit-stride loads that passed the range check
+  logic [SLOT_W:0] owed_q[N_VREGS];
+  logic [N_VREGS-1:0] owed;
+  logic untracked;
+
+  assign untracked = !cmd.store && cmd.range_ok &&
+                     ((cmd.mode inside {VM_WHOLE, VM_MASK}) || (cmd.mode == VM_UNIT && cmd.nf == '0));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < N_VREGS; r++) owed_q[r] <= '0;
+    end else begin
+      for (int r = 0; r < N_VREGS; r++) begin
+        logic taken;
+        taken = accept && untracked && (((r - int'(cmd.vd)) & (N_VREGS - 1)) < int'(cmd.data_regs));
+        owed_q[r] <= owed_q[r] + (SLOT_W + 1)'(taken) - (SLOT_W + 1)'(wr_rel[r]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < N_VREGS; r++) owed[r] = (owed_q[r] != '0);
+  end
+
   // First faulting element of each slot
-  logic [     3:0] faulted_q;
-  logic [VL_W-1:0] fault_elem_q[4];
+  logic [N_SLOTS-1:0] faulted_q;
+  logic [   VL_W-1:0] fault_elem_q[N_SLOTS];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -206,6 +234,12 @@ module jv_vlsu_chk
   assert property (issue_load && !issue_end && faulted_q[issue_slot] |->
                    issue_elem < fault_elem_q[issue_slot]);
 
+  a_rel_owed :
+  assert property ((wr_rel & ~owed) == '0);
+
+  a_rel_idle :
+  assert property (idle |-> owed == '0);
+
   a_done_order :
   assert property (done_valid |-> ids_q != '0 && done_id == id_q[id_rd_q]);
 
@@ -235,6 +269,8 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .cmd_ready      (vmem.cmd_ready),
     .cmd_id         (vmem.cmd.id),
     .cmd_range_ok   (vmem.cmd.range_ok),
+    .cmd            (vmem.cmd),
+    .wr_rel         (vmem.wr_rel),
     .done_valid     (vmem.done_valid),
     .done_id        (vmem.done_id),
     .chk_valid      (vmem.chk_valid),

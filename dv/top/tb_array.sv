@@ -266,6 +266,48 @@ module tb_array
   );
 
   // ==========================================================================
+  // Vector memory counters, with +mem_counters
+  // ==========================================================================
+  // Per tile, over the cycles its load-store unit is busy: remote requests
+  // outstanding at the NI, requests completed, cycles the NI refused a
+  // request, and cycles the oldest memory instruction waited for a unit slot
+  // or for its registers. Little's law gives the loaded round trip.
+  bit     mem_counters;
+  longint busy_cycles[N_TILES];
+  longint outst_sum  [N_TILES];
+  longint completed  [N_TILES];
+  longint refused    [N_TILES];
+  longint slot_wait  [N_TILES];
+  longint reg_wait   [N_TILES];
+
+  for (genvar t = 0; t < N_TILES; t++) begin : g_mem_count
+    always @(posedge clk) begin
+      if (rst_eff && mem_counters && dut.g_node[t].u_node.u_tile.u_vec.u_vlsu.rst_ni &&
+          !dut.g_node[t].u_node.u_tile.u_vec.vmem.idle) begin
+        busy_cycles[t] += 1;
+        outst_sum[t] += longint'(dut.g_node[t].u_node.u_tile.u_vec.u_vlsu.u_ret.outst_count);
+        if (dut.g_node[t].u_node.u_tile.vlsu_mem.rsp_valid &&
+            dut.g_node[t].u_node.u_tile.vlsu_mem.rsp_ready &&
+            dut.g_node[t].u_node.u_tile.vlsu_mem.rsp_last) begin
+          completed[t] += 1;
+        end
+        if (dut.g_node[t].u_node.u_tile.vlsu_mem.req_valid &&
+            !dut.g_node[t].u_node.u_tile.vlsu_mem.req_ready) begin
+          refused[t] += 1;
+        end
+        if (dut.g_node[t].u_node.u_tile.u_vec.vmem.cmd_valid &&
+            !dut.g_node[t].u_node.u_tile.u_vec.vmem.cmd_ready) begin
+          slot_wait[t] += 1;
+        end
+        if (dut.g_node[t].u_node.u_tile.u_vec.u_vseq.mem_sel_valid &&
+            !dut.g_node[t].u_node.u_tile.u_vec.vmem.cmd_valid) begin
+          reg_wait[t] += 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Instruction-cache refills of tile 0, by line
   // ==========================================================================
   int unsigned refills[logic [31:0]];
@@ -364,6 +406,7 @@ module tb_array
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tile_mask = tile_mask & ((64'd1 << N_TILES) - 1);
     compare   = $test$plusargs("compare");
+    mem_counters = $test$plusargs("mem_counters");
     failures  = 0;
     void'($urandom(seed));
   end
@@ -427,6 +470,11 @@ module tb_array
 
   // Every started hart reports through its tohost word
   task automatic wait_tohost();
+    wait_tohost_seen();
+    judge_tohost();
+  endtask
+
+  task automatic wait_tohost_seen();
     bit done;
     do begin
       repeat (64) @(posedge clk);
@@ -435,6 +483,9 @@ module tb_array
         if (tile_mask[t] && !u_dram.tohost_seen[t]) done = 1'b0;
       end
     end while (!done);
+  endtask
+
+  task automatic judge_tohost();
     for (int t = 0; t < N_TILES; t++) begin
       if (tile_mask[t]) begin
         if (u_dram.tohost[t] == 64'd1) begin
@@ -448,6 +499,7 @@ module tb_array
 
   // Figures a program measured, each as numerator and denominator
   localparam logic [39:0] FIGURES_AXI = HOST_ARGS_AXI + 40'h200;
+  localparam int unsigned FIGURE_SETTLE = 512;
 
   task automatic print_figures();
     logic [63:0] count, value, scale;
@@ -462,6 +514,18 @@ module tb_array
       if (scale == 0) fail($sformatf("figure %0d has no scale", i));
       else $display("tb: figure %0d of %s: %0d / %0d = %0.1f%%", i, program_name, value, scale,
                     100.0 * real'(value) / real'(scale));
+    end
+  endtask
+
+  task automatic print_mem_counters();
+    if (!mem_counters) return;
+    for (int t = 0; t < N_TILES; t++) begin
+      if (!tile_mask[t] || busy_cycles[t] == 0) continue;
+      $display(
+          "tb: counters tile %0d: %0d busy cycles, %0.1f requests outstanding, %0d completed, round trip %0.1f, NI refused %0d, slot wait %0d, register wait %0d",
+          t, busy_cycles[t], real'(outst_sum[t]) / real'(busy_cycles[t]), completed[t],
+          (completed[t] == 0) ? 0.0 : real'(outst_sum[t]) / real'(completed[t]), refused[t],
+          slot_wait[t], reg_wait[t]);
     end
   endtask
 
@@ -501,11 +565,18 @@ module tb_array
     load_program(program_name);
     error_ranges_from_plusargs();
     start_tiles();
-    wait_tohost();
+    wait_tohost_seen();
+
+    // A program that misses its target exits right after publishing the
+    // figure, and the posted figure stores may still be on their way to
+    // DRAM, so they are given time and printed before the exit codes count
+    repeat (FIGURE_SETTLE) @(posedge clk);
+    print_figures();
+    print_mem_counters();
+    judge_tohost();
     if ($test$plusargs("axi_err_once") && u_dram.once_ranges_spent() == 0) begin
       fail("no read reached the range of +axi_err_once");
     end
-    print_figures();
     request_compare();
   endtask
 

@@ -15,6 +15,7 @@ module tb_vlsu;
   localparam int unsigned BATCH_TIMEOUT = 20000;
   localparam int unsigned NI_QUEUE = 20;
   localparam int unsigned FIXED_LATENCY = 60;
+  localparam int unsigned STORE_LATENCY = 200;
 
   logic clk;
   logic rst_n;
@@ -76,8 +77,10 @@ module tb_vlsu;
   int unsigned     seed;
   int              grant_pct;
   int              ready_pct;
+  int              rsp_pct;
   int              tcm_busy_pct;
   bit              fixed_latency;
+  bit              slow_stores;
   bit              background;
   int              errors;
   int              cycle;
@@ -148,6 +151,7 @@ module tb_vlsu;
   ni_request_t  ni_queue        [$];
   int           beat_count;
   logic         ni_ready;
+  logic         rsp_go;
   int           outstanding;
   int           max_outstanding;
 
@@ -157,6 +161,7 @@ module tb_vlsu;
 
   always @(negedge clk) begin
     ni_ready = ($urandom % 100) < ready_pct;
+    rsp_go   = (rsp_pct >= 100) || (($urandom % 100) < rsp_pct);
   end
 
   assign mem.req_ready = ni_ready && (ni_queue.size() < NI_QUEUE);
@@ -171,6 +176,7 @@ module tb_vlsu;
       request.addr     = mem.req_addr;
       request.error    = (line >= error_low) && (line < error_high);
       request.ready_at = fixed_latency ? cycle + FIXED_LATENCY : cycle + 3 + ($urandom % 12);
+      if (slow_stores && request.write) request.ready_at = cycle + STORE_LATENCY;
       if ((mem.req_addr & (request.size - 1)) != 0) begin
         fail($sformatf("remote request %h misaligned for %0d bytes", mem.req_addr, request.size));
       end
@@ -205,7 +211,7 @@ module tb_vlsu;
     mem.rsp_beat   = '0;
     mem.rsp_last   = 1'b0;
     mem.rsp_data   = '0;
-    if (ni_queue.size() > 0 && cycle >= ni_queue[0].ready_at) begin
+    if (ni_queue.size() > 0 && cycle >= ni_queue[0].ready_at && rsp_go) begin
       automatic bit multi = !ni_queue[0].write && ni_queue[0].size > 16 && !ni_queue[0].error;
       mem.rsp_valid  = 1'b1;
       mem.rsp_status = ni_queue[0].error ? ST_ERR : ST_OK;
@@ -499,6 +505,46 @@ module tb_vlsu;
   end
 
   // ==========================================================================
+  // Register releases
+  // ==========================================================================
+  // A unit-stride load that passed the range check is no longer tracked by
+  // the sequencer once sent. The unit must release each register of its group
+  // exactly once, and none of another command.
+  int unsigned owed        [ N_VREGS];
+  bit          untracked_id[SB_DEPTH];
+
+  function automatic bit untracked(vmem_cmd_t c);
+    return !c.store && c.range_ok &&
+           (c.mode inside {VM_WHOLE, VM_MASK} || (c.mode == VM_UNIT && c.nf == '0));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (vrf_ld.wr_en && untracked_id[vmem.lw_id] && owed[vrf_ld.wr_reg] == 0) begin
+        fail($sformatf("write of v%0d after its release", vrf_ld.wr_reg));
+      end
+      for (int r = 0; r < N_VREGS; r++) begin
+        if (vmem.wr_rel[r]) begin
+          if (owed[r] == 0) fail($sformatf("release of v%0d, which no load owes", r));
+          else owed[r]--;
+        end
+      end
+      if (vmem.cmd_valid && vmem.cmd_ready) begin
+        untracked_id[vmem.cmd.id] = untracked(vmem.cmd);
+        if (untracked(vmem.cmd)) begin
+          for (int k = 0; k < int'(vmem.cmd.data_regs); k++) owed[(int'(vmem.cmd.vd)+k)%N_VREGS]++;
+        end
+      end
+    end
+  end
+
+  function automatic void check_released(string label);
+    for (int r = 0; r < N_VREGS; r++) begin
+      if (owed[r] != 0) fail($sformatf("%s: v%0d not released by %0d loads", label, r, owed[r]));
+    end
+  endfunction
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
   task automatic send(vmem_cmd_t c);
@@ -691,6 +737,7 @@ module tb_vlsu;
       @(posedge clk);
       waited++;
     end
+    if (waited < BATCH_TIMEOUT) check_released(label);
     if (waited >= BATCH_TIMEOUT) begin
       fail($sformatf(
            "%s: %0d of %0d commands done after %0d cycles, idle %0b",
@@ -869,6 +916,129 @@ module tb_vlsu;
     for (int r = 0; r < N_VREGS; r++) begin
       if (vrf[r] !== model_vrf[r]) fail($sformatf("v%0d differs from the model", r));
     end
+  endtask
+
+  // Streams of one-request loads (vle64 at LMUL 2, 64 bytes each) from random
+  // shared-memory lines, with the network refusing requests and stalling
+  // responses at random. The unit must reach 16 outstanding requests. The
+  // testbench acts as the sequencer and sends a load only once the previous
+  // load to its register group has released it.
+  task automatic run_remote_pool();
+    localparam int unsigned LOADS = 96;
+    localparam int unsigned STORES = 16;
+    vmem_cmd_t c;
+    int        start;
+    int        elapsed;
+    int        load_sent_at;
+    int        first_ack_at;
+    int        stores_behind;
+    longint    outstanding_sum;
+    int        samples;
+    grant_pct       = 100;
+    ready_pct       = 70;
+    rsp_pct         = 70;
+    fixed_latency   = 1'b1;
+    done_count      = 0;
+    max_outstanding = 0;
+    outstanding_sum = 0;
+    samples         = 0;
+    start           = cycle;
+    fork
+      begin
+        for (int k = 0; k < LOADS; k++) begin
+          c           = '0;
+          c.id        = VID_W'(k % SB_DEPTH);
+          c.mode      = VM_UNIT;
+          c.eew       = EW_64;
+          c.sew       = EW_64;
+          c.data_regs = 4'd2;
+          c.vl        = VL_W'(8);
+          c.vm        = 1'b1;
+          c.vd        = VREG_W'(2 * (k % 16));
+          c.base      = 64'h1000_0000 + 64'(64 * ($urandom % 512));
+          c.range_ok  = 1'b1;
+          while (owed[c.vd] != 0 || owed[c.vd+1] != 0) @(negedge clk);
+          void'(model(c));
+          send_back_to_back(c);
+        end
+        @(negedge clk);
+        vmem.cmd_valid = 1'b0;
+      end
+      begin
+        while (done_count < int'(LOADS)) begin
+          @(posedge clk);
+          outstanding_sum += outstanding;
+          samples++;
+        end
+      end
+    join
+    wait_complete(LOADS, "remote pool loads");
+    elapsed = cycle - start;
+    $display(
+        "%0d one-request loads at latency %0d, 70%% request and response rate: %0d cycles, %0d outstanding at most, %0.1f on average",
+        LOADS, FIXED_LATENCY, elapsed, max_outstanding, real'(outstanding_sum) / real'(samples));
+    if (max_outstanding != int'(REMOTE_OUTST)) begin
+      fail($sformatf(
+           "at most %0d remote requests outstanding, expected %0d", max_outstanding, REMOTE_OUTST));
+    end
+    for (int r = 0; r < N_VREGS; r++) begin
+      if (vrf[r] !== model_vrf[r]) fail($sformatf("v%0d differs from the model", r));
+    end
+
+    // Loads behind a full pool of slow DRAM stores take each tag as it frees
+    ready_pct    = 100;
+    rsp_pct      = 100;
+    slow_stores  = 1'b1;
+    done_count   = 0;
+    load_sent_at = -1;
+    first_ack_at = -1;
+    fork
+      begin
+        for (int k = 0; k < int'(STORES) + 16; k++) begin
+          c           = '0;
+          c.id        = VID_W'(k % SB_DEPTH);
+          c.store     = (k < int'(STORES));
+          c.mode      = VM_UNIT;
+          c.eew       = EW_64;
+          c.sew       = EW_64;
+          c.data_regs = 4'd2;
+          c.vl        = VL_W'(8);
+          c.vm        = 1'b1;
+          c.vd        = c.store ? VREG_W'(2 * (k % 16)) : VREG_W'(2 * ((k - STORES) % 16));
+          c.base      = c.store ? 64'h8000_0000 + 64'(64 * k) : 64'h1000_0000 + 64'(64 * k);
+          c.range_ok  = 1'b1;
+          while (!c.store && (owed[c.vd] != 0 || owed[c.vd+1] != 0)) @(negedge clk);
+          void'(model(c));
+          send_back_to_back(c);
+        end
+        @(negedge clk);
+        vmem.cmd_valid = 1'b0;
+      end
+      begin
+        while (load_sent_at < 0) begin
+          @(posedge clk);
+          if (first_ack_at < 0 && mem.rsp_valid && mem.rsp_ready && mem.rsp_last) begin
+            first_ack_at = cycle;
+          end
+          if (mem.req_valid && mem.req_ready && mem.req_op != OP_WRITE) begin
+            load_sent_at  = cycle;
+            stores_behind = outstanding;
+          end
+        end
+      end
+    join
+    wait_complete(STORES + 16, "loads behind stores");
+    $display(
+        "first load behind %0d stores sent %0d cycles after the first acknowledgement, with %0d stores outstanding",
+        STORES, load_sent_at - first_ack_at, stores_behind);
+    if (first_ack_at < 0 || load_sent_at - first_ack_at > 16 || stores_behind < int'(STORES) / 2) begin
+      fail("the first load did not take the first tag freed by a store");
+    end
+    for (int r = 0; r < N_VREGS; r++) begin
+      if (vrf[r] !== model_vrf[r]) fail($sformatf("v%0d differs from the model", r));
+    end
+    compare_memory();
+    slow_stores = 1'b0;
   endtask
 
   // Back-to-back vle16 at LMUL 4 from the TCM, each shifted by one sample as
@@ -1143,8 +1313,10 @@ module tb_vlsu;
     laters          = 0;
     grant_pct       = 70;
     ready_pct       = 70;
+    rsp_pct         = 100;
     tcm_busy_pct    = 0;
     fixed_latency   = 1'b0;
+    slow_stores     = 1'b0;
     background      = 1'b0;
     error_low       = '1;
     error_high      = '0;
@@ -1217,6 +1389,9 @@ module tb_vlsu;
       end
       "vlsu_late_err": begin
         run_late_error();
+      end
+      "vlsu_remote_pool": begin
+        run_remote_pool();
       end
       "vlsu_group_rate": begin
         run_group_rate();

@@ -16,12 +16,12 @@ package jv_vec_pkg;
   localparam int unsigned VREG_W     = $clog2(N_VREGS);
   localparam int unsigned VL_W       = 9;
 
-  // Instructions in flight between dispatch and completion
-  localparam int unsigned SB_DEPTH   = 8;
+  // Instruction ids between dispatch and completion
+  localparam int unsigned SB_DEPTH   = 32;
   localparam int unsigned VID_W      = $clog2(SB_DEPTH);
 
   // Load and store groups
-  localparam int unsigned MEM_INFLIGHT   = 4;
+  localparam int unsigned MEM_INFLIGHT   = 16;
   localparam int unsigned REMOTE_OUTST   = 16;
   localparam int unsigned REMOTE_UNSENT  = 64;
 

@@ -11,12 +11,15 @@ interface jv_vmem_if;
 
   // Register access grants. The unit names the instruction and the register
   // it wants to touch; it uses its VRF port in the cycle the grant is high.
-  // Load data write
+  // Load data write. lw_light marks a unit-stride load that the sequencer
+  // no longer tracks, whose writes need no hazard check.
   logic                           lw_req;
   logic [jv_vec_pkg::VID_W-1:0]   lw_id;
   logic [jv_vec_pkg::VREG_W-1:0]  lw_reg;
   logic                           lw_gnt;
-  // Store data read
+  logic                           lw_light;
+  // Store data read. The unit names the read one cycle ahead and keeps
+  // sr_req high through it; sr_gnt grants the read named the cycle before.
   logic                           sr_req;
   logic [jv_vec_pkg::VID_W-1:0]   sr_id;
   logic [jv_vec_pkg::VREG_W-1:0]  sr_reg;
@@ -26,6 +29,9 @@ interface jv_vmem_if;
   logic [jv_vec_pkg::VID_W-1:0]   ix_id;
   logic [jv_vec_pkg::VREG_W-1:0]  ix_reg;
   logic                           ix_gnt;
+
+  // Destination registers of sent unit-stride loads that are complete
+  logic [jv_vec_pkg::N_VREGS-1:0] wr_rel;
 
   // Instruction finished with the VRF: every load element written, every
   // store element read. Pulses once per instruction in program order.
@@ -53,30 +59,30 @@ interface jv_vmem_if;
   logic [63:0]                    bus_err_addr;
 
   modport seq(output cmd_valid, output cmd, input cmd_ready,
-              input lw_req, input lw_id, input lw_reg, output lw_gnt,
+              input lw_req, input lw_id, input lw_reg, input lw_light, output lw_gnt,
               input sr_req, input sr_id, input sr_reg, output sr_gnt,
               input ix_req, input ix_id, input ix_reg, output ix_gnt,
-              input done_valid, input done_id,
+              input wr_rel, input done_valid, input done_id,
               input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
               input chk_addr, input chk_cause,
               input ld_unsent, input st_unsent, input below_limit, input idle,
               input bus_err, input bus_err_addr);
 
   modport lsu(input cmd_valid, input cmd, output cmd_ready,
-              output lw_req, output lw_id, output lw_reg, input lw_gnt,
+              output lw_req, output lw_id, output lw_reg, output lw_light, input lw_gnt,
               output sr_req, output sr_id, output sr_reg, input sr_gnt,
               output ix_req, output ix_id, output ix_reg, input ix_gnt,
-              output done_valid, output done_id,
+              output wr_rel, output done_valid, output done_id,
               output chk_valid, output chk_fault, output chk_trim, output chk_vstart,
               output chk_addr, output chk_cause,
               output ld_unsent, output st_unsent, output below_limit, output idle,
               output bus_err, output bus_err_addr);
 
   modport mon(input cmd_valid, input cmd, input cmd_ready,
-              input lw_req, input lw_id, input lw_reg, input lw_gnt,
+              input lw_req, input lw_id, input lw_reg, input lw_light, input lw_gnt,
               input sr_req, input sr_id, input sr_reg, input sr_gnt,
               input ix_req, input ix_id, input ix_reg, input ix_gnt,
-              input done_valid, input done_id,
+              input wr_rel, input done_valid, input done_id,
               input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
               input chk_addr, input chk_cause,
               input ld_unsent, input st_unsent, input below_limit, input idle,

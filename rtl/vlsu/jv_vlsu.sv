@@ -236,6 +236,7 @@ module jv_vlsu
   logic [N_SLOTS-1:0] stop;
   logic ix_req;
   logic sr_req;
+  logic sr_want;
   logic sr_gnt;
   logic [VID_W-1:0] sr_id;
   logic [VREG_W-1:0] sr_reg;
@@ -313,6 +314,7 @@ module jv_vlsu
       .chk_cause_o     (check_cause),
       .chk_slot_o      (check_slot),
       .sr_req_o        (sr_req),
+      .sr_want_o       (sr_want),
       .sr_id_o         (sr_id),
       .sr_reg_o        (sr_reg),
       .sr_gnt_i        (sr_gnt),
@@ -454,16 +456,34 @@ module jv_vlsu
   assign vmem.chk_cause  = held_release ? held_cause_q : report_cause;
 
   // The return stage borrows the store data port to merge mask bits and
-  // goes first, because it may hold the oldest instruction
-  assign vmem.sr_req     = old_req || sr_req;
-  assign vmem.sr_id      = old_req ? vmem.lw_id : sr_id;
-  assign vmem.sr_reg     = old_req ? old_reg : sr_reg;
-  assign sr_gnt          = vmem.sr_gnt && !old_req;
-  assign vrf_st.rd_en    = vmem.sr_req && vmem.sr_gnt;
-  assign vrf_st.rd_reg   = vmem.sr_reg;
-  assign mem.req_addr    = PADDR_W'(mem_addr);
-  assign tcm.req_size    = SZ_32;
-  assign tcm_accept      = tcm.req_valid && tcm.req_ready;
+  // goes first, because it may hold the oldest instruction. The sequencer
+  // grants from a register, so each read is named a cycle ahead and granted
+  // in the cycle it is made. A merge read is not named again in the cycle it
+  // is granted, so that the store read behind it loses no cycle.
+  logic              old_named_q;
+  logic [VREG_W-1:0] named_reg_q;
+  logic              old_next;
+
+  assign old_next      = old_req && !(old_named_q && vmem.sr_gnt);
+  assign vmem.sr_req   = old_req || sr_want;
+  assign vmem.sr_id    = old_next ? vmem.lw_id : sr_id;
+  assign vmem.sr_reg   = old_next ? old_reg : sr_reg;
+  assign sr_gnt        = vmem.sr_gnt && !old_named_q;
+  assign vrf_st.rd_en  = vmem.sr_gnt && (old_named_q ? old_req : sr_req);
+  assign vrf_st.rd_reg = named_reg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      old_named_q <= 1'b0;
+      named_reg_q <= '0;
+    end else begin
+      old_named_q <= old_next;
+      named_reg_q <= vmem.sr_reg;
+    end
+  end
+  assign mem.req_addr = PADDR_W'(mem_addr);
+  assign tcm.req_size = SZ_32;
+  assign tcm_accept   = tcm.req_valid && tcm.req_ready;
 
   // ==========================================================================
   // Responses and write-back
@@ -500,10 +520,12 @@ module jv_vlsu
       .wr_be_o         (vrf_ld.wr_be),
       .old_req_o       (old_req),
       .old_reg_o       (old_reg),
-      .old_gnt_i       (vmem.sr_gnt && old_req),
+      .old_gnt_i       (vmem.sr_gnt && old_named_q),
       .old_data_i      (vrf_st.rd_data),
       .returned_o      (returned),
       .returned_slot_o (returned_slot),
+      .wr_rel_o        (vmem.wr_rel),
+      .lw_light_o      (vmem.lw_light),
       .reported_i      (reported_q),
       .late_valid_o    (late_valid),
       .late_slot_o     (late_slot),

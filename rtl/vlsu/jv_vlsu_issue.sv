@@ -37,6 +37,7 @@ module jv_vlsu_issue
     output slot_t            chk_slot_o,
 
     output logic              sr_req_o,
+    output logic              sr_want_o,
     output logic [ VID_W-1:0] sr_id_o,
     output logic [VREG_W-1:0] sr_reg_o,
     input  logic              sr_gnt_i,
@@ -409,9 +410,16 @@ module jv_vlsu_issue
   assign res_ok   = (!need_sr || sr_gnt_i) && (!need_ret || ret_ready_i) &&
                     (!(c_tcm && !is_store) || tcm_credit_i);
 
+  // The sequencer grants from a register, so the read of the item that will
+  // sit here in the next cycle is named now
+  logic p_need_sr;
+
+  assign p_need_sr = p_valid_q && acmd.store &&
+                     (p_q.kind == IT_ELEM || (p_q.kind == IT_CHUNK && p_q.group));
   assign sr_req_o = need_sr;
-  assign sr_id_o = icmd.id;
-  assign sr_reg_o = c_q.vreg;
+  assign sr_want_o = need_sr || p_need_sr;
+  assign sr_id_o = a_pass ? acmd.id : icmd.id;
+  assign sr_reg_o = a_pass ? p_q.vreg : c_q.vreg;
 
   always_comb begin
     if (is_chunk) begin

@@ -15,7 +15,7 @@ package jv_vlsu_pkg;
   localparam int unsigned GROUP_IDX_W = 4;
   localparam int unsigned WORD_B = 64;
   localparam int unsigned WORD_W = 8 * WORD_B;
-  localparam int unsigned RET_DEPTH = 36;
+  localparam int unsigned RET_DEPTH = 56;
   localparam int unsigned TCM_DEPTH = 5;
   localparam int unsigned USE_W = 7;
   localparam int unsigned ESTIMATE_W = 12;
@@ -204,6 +204,13 @@ package jv_vlsu_pkg;
       end
     endcase
     return lane;
+  endfunction
+
+  // Registers base .. base + 2^regs_log2 - 1, wrapping at 32
+  function automatic logic [N_VREGS-1:0] reg_span(logic [VREG_W-1:0] base, logic [1:0] regs_log2);
+    logic [2*N_VREGS-1:0] wide;
+    wide = {{N_VREGS{1'b0}}, N_VREGS'((33'd1 << (6'd1 << regs_log2)) - 33'd1)} << base;
+    return wide[N_VREGS-1:0] | wide[2*N_VREGS-1:N_VREGS];
   endfunction
 
   // Mask bits in element order from the lane-ordered v0

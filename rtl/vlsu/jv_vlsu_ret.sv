@@ -47,6 +47,8 @@ module jv_vlsu_ret
 
     output logic                returned_o,
     output slot_t               returned_slot_o,
+    output logic  [N_VREGS-1:0] wr_rel_o,
+    output logic                lw_light_o,
     input  logic  [N_SLOTS-1:0] reported_i,
     output logic                late_valid_o,
     output slot_t               late_slot_o,
@@ -501,6 +503,35 @@ module jv_vlsu_ret
     end
     if (consume && entry.kind == IT_CHUNK) begin
       prev_chunk_q <= chunk;
+    end
+  end
+
+  // ==========================================================================
+  // Register release of unit-stride loads
+  // ==========================================================================
+  // The sequencer no longer tracks a unit-stride load once sent. Each
+  // register is released when the chunk that completes it is written, and
+  // the registers never written (below vstart, past vl) at the end. Commands
+  // reach this stage in order, so one record of released registers serves.
+  logic               light;
+  logic [N_VREGS-1:0] released_q;
+  logic [N_VREGS-1:0] chunk_rel;
+  logic [N_VREGS-1:0] end_rel;
+
+  assign light     = ecmd.row && !ecmd.store;
+  assign chunk_rel = (light && write_group && lw_fire) ? (N_VREGS'(1) << entry.vreg) : '0;
+  assign end_rel   = (light && returned_o) ?
+                     reg_span(ecmd.vd, ecmd.regs_log2) & ~released_q : '0;
+  assign wr_rel_o  = chunk_rel | end_rel;
+  assign lw_light_o = light;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (returned_o) begin
+      released_q <= '0;
+    end else begin
+      released_q <= released_q | chunk_rel;
     end
   end
 

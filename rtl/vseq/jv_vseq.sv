@@ -33,6 +33,8 @@ module jv_vseq
   logic                     rl_pop;
   logic                     queue_empty;
   logic      [SB_DEPTH-1:0] entry_valid;
+  logic      [SB_DEPTH-1:0] entry_taken;
+  logic      [SB_DEPTH-1:0] entry_light;
   logic      [SB_DEPTH-1:0] entry_sent;
   logic                     stage_load;
   logic                     stage_store;
@@ -55,6 +57,7 @@ module jv_vseq
       .disp_rs2_i      (disp.rs2),
       .disp_range_ok_i (disp.range_ok),
       .entry_busy_i    (entry_valid),
+      .entry_taken_i   (entry_taken),
       .alloc_room_i    (alloc_room),
       .alloc_o         (alloc),
       .alloc_id_o      (alloc_id),
@@ -258,11 +261,14 @@ module jv_vseq
       .lw_gnt_i         (lw_gnt),
       .lw_id_i          (vmem.lw_id),
       .lw_reg_i         (vmem.lw_reg),
+      .wr_rel_i         (vmem.wr_rel),
       .mem_done_i       (vmem.done_valid),
       .mem_done_id_i    (vmem.done_id),
       .chk_i            (vmem.chk_valid),
       .entry_o          (entry),
       .entry_valid_o    (entry_valid),
+      .entry_taken_o    (entry_taken),
+      .entry_light_o    (entry_light),
       .entry_sent_o     (entry_sent),
       .entry_issued_o   (entry_issued),
       .entry_written_o  (entry_written),
@@ -309,6 +315,7 @@ module jv_vseq
       .entry_valid_i    (entry_valid),
       .entry_sent_i     (entry_sent),
       .entry_post_i     (entry_post),
+      .entry_light_i    (entry_light),
       .entry_rl_i       (entry_rl),
       .busy_w_i         (busy_w),
       .busy_r_i         (busy_r),

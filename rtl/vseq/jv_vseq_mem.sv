@@ -15,6 +15,7 @@ module jv_vseq_mem
     input logic    [SB_DEPTH-1:0] entry_valid_i,
     input logic    [SB_DEPTH-1:0] entry_sent_i,
     input logic    [SB_DEPTH-1:0] entry_post_i,
+    input logic    [SB_DEPTH-1:0] entry_light_i,
     input logic    [ N_VREGS-1:0] entry_rl_i       [SB_DEPTH],
     input logic    [ N_VREGS-1:0] busy_w_i         [SB_DEPTH],
     input logic    [ N_VREGS-1:0] busy_r_i         [SB_DEPTH],
@@ -49,6 +50,14 @@ module jv_vseq_mem
     output logic              lw_gnt_o,
     output logic              xl_idle_o
 );
+
+  // An id in flight names the entry of its low bits. Indexing by entry keeps
+  // the id inputs off the wide busy masks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [VID_W-1:0] entry_id(logic [VID_W-1:0] id);
+    return VID_W'(id[ENTRY_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Cross-lane command in flight
@@ -95,9 +104,11 @@ module jv_vseq_mem
   logic    [N_VREGS-1:0] xi_src;
   logic    [N_VREGS-1:0] xi_dst;
 
-  assign rl_free = entry_valid_i[rl_head_i.id] ?
-                   !busy_w_i[rl_head_i.id][rl_head_i.vreg] && !busy_r_i[rl_head_i.id][rl_head_i.vreg] :
-                   !busy_all_w_i[rl_head_i.vreg] && !busy_all_r_i[rl_head_i.vreg];
+  assign rl_free = entry_valid_i[rl_head_i.id] ? !busy_w_i[entry_id(
+      rl_head_i.id
+  )][rl_head_i.vreg] && !busy_r_i[entry_id(
+      rl_head_i.id
+  )][rl_head_i.vreg] : !busy_all_w_i[rl_head_i.vreg] && !busy_all_r_i[rl_head_i.vreg];
   assign rl_ok = rl_valid_i && rl_free &&
                  (!rl_head_i.post || (entry_valid_i[rl_head_i.id] && entry_sent_i[rl_head_i.id]));
 
@@ -109,9 +120,13 @@ module jv_vseq_mem
   ) : '0) | N_VREGS'(xi.v0_rd);
   assign xi_dst = xi.dst.used ? group_mask(xi.dst.base, xi.dst.regs) : '0;
 
-  assign xi_ok = arith_sel_valid_i && (xi.cls == CL_XL) && (entry_rl_i[arith_sel_i] == '0) &&
-                 (((xi_src | xi_dst) & busy_w_i[arith_sel_i]) == '0) &&
-                 ((xi_dst & busy_r_i[arith_sel_i]) == '0);
+  assign xi_ok = arith_sel_valid_i && (xi.cls == CL_XL) && (entry_rl_i[entry_id(
+      arith_sel_i
+  )] == '0) && (((xi_src | xi_dst) & busy_w_i[entry_id(
+      arith_sel_i
+  )]) == '0) && ((xi_dst & busy_r_i[entry_id(
+      arith_sel_i
+  )]) == '0);
 
   always_comb begin
     vxl.cmd       = '0;
@@ -179,21 +194,61 @@ module jv_vseq_mem
     vmem.cmd.pc        = mi.pc;
   end
 
+  // A unit-stride load that passed the range check leaves the scoreboard once
+  // sent, so it waits until nothing older reads or writes its destination
+  logic               light;
+  logic [N_VREGS-1:0] light_dst;
+  logic               light_ok;
+
+  assign light = !mi.store && mi.range_ok &&
+                 ((mi.mode inside {VM_WHOLE, VM_MASK}) || (mi.mode == VM_UNIT && mi.nf == '0));
+  assign light_dst = group_mask(mi.vd, mi.data_regs);
+  assign light_ok = !light || ((light_dst & (busy_w_i[entry_id(
+      mem_sel_i
+  )] | busy_r_i[entry_id(
+      mem_sel_i
+  )])) == '0);
+
   // The unit latches v0 with the command, so a masked access waits for v0
-  assign vmem.cmd_valid = mem_sel_valid_i && (entry_rl_i[mem_sel_i] == '0) &&
-                          !(mi.v0_rd && busy_w_i[mem_sel_i][0]);
+  assign vmem.cmd_valid = mem_sel_valid_i && (entry_rl_i[entry_id(
+      mem_sel_i
+  )] == '0) && !(mi.v0_rd && busy_w_i[entry_id(
+      mem_sel_i
+  )][0]) && light_ok;
   assign mem_fire_o = vmem.cmd_valid && vmem.cmd_ready;
   assign mem_id_o = mem_sel_i;
 
   // ==========================================================================
   // Register grants
   // ==========================================================================
-  assign vmem.lw_gnt = vmem.lw_req && !busy_w_i[vmem.lw_id][vmem.lw_reg] &&
-                       !busy_r_i[vmem.lw_id][vmem.lw_reg];
-  assign vmem.sr_gnt = vmem.sr_req && !busy_w_i[vmem.sr_id][vmem.sr_reg] &&
-                       !(entry_post_i[vmem.sr_id] && vmem.sr_reg == '0);
-  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[vmem.ix_id][vmem.ix_reg] &&
-                       !(entry_post_i[vmem.ix_id] && vmem.ix_reg == '0);
+  // The unit asks for grants only for ids in flight. A handed-off load
+  // needs none.
+  assign vmem.lw_gnt = vmem.lw_req && (vmem.lw_light || (!busy_w_i[entry_id(
+      vmem.lw_id
+  )][vmem.lw_reg] && !busy_r_i[entry_id(
+      vmem.lw_id
+  )][vmem.lw_reg]));
+  // Store data reads are granted from a register to keep the busy masks off
+  // the path from sr_id. The unit names each read a cycle ahead and holds
+  // sr_req through it, and a register free of older writes stays free.
+  logic sr_free_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sr_free_q <= 1'b0;
+    end else begin
+      sr_free_q <= entry_light_i[vmem.sr_id] ||
+          (!busy_w_i[entry_id(vmem.sr_id)][vmem.sr_reg] &&
+           !(entry_post_i[entry_id(vmem.sr_id)] && vmem.sr_reg == '0));
+    end
+  end
+
+  assign vmem.sr_gnt = vmem.sr_req && sr_free_q;
+  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[entry_id(
+      vmem.ix_id
+  )][vmem.ix_reg] && !(entry_post_i[entry_id(
+      vmem.ix_id
+  )] && vmem.ix_reg == '0);
   assign lw_gnt_o = vmem.lw_gnt;
 
 endmodule

@@ -12,6 +12,11 @@ package jv_vseq_pkg;
   localparam int unsigned RL_DEPTH = 8;
   localparam int unsigned CNT_W = 4;
 
+  // Scoreboard entries. An id owns entry id mod SB_ENTRIES, and a sent
+  // unit-stride load gives its entry up and keeps only its id.
+  localparam int unsigned SB_ENTRIES = 8;
+  localparam int unsigned ENTRY_W = $clog2(SB_ENTRIES);
+
   // ==========================================================================
   // Decoded instruction
   // ==========================================================================

@@ -24,6 +24,7 @@ module jv_vseq_queue
 
     // Scoreboard allocation, ids in dispatch order
     input  logic    [SB_DEPTH-1:0] entry_busy_i,
+    input  logic    [SB_DEPTH-1:0] entry_taken_i,
     input  logic                   alloc_room_i,
     output logic                   alloc_o,
     output logic    [   VID_W-1:0] alloc_id_o,
@@ -229,7 +230,7 @@ module jv_vseq_queue
   logic      [VREG_W-1:0] rl_reg;
   relayout_t              rl_new;
 
-  assign entry_free = !entry_busy_i[alloc_id_q];
+  assign entry_free = !entry_busy_i[alloc_id_q] && !entry_taken_i[alloc_id_q];
 
   always_comb begin
     rl_reg = '0;

@@ -36,25 +36,39 @@ static inline uint64_t cycles(void) {
 
 static inline void fence(void) { asm volatile("fence" ::: "memory"); }
 
-/* Eight independent 64-byte loads per round into rotating register pairs,
- * so the load group always has work queued */
+/* Sixteen independent 64-byte loads per round, one to each register pair,
+ * so that no load waits for an older one to release its registers */
 static void read_all(const volatile uint64_t *addresses) {
   uint64_t vl;
   asm volatile("vsetvli %0, %1, e64, m2, ta, ma" : "=r"(vl) : "r"(8));
-  for (unsigned i = 0; i < READS; i += 8) {
+  for (unsigned i = 0; i < READS; i += 16) {
     asm volatile(
-        "vle64.v v2, (%0)\n\t"
-        "vle64.v v4, (%1)\n\t"
-        "vle64.v v6, (%2)\n\t"
-        "vle64.v v8, (%3)\n\t"
-        "vle64.v v10, (%4)\n\t"
-        "vle64.v v12, (%5)\n\t"
-        "vle64.v v14, (%6)\n\t"
-        "vle64.v v16, (%7)"
+        "vle64.v v0, (%0)\n\t"
+        "vle64.v v2, (%1)\n\t"
+        "vle64.v v4, (%2)\n\t"
+        "vle64.v v6, (%3)\n\t"
+        "vle64.v v8, (%4)\n\t"
+        "vle64.v v10, (%5)\n\t"
+        "vle64.v v12, (%6)\n\t"
+        "vle64.v v14, (%7)"
         :
         : "r"(addresses[i]), "r"(addresses[i + 1]), "r"(addresses[i + 2]),
           "r"(addresses[i + 3]), "r"(addresses[i + 4]), "r"(addresses[i + 5]),
           "r"(addresses[i + 6]), "r"(addresses[i + 7])
+        : "memory");
+    asm volatile(
+        "vle64.v v16, (%0)\n\t"
+        "vle64.v v18, (%1)\n\t"
+        "vle64.v v20, (%2)\n\t"
+        "vle64.v v22, (%3)\n\t"
+        "vle64.v v24, (%4)\n\t"
+        "vle64.v v26, (%5)\n\t"
+        "vle64.v v28, (%6)\n\t"
+        "vle64.v v30, (%7)"
+        :
+        : "r"(addresses[i + 8]), "r"(addresses[i + 9]), "r"(addresses[i + 10]),
+          "r"(addresses[i + 11]), "r"(addresses[i + 12]), "r"(addresses[i + 13]),
+          "r"(addresses[i + 14]), "r"(addresses[i + 15])
         : "memory");
   }
   fence();
@@ -113,6 +127,7 @@ __attribute__((optimize("no-tree-vectorize"))) int main(uint64_t hart) {
   if (tiles == 1 && JV_ARGS->mask == 0) window = elapsed;
   uint64_t bytes = tiles * READS * READ_BYTES;
   jv_figure(0, bytes, window * PEAK_BYTES);
+  fence();
   JV_CHECK(bytes * 100 >= window * PEAK_BYTES * TARGET_PCT || tiles < MAX_TILES, 2);
   JV_CHECK(tiles == MAX_TILES || JV_ARGS->mask == 0, 3);
   return 0;

@@ -118,7 +118,7 @@ The figures below were measured by the make target named with each.
 | Move of one tile, COMMIT to done | 2,000 cycles | 63 and 67 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 78 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of four tiles, third partition's loss | at most 2% | no loss: 100 FIR blocks in the window with a move of 69 cycles, 99 in the same window without it | `make test` (`top_perf_move`, 4x4) |
-| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 32.6% (524,288 bytes in 6,276 cycles), missed | `smem_bw_uniform` (4x4) on the `make test` model, cycle counts read from its trace |
+| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 32.6% (524,288 bytes in 6,276 cycles) with four memory instructions in flight, missed; not measured with the pool of 16 requests | `smem_bw_uniform` (4x4) on the `make test` model, cycle counts read from its trace |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -140,15 +140,19 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   value. Narrowing into a register of its own source and a compare into its
   own source are the same case.
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
-  64-byte vector loads. The 16 tiles read 524,288 bytes in 6,276 cycles,
-  32.6% of the peak of 256 bytes per cycle against the target of 70%, and
-  the test fails its target check. The figure is taken from the cycle
-  counts the tiles store, because the testbench prints no figure for a
-  failing run. The program loads into the same eight register groups in
-  every round, which probably limits each tile to eight loads in flight of
-  the 16 the load-store unit allows. This was not verified. An earlier
-  version of the program stored the counts of tiles 12 to 15 past the end
-  of the window, faulted and never finished.
+  64-byte vector loads, sixteen independent loads per round into the 16
+  register pairs. With four memory instructions in flight the 16 tiles read
+  524,288 bytes in 6,276 cycles, 32.6% of the peak of 256 bytes per cycle
+  against the target of 70%. The load and store groups are now bounded by
+  the pool of 16 remote requests instead, and the load-store unit testbench
+  reaches 16 outstanding requests from one-request loads
+  (`vlsu_remote_pool`). The 4x4 testbench was not compiled again on this
+  RTL, so the bandwidth with the pool is not measured and the line stays
+  marked. The testbench now prints the figure before it judges the exit
+  codes, and with `+mem_counters` it prints for every tile the mean
+  requests outstanding, the loaded round trip, and the cycles the NI
+  refused a request or a memory instruction waited for a unit slot or for
+  its registers.
 - `sync_mbox_backpressure`: a tile at a barrier in one partition stalls 130
   cycles while the other partition's mailbox is full, against 88 cycles
   before, which exceeds the test's own margin of 32 cycles. The window
@@ -180,17 +184,20 @@ Features not complete:
 Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
-  32.6% of peak against 70% (`smem_bw_uniform`, above).
+  32.6% of peak against 70% with four memory instructions in flight, not
+  measured with the pool of 16 requests (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1), after two attempts each: core 101,998 against 60,000,
   router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
   against 30,000 (one attempt), cross-lane unit 30,323 against 30,000,
-  sequencer 39,026 against 30,000, lane 79,411 against 40,000, VLSU with
+  sequencer 48,924 against 30,000 (39,026 before the remote request pool),
+  lane 79,411 against 40,000, VLSU with
   TCM control 92,502 against 40,000 (older RTL, not run again), sync unit
   26,967 against 20,000, system port 82,167 against 40,000, partition
   controller 48,518 against 20,000.
-- Setup at 400 MHz after synthesis: the sequencer misses by 42 ps (an input
-  to output path, `vmem.sr_id` to `vmem.sr_gnt`), the system port by 200 ps
+- Setup at 400 MHz after synthesis: the sequencer misses by 30 ps on an
+  input to output path (`vmem.lw_reg` to `vmem.lw_gnt`) and by 15 ps at
+  `arith.valid`, the system port by 200 ps
   (DRAM order table through the DMA read request and the AXI merge to the
   request receiver), the tile by 1,443 ps on a path through five units in
   one cycle (load-store unit return to the instruction cache; the unit's
