@@ -423,7 +423,10 @@ entry kept:
 
 The load-store unit names each store-data read one cycle ahead, and the
 sequencer grants it from a register in the cycle of the read. A register that
-is free of older writes stays free, so the registered grant is exact. An instruction with no body element (vl of zero, or
+is free of older writes stays free, so a grant decided a cycle early still
+holds.
+
+An instruction with no body element (vl of zero, or
 ``vstart`` not below vl) passes through the lanes as one empty micro-op, so its
 completion is seen like that of any other. A masked instruction never reads v0
 as data or index, because such an encoding reads v0 at two element widths and
