@@ -185,7 +185,9 @@ Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
   32.6% of peak against 70% with four memory instructions in flight, not
-  measured with the pool of 16 requests (`smem_bw_uniform`, above).
+  measured with the pool of 16 requests (`smem_bw_uniform`, above). The
+  other 4x4 targets (`latency_far_bank`, `top_move_four`, `top_perf_move`)
+  were not run again on the RTL with the pool either.
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1), after two attempts each: core 101,998 against 60,000,
   router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
