@@ -395,9 +395,11 @@ entry ``i mod 8``. An instruction is accepted from the core only once its
 identifier has come back, and allocated only once its entry is free.
 Identifiers come back in program order.
 
-A unit-stride load that passed the core's range check and has one field
-(including whole-register and mask loads) gives up its entry once its command
-is sent and keeps only its identifier. Its destination registers are then
+A remote unit-stride load that passed the core's range check and has one
+field (including whole-register and mask loads) gives up its entry once its
+command is sent and keeps only its identifier. A load from the TCM needs no
+remote request and keeps its entry, so that it is sent early and each of its
+register writes waits for its own grant, which the FIR kernel needs. Its destination registers are then
 held by one pending-write bit per register, which is counted with every
 entry's own pending writes. The following rules keep the hazards that the
 entry kept:

@@ -382,7 +382,10 @@ The largest items left are the 8 by 8 by 32 busy matrices of ``u_sb``, the
 stride and pc fields of the memory operand FIFO.
 
 The remote request pool (Julier-VPU Architecture, section 5.3) raised the
-sequencer from 39,026 to 48,924 cells and 3,935 flip-flops. Identifiers grew
+sequencer from 39,026 to 48,924 cells and 3,935 flip-flops. The run was made
+before loads from the TCM were kept on the grant path, which adds a compare
+of the base address and one signal from ``u_mem`` to ``u_sb``, and was not
+repeated. Identifiers grew
 to five bits, 32 of them share the eight entries, and the scoreboard keeps a
 valid bit per identifier and a pending-write bit per register for the loads
 that gave up their entry. The scoreboard now takes 19,419 cells, ``u_mem``

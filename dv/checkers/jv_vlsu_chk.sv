@@ -138,12 +138,13 @@ module jv_vlsu_chk
     end
   end
 
-  // Registers owed by unit-stride loads that passed the range check
+  // Registers owed by remote unit-stride loads that passed the range check
   logic [SLOT_W:0] owed_q[N_VREGS];
   logic [N_VREGS-1:0] owed;
   logic untracked;
 
   assign untracked = !cmd.store && cmd.range_ok &&
+                     !(cmd.base[63:32] == '0 && cmd.base[31:16] == jv_pkg::TCM_BASE[31:16]) &&
                      ((cmd.mode inside {VM_WHOLE, VM_MASK}) || (cmd.mode == VM_UNIT && cmd.nf == '0));
 
   always_ff @(posedge clk_i) begin

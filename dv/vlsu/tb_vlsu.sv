@@ -514,7 +514,7 @@ module tb_vlsu;
   bit          untracked_id[SB_DEPTH];
 
   function automatic bit untracked(vmem_cmd_t c);
-    return !c.store && c.range_ok &&
+    return !c.store && c.range_ok && !(c.base[63:32] == '0 && c.base[31:16] == TCM_BASE[31:16]) &&
            (c.mode inside {VM_WHOLE, VM_MASK} || (c.mode == VM_UNIT && c.nf == '0));
   endfunction
 

@@ -507,7 +507,7 @@ module jv_vlsu_ret
   end
 
   // ==========================================================================
-  // Register release of unit-stride loads
+  // Register release of remote unit-stride loads
   // ==========================================================================
   // The sequencer no longer tracks a unit-stride load once sent. Each
   // register is released when the chunk that completes it is written, and
@@ -518,7 +518,7 @@ module jv_vlsu_ret
   logic [N_VREGS-1:0] chunk_rel;
   logic [N_VREGS-1:0] end_rel;
 
-  assign light     = ecmd.row && !ecmd.store;
+  assign light     = ecmd.row && !ecmd.store && ecmd.remote;
   assign chunk_rel = (light && write_group && lw_fire) ? (N_VREGS'(1) << entry.vreg) : '0;
   assign end_rel   = (light && returned_o) ?
                      reg_span(ecmd.vd, ecmd.regs_log2) & ~released_q : '0;

@@ -98,6 +98,7 @@ module jv_vseq
   logic    arith_fire_last;
   logic    xl_fire;
   logic    mem_fire;
+  logic    mem_light;
 
   assign alloc_is_mem = alloc_instr.cls inside {CL_LOAD, CL_STORE};
   assign alloc_room   = alloc_is_mem ? mem_room : arith_room;
@@ -258,6 +259,7 @@ module jv_vseq
       .rl_done_reg_i    (rl_done_reg),
       .mem_fire_i       (mem_fire),
       .mem_id_i         (mem_id),
+      .mem_light_i      (mem_light),
       .lw_gnt_i         (lw_gnt),
       .lw_id_i          (vmem.lw_id),
       .lw_reg_i         (vmem.lw_reg),
@@ -339,6 +341,7 @@ module jv_vseq
       .rl_done_reg_o    (rl_done_reg),
       .mem_fire_o       (mem_fire),
       .mem_id_o         (mem_id),
+      .mem_light_o      (mem_light),
       .lw_gnt_o         (lw_gnt),
       .xl_idle_o        (xl_idle)
   );

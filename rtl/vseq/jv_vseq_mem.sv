@@ -47,6 +47,7 @@ module jv_vseq_mem
     output logic [VREG_W-1:0] rl_done_reg_o,
     output logic              mem_fire_o,
     output logic [ VID_W-1:0] mem_id_o,
+    output logic              mem_light_o,
     output logic              lw_gnt_o,
     output logic              xl_idle_o
 );
@@ -194,13 +195,17 @@ module jv_vseq_mem
     vmem.cmd.pc        = mi.pc;
   end
 
-  // A unit-stride load that passed the range check leaves the scoreboard once
-  // sent, so it waits until nothing older reads or writes its destination
+  // A remote unit-stride load that passed the range check leaves the
+  // scoreboard once sent, so it waits until nothing older reads or writes its
+  // destination. A load from the TCM needs no remote request and keeps its
+  // entry, so that it can be sent early and chain on its register grants.
   logic               light;
+  logic               remote;
   logic [N_VREGS-1:0] light_dst;
   logic               light_ok;
 
-  assign light = !mi.store && mi.range_ok &&
+  assign remote = !((mi.base[63:32] == '0) && (mi.base[31:16] == jv_pkg::TCM_BASE[31:16]));
+  assign light = !mi.store && mi.range_ok && remote &&
                  ((mi.mode inside {VM_WHOLE, VM_MASK}) || (mi.mode == VM_UNIT && mi.nf == '0));
   assign light_dst = group_mask(mi.vd, mi.data_regs);
   assign light_ok = !light || ((light_dst & (busy_w_i[entry_id(
@@ -216,6 +221,7 @@ module jv_vseq_mem
       mem_sel_i
   )][0]) && light_ok;
   assign mem_fire_o = vmem.cmd_valid && vmem.cmd_ready;
+  assign mem_light_o = light;
   assign mem_id_o = mem_sel_i;
 
   // ==========================================================================

@@ -33,6 +33,7 @@ module jv_vseq_sb
     input logic [ VREG_W-1:0] rl_done_reg_i,
     input logic               mem_fire_i,
     input logic [  VID_W-1:0] mem_id_i,
+    input logic               mem_light_i,
     input logic               lw_gnt_i,
     input logic [  VID_W-1:0] lw_id_i,
     input logic [ VREG_W-1:0] lw_reg_i,
@@ -97,13 +98,10 @@ module jv_vseq_sb
   logic    [SB_ENTRIES-1:0] hand_off;
   logic    [SB_ENTRIES-1:0] sent_light;
   logic    [  SB_DEPTH-1:0] owns;
-  logic                     alloc_light;
 
-  // A unit-stride load that passed the range check and fills its registers in
-  // order gives up its entry once sent. Its pending writes then live in
-  // load_w_q until the unit releases them.
-  assign alloc_light = (alloc_entry_i.cls == CL_LOAD) && !alloc_check_i && alloc_entry_i.chain_wr;
-
+  // A remote unit-stride load that passed the range check gives up its entry
+  // once sent. Its pending writes then live in load_w_q until the unit
+  // releases them.
   always_comb begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
       owns[i] = held_q[entry_of(VID_W'(i))] && (owner_q[entry_of(VID_W'(i))] == VID_W'(i));
@@ -132,7 +130,7 @@ module jv_vseq_sb
       end else if (alloc_i && entry_of(alloc_id_i) == ENTRY_W'(e)) begin
         held_q[e]     <= 1'b1;
         owner_q[e]    <= alloc_id_i;
-        light_q[e]    <= alloc_light;
+        light_q[e]    <= 1'b0;
         issued_q[e]   <= 1'b0;
         done_q[e]     <= 1'b0;
         chk_wait_q[e] <= alloc_check_i;
@@ -167,7 +165,10 @@ module jv_vseq_sb
         // Load-store unit. A load that keeps its entry writes its registers
         // in order, so a grant on offset k means the registers below k are
         // complete.
-        if (mem_fire_i && entry_of(mem_id_i) == ENTRY_W'(e)) issued_q[e] <= 1'b1;
+        if (mem_fire_i && entry_of(mem_id_i) == ENTRY_W'(e)) begin
+          issued_q[e] <= 1'b1;
+          light_q[e]  <= mem_light_i;
+        end
         if (lw_gnt_i && entry_of(
                 lw_id_i
             ) == ENTRY_W'(e) && owner_q[e] == lw_id_i && instr_q[e].chain_wr &&
@@ -315,7 +316,7 @@ module jv_vseq_sb
         if (arith_fire_i && issue_entry == ENTRY_W'(e)) left_r_q[e] <= left_r_q[e] & ~issue_done;
         if (mem_fire_i && entry_of(mem_id_i) == ENTRY_W'(e)) begin
           left_r_q[e][0] <= 1'b0;
-          if (light_q[e]) left_w_q[e] <= '0;
+          if (mem_light_i) left_w_q[e] <= '0;
         end
       end
     end
@@ -333,7 +334,7 @@ module jv_vseq_sb
 
   always_comb begin
     load_set = '0;
-    if (mem_fire_i && light_q[entry_of(mem_id_i)]) begin
+    if (mem_fire_i && mem_light_i) begin
       load_set = span_mask(instr_q[entry_of(mem_id_i)].dst);
     end
   end

@@ -114,7 +114,7 @@ The figures below were measured by the make target named with each.
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
 | Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_8` | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 79.3% (32,768 MACs in 5,168 cycles against 8 per cycle), missed; 89.4% before the remote request pool | `make test` (`fir_tcm_mac_rate`) |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 89.4% (32,768 MACs in 4,584 cycles against 8 per cycle) before the remote request pool, 79.3% with every checked unit-stride load leaving the scoreboard, not measured with TCM loads kept on the grant path | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 63 and 67 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 78 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of four tiles, third partition's loss | at most 2% | no loss: 100 FIR blocks in the window with a move of 69 cycles, 99 in the same window without it | `make test` (`top_perf_move`, 4x4) |
@@ -153,14 +153,16 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   requests outstanding, the loaded round trip, and the cycles the NI
   refused a request or a memory instruction waited for a unit slot or for
   its registers.
-- `fir_tcm_mac_rate` (2x2, FIR target): 79.3% of the peak MAC rate
-  (32,768 MACs in 5,168 cycles) against 85%, where it gave 89.4% before the
-  remote request pool. The kernel loads each tap into v4 or v8 by turns
-  from the TCM. Such a load now gives up its scoreboard entry once sent, so
-  it is sent only after the `vwmacc.vx` two taps back has read all of its
-  register group, where before it was sent early and each register write
-  waited for its own grant. Keeping loads from the TCM on the grant path
-  (they need no remote request) is the likely remedy and is not made yet.
+- `fir_tcm_mac_rate` (2x2, FIR target): with every unit-stride load that
+  passed the range check giving up its scoreboard entry once sent, the
+  kernel reached 79.3% of the peak MAC rate (32,768 MACs in 5,168 cycles)
+  against 85%, where it gave 89.4% before. It loads each tap into v4 or v8
+  by turns from the TCM, and such a load was sent only after the
+  `vwmacc.vx` two taps back had read all of its register group. Loads from
+  the TCM now keep their entry and chain on their register grants as
+  before, and only remote loads give up their entry. This last change was
+  checked with the load-store unit testbench and lint only. The FIR and the
+  other array tests were not run on it, so the line stays marked.
 - `sync_mbox_backpressure`: a tile at a barrier in one partition stalls 130
   cycles while the other partition's mailbox is full, against 88 cycles
   before, which exceeds the test's own margin of 32 cycles. The window
