@@ -236,14 +236,14 @@ and without wire load, so it is optimistic for long nets.
      - +342
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
-   * - ``jv_vlsu``, older RTL
-     - 72,963
+   * - ``jv_vlsu``
+     - 172,437
      - 40,000 with ``jv_tcm``
-     - 8,281
+     - 17,610
      - 0
-     - -623
-     - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
-     - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
+     - -924
+     - ``vmem.below_limit`` (``remain_q[13]``)
+     - ``syn/run_flow.sh synth build/syn/flow jv_vlsu rtl/jv_array_4x4.f``
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -576,14 +576,14 @@ attempt that the result follows.
      - Second, in an earlier run
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 92,502
+     - 191,976
      - 40,000
-     - Older RTL, not run again
+     - Remote request pool, ``jv_tcm`` from an earlier run
    * - ``jv_vlsu``
      - Setup slack at WC
-     - -623 ps
+     - -924 ps
      - 0 ps or more
-     - Older RTL, not run again
+     - Remote request pool
    * - ``jv_router``
      - Cells
      - 27,607
@@ -657,7 +657,18 @@ and the tile issue, and ends in the receive buffer at
 ``u_req_rx/pkt_o[491]``. The array level fails by 267 ps on a path with the
 same start and the same receiver (section 4.2). The cause of the change from +65 ps has not been analysed.
 
-The VLSU endpoints below are those of the older RTL. They were listed by
+The unit now holds 16 instructions instead of four, each with its 256-bit
+mask and 64-bit base and stride, and its return queue grew from 36 to 56
+entries, so the run above gave 172,437 cells and 17,610 flip-flops
+(``u_ret`` 51,520 with its queue, ``u_issue`` 50,549, ``u_addr`` 38,450).
+Its worst path (-924 ps, total -30,665 ps) sums the request estimates of
+all 16 instructions into ``vmem.below_limit`` without a register. The run
+was made before the load-store unit gained ``vmem.lw_light`` and before loads
+from the TCM were kept on the grant path, and was not repeated. Keeping the
+masks, bases and strides only for the instructions still in address
+generation, and registering the sum, were not done.
+
+The VLSU endpoints below are those of an older RTL. They were listed by
 ``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:
 
 .. code-block:: sh

@@ -203,20 +203,20 @@ Targets and budgets missed or not measured:
   router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
   against 30,000 (one attempt), cross-lane unit 30,323 against 30,000,
   sequencer 48,924 against 30,000 (39,026 before the remote request pool),
-  lane 79,411 against 40,000, VLSU with
-  TCM control 92,502 against 40,000 (older RTL, not run again), sync unit
-  26,967 against 20,000, system port 82,167 against 40,000, partition
-  controller 48,518 against 20,000.
+  lane 79,411 against 40,000, VLSU with TCM control 191,976 against 40,000
+  (92,502 before the remote request pool), sync unit 26,967 against
+  20,000, system port 82,167 against 40,000, partition controller 48,518
+  against 20,000.
 - Setup at 400 MHz after synthesis: the sequencer misses by 30 ps on an
   input to output path (`vmem.lw_reg` to `vmem.lw_gnt`) and by 15 ps at
-  `arith.valid`, the system port by 200 ps
-  (DRAM order table through the DMA read request and the AXI merge to the
+  `arith.valid`, the system port by 200 ps (DRAM order table through the DMA read request and the AXI merge to the
   request receiver), the tile by 1,443 ps on a path through five units in
   one cycle (load-store unit return to the instruction cache; the unit's
   requests now come from flip-flops, but the tile was not run again), the
   node classes by 16, 62 and 45 ps from `rst_ni` to the bank macros' write
   enables, and the array level by 267 ps inside the system port. The VLSU
-  was not synthesized after its change to a separate PMP stage.
+  misses by 924 ps on the sum of the request estimates of its 16
+  instructions into `vmem.below_limit`.
 - CI took 67 minutes on an 8-core machine (clean clone, empty home), against
   the half hour the requirements aim at. A 2-core machine would take several
   times longer, which was not measured. The 4x4 testbench alone compiles
