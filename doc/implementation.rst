@@ -217,14 +217,14 @@ and without wire load, so it is optimistic for long nets.
      - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
      - older tree
    * - ``jv_vseq``
-     - 39,026
+     - 48,924
      - 30,000
-     - 3,800
+     - 3,935
      - 0
-     - -42
-     - ``vmem.sr_gnt`` (``vmem.sr_id[0]``)
-     - ``syn/run_flow.sh synth build/h_vseq/flow2 jv_vseq rtl/vseq/vseq.f``
-     - older tree
+     - -30
+     - ``vmem.lw_gnt`` (``vmem.lw_reg[0]``)
+     - ``syn/run_flow.sh synth build/syn/flow jv_vseq rtl/vseq/vseq.f``
+     - ``d2377c3``
    * - ``jv_vlane``, run A
      - 79,411
      - 40,000
@@ -242,16 +242,15 @@ and without wire load, so it is optimistic for long nets.
      - +342
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
-     - older tree
-   * - ``jv_vlsu``, older RTL
-     - 72,963
+   * - ``jv_vlsu``
+     - 172,437
      - 40,000 with ``jv_tcm``
-     - 8,281
+     - 17,610
      - 0
-     - -623
-     - ``vrf_ix.rd_en`` (``pmp_addr_i[162]``)
-     - ``syn/run_flow.sh synth build/flow jv_vlsu rtl/jv_array_4x4.f``
-     - older tree
+     - -924
+     - ``vmem.below_limit`` (``remain_q[13]``)
+     - ``syn/run_flow.sh synth build/syn/flow jv_vlsu rtl/jv_array_4x4.f``
+     - ``d2377c3``
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -401,6 +400,18 @@ operand FIFO (5,771), the memory operand FIFO (5,125) and ``u_mem`` (4,473).
 The largest items left are the 8 by 8 by 32 busy matrices of ``u_sb``, the
 64-bit pc, rs1 and rs2 of each dispatch buffer entry, and the 64-bit base,
 stride and pc fields of the memory operand FIFO.
+
+The remote request pool (Julier-VPU Architecture, section 5.3) raised the
+sequencer from 39,026 to 48,924 cells and 3,935 flip-flops. The run was made
+before loads from the TCM were kept on the grant path, which adds a compare
+of the base address and one signal from ``u_mem`` to ``u_sb``, and was not
+repeated. Identifiers grew
+to five bits, 32 of them share the eight entries, and the scoreboard keeps a
+valid bit per identifier and a pending-write bit per register for the loads
+that gave up their entry. The scoreboard now takes 19,419 cells, ``u_mem``
+5,281, the queue 9,359 and the top level with the arithmetic operand FIFO
+9,740. The top level selects the busy masks, relayout masks and counts of the
+arithmetic instruction from 32 identifier views of the eight entries.
 
 The lane now synthesizes. Its row is run A, which was made on a copy of
 ``rtl/`` with the changes below and the earlier divider. The earlier run grew
@@ -570,14 +581,14 @@ attempt that the result follows.
      - Not run again
    * - ``jv_vseq``
      - Cells
-     - 39,026
+     - 48,924
      - 30,000
-     - Second
+     - Second, then the remote request pool
    * - ``jv_vseq``
      - Setup slack at WC
-     - -42 ps
+     - -30 ps
      - 0 ps or more
-     - Second
+     - Second, then the remote request pool
    * - ``jv_vlane``
      - Cells
      - 79,411
@@ -590,14 +601,14 @@ attempt that the result follows.
      - Second, in an earlier run
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 92,502
+     - 191,976
      - 40,000
-     - Older RTL, not run again
+     - Remote request pool, ``jv_tcm`` from an earlier run
    * - ``jv_vlsu``
      - Setup slack at WC
-     - -623 ps
+     - -924 ps
      - 0 ps or more
-     - Older RTL, not run again
+     - Remote request pool
    * - ``jv_router``
      - Cells
      - 27,607
@@ -654,13 +665,15 @@ the 4,864 tag flip-flops gone, and the cells hardly changed (101,578 against
 101,998). The earlier run was on an older tree, so the difference is not the
 tag change alone. The run took 27 minutes and 0.85 GB.
 
-The failing paths of the sequencer are listed in its post-synthesis report.
-The worst (-42 ps) runs from the input ``vmem.sr_id[0]`` through the busy
-masks to the output ``vmem.sr_gnt`` without a register. The next runs from
-the input ``vxl.done_valid`` to ``u_mem/inflight_q`` (-8 ps), and the total
-negative slack is -101 ps. The
-decoder path to ``disp.ready`` of the earlier run (-148 ps) is gone, because
-``disp.ready`` now comes from a flip-flop.
+The failing endpoints of the sequencer were listed by ``syn/sta_paths.tcl``
+on the netlist of its run. The worst (-30 ps) runs from the input
+``vmem.lw_reg[0]`` through the busy masks to the output ``vmem.lw_gnt``
+without a register, and ``arith.valid`` fails by 15 ps. The total negative
+slack is -45 ps. The store-data grant ``vmem.sr_gnt`` now comes from a
+flip-flop, because the load-store unit names each store-data read a cycle
+ahead, so its path from ``vmem.sr_id`` (-42 ps in the earlier run) is gone.
+The decoder path to ``disp.ready`` of an earlier run (-148 ps) is gone,
+because ``disp.ready`` comes from a flip-flop.
 
 The order-table path of the system port is gone from the failing paths. It
 ran from the DRAM table read ``u_dram/tbl_rd_out_o[7]`` through the
@@ -688,7 +701,18 @@ the claims in every cycle. The rest of the port is unchanged in structure,
 so the budget of 40,000 cells is missed by the same causes as before plus
 the wait buffer.
 
-The VLSU endpoints below are those of the older RTL. They were listed by
+The unit now holds 16 instructions instead of four, each with its 256-bit
+mask and 64-bit base and stride, and its return queue grew from 36 to 56
+entries, so the run above gave 172,437 cells and 17,610 flip-flops
+(``u_ret`` 51,520 with its queue, ``u_issue`` 50,549, ``u_addr`` 38,450).
+Its worst path (-924 ps, total -30,665 ps) sums the request estimates of
+all 16 instructions into ``vmem.below_limit`` without a register. The run
+was made before the load-store unit gained ``vmem.lw_light`` and before loads
+from the TCM were kept on the grant path, and was not repeated. Keeping the
+masks, bases and strides only for the instructions still in address
+generation, and registering the sum, were not done.
+
+The VLSU endpoints below are those of an older RTL. They were listed by
 ``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:
 
 .. code-block:: sh
@@ -1187,7 +1211,7 @@ its top-level routing are not covered. The cell counts are those of sections
        ``jv_core_csr``, ``jv_core_vdecode``, ``jv_core_mul``,
        ``jv_core_div``
    * - ``jv_vlsu``
-     - 72,963
+     - 172,437
      - As sub-units
      - ``jv_vlsu_issue``, ``jv_vlsu_addr``, ``jv_vlsu_ret``
    * - ``jv_vlane``
