@@ -74,7 +74,7 @@ module tb_mesh;
       $dumpfile("tb_mesh.vcd");
       $dumpvars(0, tb_mesh);
     end
-    watchdog_limit = 200000;
+    if (!$value$plusargs("max_cycles=%d", watchdog_limit)) watchdog_limit = 200000;
     active_cols    = size;
     start_4x4      = 1'b0;
     start_2x2      = 1'b0;
