@@ -423,6 +423,22 @@ layout, the sequencer first passes the register through the cross-lane unit,
 which rearranges it and updates the tag. Whole-register moves, loads and
 stores use the tag of their source.
 
+RVV 1.0 lets a destination register also be a source of another element
+width: the top registers of a widening or extension destination over its
+narrow source, and the lowest registers of a narrowing or mask destination
+over its wide source. Such a register is kept in the source layout while the
+instruction reads it. Before the instruction issues, the cross-lane unit
+passes the register through a relayout that also writes its value in the
+destination layout to a save slot in every lane. Each lane has four save
+slots of 64 bits, selected by the register number modulo 4, which covers the
+four registers that can overlap at most. A micro-op that writes such a
+register takes its accumulator from the slot, and writes every bit from its
+first slot upward, taking the bits of inactive and tail elements from the
+slot. The register is therefore complete in the destination layout once the
+instruction has written it, and consumers chain on it as usual. The slots
+hold one instruction at a time, so a second instruction of this kind waits
+in dispatch until the first has retired.
+
 The cross-lane unit (``jv_vxlane``) handles slides, ``vrgather``,
 ``vrgatherei16``, ``vcompress``, reductions, ``vmv.x.s`` and ``vmv.s.x``,
 ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``,

@@ -271,6 +271,12 @@ built.
        legal neighbour does not trap (self-checking)
      - exists
    * - top2x2
+     - ``vec_overlap_eew``
+     - Legal overlaps of a destination and a source of another EEW
+       (widening, extension, narrowing and mask results, LMUL 1/2 to 8,
+       masked and with tails), compared with Spike
+     - exists
+   * - top2x2
      - ``top_vld_slverr``
      - A DRAM error on element 5 of a strided vector load and on a
        unit-stride load over the same line give the results of the

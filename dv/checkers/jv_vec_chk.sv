@@ -12,6 +12,7 @@ module jv_vec_chk
     input logic                          issue_valid,
     input logic                          issue_ready,
     input logic [ VREG_W-1:0]            issue_d_reg,
+    input logic                          issue_merge,
     input logic [N_LANES-1:0]            lane_ready,
     input logic [N_LANES-1:0]            lane_wb_valid,
     input logic [N_LANES-1:0][VID_W-1:0] lane_wb_id,
@@ -22,6 +23,7 @@ module jv_vec_chk
     input logic [VREG_W-1:0] ld_wr_reg,
     input logic              xl_wr_en,
     input logic [VREG_W-1:0] xl_wr_reg,
+    input logic              save_wr_en,
 
     // Load-store grants
     input logic lw_req,
@@ -76,6 +78,7 @@ module jv_vec_chk
   localparam int unsigned PEND = 16;
 
   logic [      VREG_W-1:0] pend_reg     [PEND];
+  logic [        PEND-1:0] pend_merge;
   logic [$clog2(PEND)-1:0] pend_wr;
   logic [$clog2(PEND)-1:0] pend_rd;
   logic [  $clog2(PEND):0] pend_count;
@@ -92,8 +95,9 @@ module jv_vec_chk
       pend_count <= '0;
     end else begin
       if (issue_valid && issue_ready) begin
-        pend_reg[pend_wr] <= issue_d_reg;
-        pend_wr           <= pend_wr + 1'b1;
+        pend_reg[pend_wr]   <= issue_d_reg;
+        pend_merge[pend_wr] <= issue_merge;
+        pend_wr             <= pend_wr + 1'b1;
       end
       if (arith_wr_en) pend_rd <= pend_rd + 1'b1;
       pend_count <= pend_count + ($clog2(
@@ -112,6 +116,24 @@ module jv_vec_chk
   assert property (arith_wr_en && xl_wr_en |-> arith_wr_reg != xl_wr_reg);
   a_ld_xl :
   assert property (ld_wr_en && xl_wr_en |-> ld_wr_reg != xl_wr_reg);
+
+  // ==========================================================================
+  // Save slots
+  // ==========================================================================
+  // No slot is rewritten while a merging micro-op is issued or in the lanes
+  logic merge_in_lanes;
+
+  always_comb begin
+    merge_in_lanes = 1'b0;
+    for (int unsigned k = 0; k < PEND; k++) begin
+      logic [$clog2(PEND)-1:0] age;
+      age = ($clog2(PEND))'(k) - pend_rd;
+      if (pend_merge[k] && ({1'b0, age} < pend_count)) merge_in_lanes = 1'b1;
+    end
+  end
+
+  a_save_idle :
+  assert property (save_wr_en |-> !merge_in_lanes && !(issue_valid && issue_merge));
 
   // ==========================================================================
   // Grants
@@ -174,6 +196,7 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .rst_ni(rst_ni),
     .issue_valid(arith.valid),
     .issue_ready(arith.ready),
+    .issue_merge(arith.uop.merge),
     .issue_d_reg(arith.uop.d_reg),
     .lane_ready({
       lane_arith[3].ready, lane_arith[2].ready, lane_arith[1].ready, lane_arith[0].ready
@@ -191,6 +214,7 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .ld_wr_reg(vlsu_ld.wr_reg),
     .xl_wr_en(vxl.wr_en),
     .xl_wr_reg(vxl.wr_reg),
+    .save_wr_en(vsave.wr_en),
     .lw_req(vmem.lw_req),
     .lw_gnt(vmem.lw_gnt),
     .sr_req(vmem.sr_req),

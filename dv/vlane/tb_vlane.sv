@@ -34,6 +34,7 @@ module tb_vlane;
   jv_vrf_if #(.DATA_W(LANE_W)) vlsu_st ();
   jv_vrf_if #(.DATA_W(LANE_W)) vlsu_ix ();
   jv_vrf_if #(.DATA_W(LANE_W)) vxl ();
+  jv_vsave_if #(.DATA_W(LANE_W)) save ();
   logic [LANE_W-1:0] v0;
 
   jv_vlane dut (
@@ -45,6 +46,7 @@ module tb_vlane;
       .vlsu_st(vlsu_st),
       .vlsu_ix(vlsu_ix),
       .vxl    (vxl),
+      .save   (save),
       .v0_o   (v0)
   );
 
@@ -164,6 +166,7 @@ module tb_vlane;
 
   task automatic idle_ports();
     vxl.wr_en      = 1'b0;
+    save.wr_en     = 1'b0;
     vlsu_ld.wr_en  = 1'b0;
     vxl.rd_en      = 1'b0;
     vlsu_ld.rd_en  = 1'b0;

@@ -14,6 +14,7 @@ rtl/common/jv_varith_if.sv
 rtl/common/jv_vrf_if.sv
 rtl/common/jv_vmem_if.sv
 rtl/common/jv_vxl_if.sv
+rtl/common/jv_vsave_if.sv
 rtl/common/jv_fifo.sv
 rtl/common/jv_rr_arb.sv
 rtl/common/jv_sram_sp.sv

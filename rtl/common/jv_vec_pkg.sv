@@ -170,6 +170,9 @@ package jv_vec_pkg;
     logic                  vm;
     logic                  mask_operand;
     logic [1:0]            vxrm;
+    // d_reg also holds a source at another layout: the bits the micro-op
+    // keeps come from the lane's save slot d_reg mod 4
+    logic                  merge;
   } lane_uop_t;
 
   // ==========================================================================
@@ -240,7 +243,9 @@ package jv_vec_pkg;
   } xop_e;
 
   // Register groups are given as base and count. RELAYOUT rewrites vs2 in
-  // place from layout from_w to layout sew; MVNR copies using from_w. vlmax is
+  // place from layout from_w to layout sew, and with save set also writes its
+  // value at layout save_w to the lanes' save slot vs2 mod 4. MVNR copies
+  // using from_w. vlmax is
   // LMUL * VLEN / SEW of the instruction, which bounds slide and gather
   // sources when LMUL is fractional.
   typedef struct packed {
@@ -257,6 +262,8 @@ package jv_vec_pkg;
     logic [VL_W-1:0]       vstart;
     logic [VL_W-1:0]       vlmax;
     logic [63:0]           scalar;
+    logic                  save;
+    ew_e                   save_w;
   } vxl_cmd_t;
 
   // Access fault causes reported by the load-store unit

@@ -27,12 +27,14 @@ module jv_vec
   jv_vrf_if vlsu_st ();
   jv_vrf_if vlsu_ix ();
   jv_vrf_if vxl ();
+  jv_vsave_if vsave ();
 
   jv_varith_if lane_arith[N_LANES] ();
   jv_vrf_if #(.DATA_W(LANE_W)) lane_ld[N_LANES] ();
   jv_vrf_if #(.DATA_W(LANE_W)) lane_st[N_LANES] ();
   jv_vrf_if #(.DATA_W(LANE_W)) lane_ix[N_LANES] ();
   jv_vrf_if #(.DATA_W(LANE_W)) lane_xl[N_LANES] ();
+  jv_vsave_if #(.DATA_W(LANE_W)) lane_save[N_LANES] ();
 
   logic [N_LANES-1:0][LANE_W-1:0] v0_word;
   logic [   VLEN-1:0]             v0;
@@ -96,6 +98,10 @@ module jv_vec
     assign lane_xl[l].wr_be                  = vxl.wr_be[LANE_B*l+:LANE_B];
     assign vxl.rd_data[LANE_W*l+:LANE_W]     = lane_xl[l].rd_data;
 
+    assign lane_save[l].wr_en                = vsave.wr_en;
+    assign lane_save[l].wr_slot              = vsave.wr_slot;
+    assign lane_save[l].wr_data              = vsave.wr_data[LANE_W*l+:LANE_W];
+
     jv_vlane u_lane (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -105,6 +111,7 @@ module jv_vec
         .vlsu_st(lane_st[l].vrf),
         .vlsu_ix(lane_ix[l].vrf),
         .vxl    (lane_xl[l].vrf),
+        .save   (lane_save[l].lane),
         .v0_o   (v0_word[l])
     );
   end
@@ -124,6 +131,7 @@ module jv_vec
       .rst_ni(rst_ni),
       .ctrl  (vxlc.xl),
       .vrf   (vxl.user),
+      .save  (vsave.xl),
       .v0_i  (v0)
   );
 

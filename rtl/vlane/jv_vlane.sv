@@ -17,10 +17,13 @@ module jv_vlane
     jv_vrf_if.vrf vlsu_ix,
     jv_vrf_if.vrf vxl,
 
+    jv_vsave_if.lane save,
+
     output logic [LANE_W-1:0] v0_o
 );
 
   localparam int unsigned POS_W = 12;
+  localparam int unsigned SAVE_SLOTS = 4;
 
   // ==========================================================================
   // Issue
@@ -72,6 +75,19 @@ module jv_vlane
   );
 
   // ==========================================================================
+  // Save slots
+  // ==========================================================================
+  // A destination register that is also a source at another layout keeps its
+  // old value here, at the destination layout, written by the cross-lane unit
+  // before the instruction issues. Micro-ops with merge set fill the bits
+  // they leave from it.
+  logic [LANE_W-1:0] save_q[SAVE_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    if (save.wr_en) save_q[save.wr_slot] <= save.wr_data;
+  end
+
+  // ==========================================================================
   // Stage 1 registers
   // ==========================================================================
   // Micro-op fields kept after issue. The register numbers serve the issue read only.
@@ -95,6 +111,7 @@ module jv_vlane
     logic              vm;
     logic              mask_operand;
     logic [1:0]        vxrm;
+    logic              merge;
   } issue_t;
 
   logic                s1_valid_q;
@@ -143,7 +160,8 @@ module jv_vlane
           vstart: uop.vstart,
           vm: uop.vm,
           mask_operand: uop.mask_operand,
-          vxrm: uop.vxrm
+          vxrm: uop.vxrm,
+          merge: uop.merge
       };
       s1_a_q <= a_data;
       s1_b_q <= b_data;
@@ -298,6 +316,19 @@ module jv_vlane
     end
   end
 
+  // A merging micro-op writes every bit from its first slot up, the bits it
+  // leaves taken from the save slot. Later micro-ops of the same register
+  // overwrite their own slots again, and bits past the last one stay filled.
+  logic [5:0] fill_from;
+
+  always_comb begin
+    case (fmt)
+      FMT_MASK:   fill_from = mask_pos;
+      FMT_NARROW: fill_from = s1_uop_q.d_half ? 6'd32 : 6'd0;
+      default:    fill_from = 6'd0;
+    endcase
+  end
+
   // ==========================================================================
   // Execution units
   // ==========================================================================
@@ -410,6 +441,8 @@ module jv_vlane
     logic [7:0]        active;
     unit_e             unit;
     logic              release_hold;
+    logic              merge;
+    logic [5:0]        fill_from;
   } ctrl_t;
 
   typedef struct packed {
@@ -441,6 +474,8 @@ module jv_vlane
     s2_q.active       <= active8;
     s2_q.unit         <= unit;
     s2_q.release_hold <= s1_multipass;
+    s2_q.merge        <= s1_uop_q.merge;
+    s2_q.fill_from    <= fill_from;
     s2_place_q        <= '{fmt: fmt, sew: sew, d_half: s1_uop_q.d_half, mask_pos: mask_pos};
     s2_alu_q          <= alu_result;
     s2_flag_q         <= alu_flag;
@@ -509,6 +544,8 @@ module jv_vlane
   logic              s4_last_q;
   logic [VREG_W-1:0] s4_reg_q;
   logic [      63:0] s4_bits_q;
+  logic [      63:0] s4_fill_q;
+  logic [      63:0] s4_save_q;
   logic [      63:0] s4_result_q;
   logic              s4_sat_q;
   logic              s4_release_q;
@@ -529,6 +566,7 @@ module jv_vlane
       s4_last_q   <= div_last_q;
       s4_reg_q    <= div_reg_q;
       s4_bits_q   <= div_bits_q;
+      s4_fill_q   <= '0;
       s4_result_q <= div_result;
       s4_sat_q    <= 1'b0;
     end else begin
@@ -536,15 +574,17 @@ module jv_vlane
       s4_last_q   <= s3_q.last;
       s4_reg_q    <= s3_q.d_reg;
       s4_bits_q   <= s3_q.bits;
+      s4_fill_q   <= s3_q.merge ? (64'hFFFF_FFFF_FFFF_FFFF << s3_q.fill_from) & ~s3_q.bits : '0;
       s4_result_q <= s3_result;
       s4_sat_q    <= |(s3_sat & s3_q.active);
     end
+    s4_save_q <= save_q[s3_q.d_reg[1:0]];
   end
 
   assign wr_en          = s4_valid_q;
   assign wr_reg         = s4_reg_q;
-  assign wr_data        = s4_result_q;
-  assign wr_bits        = s4_bits_q;
+  assign wr_data        = (s4_result_q & ~s4_fill_q) | (s4_save_q & s4_fill_q);
+  assign wr_bits        = s4_bits_q | s4_fill_q;
   assign arith.wb_valid = s4_valid_q;
   assign arith.wb_id    = s4_id_q;
   assign arith.wb_last  = s4_last_q;

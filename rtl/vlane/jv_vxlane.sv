@@ -11,6 +11,7 @@ module jv_vxlane
 
     jv_vxl_if.xl   ctrl,
     jv_vrf_if.user vrf,
+    jv_vsave_if.xl save,
 
     input logic [VLEN-1:0] v0_i
 );
@@ -214,6 +215,7 @@ module jv_vxlane
   logic             copy_valid_q;
   logic [CNT_W-1:0] copy_wr_q;
   logic [ VLEN-1:0] copy_data_q;
+  logic             save_phase_q;
 
   logic             mask_bit;
   logic             active;
@@ -385,6 +387,19 @@ module jv_vxlane
   logic [VLEN-1:0] copy_mem;
   assign copy_mem = lane_to_mem(vrf.rd_data, cmd_q.from_w);
 
+  // The save slot is written in the cycle after the register, through the
+  // same layout conversion
+  ew_e             copy_w;
+  logic [VLEN-1:0] copy_lane;
+
+  always_comb begin
+    if (save_phase_q) copy_w = cmd_q.save_w;
+    else if (cmd_q.op == XOP_MVNR) copy_w = cmd_q.from_w;
+    else copy_w = cmd_q.sew;
+  end
+
+  assign copy_lane = mem_to_lane(copy_data_q, copy_w);
+
   // ==========================================================================
   // Sequencing
   // ==========================================================================
@@ -425,6 +440,7 @@ module jv_vxlane
       copy_rd_q     <= '0;
       copy_wr_q     <= '0;
       copy_valid_q  <= 1'b0;
+      save_phase_q  <= 1'b0;
       o_be_q        <= '0;
       o_reg_q       <= '0;
     end else begin
@@ -458,13 +474,14 @@ module jv_vxlane
         // Whole registers, one per cycle, read and written a cycle apart
         ST_COPY: begin
           copy_valid_q <= copy_rd_more;
+          save_phase_q <= copy_valid_q && cmd_q.save;
           if (copy_rd_more) begin
             copy_rd_q <= copy_rd_q + 1'b1;
           end
           if (copy_valid_q) begin
             copy_wr_q <= copy_wr_q + 1'b1;
           end
-          if (!copy_rd_more && !copy_valid_q) begin
+          if (!copy_rd_more && !copy_valid_q && !save_phase_q) begin
             state_q <= ST_DONE;
           end
         end
@@ -634,10 +651,10 @@ module jv_vxlane
         vrf.rd_en  = copy_rd_more;
         vrf.rd_reg = cmd_q.vs2 + VREG_W'(copy_rd_q);
         if (copy_valid_q) begin
-          vrf.wr_en = 1'b1;
-          vrf.wr_reg = ((cmd_q.op == XOP_MVNR) ? cmd_q.vd : cmd_q.vs2) + VREG_W'(copy_wr_q);
-          vrf.wr_data = mem_to_lane(copy_data_q, (cmd_q.op == XOP_MVNR) ? cmd_q.from_w : cmd_q.sew);
-          vrf.wr_be = '1;
+          vrf.wr_en   = 1'b1;
+          vrf.wr_reg  = ((cmd_q.op == XOP_MVNR) ? cmd_q.vd : cmd_q.vs2) + VREG_W'(copy_wr_q);
+          vrf.wr_data = copy_lane;
+          vrf.wr_be   = '1;
         end
       end
       ST_LOAD: begin
@@ -665,6 +682,12 @@ module jv_vxlane
       end
     endcase
   end
+
+  // A relayout with save also hands the register to the lanes' save slot at
+  // the layout of the instruction's destination
+  assign save.wr_en   = (state_q == ST_COPY) && save_phase_q;
+  assign save.wr_slot = cmd_q.vs2[1:0];
+  assign save.wr_data = copy_lane;
 
   // ==========================================================================
   // Completion

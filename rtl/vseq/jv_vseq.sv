@@ -135,6 +135,7 @@ module jv_vseq
     alloc_arith.sh2          = alloc_instr.sh2;
     alloc_arith.shd          = alloc_instr.shd;
     alloc_arith.vxrm         = alloc_instr.vxrm;
+    alloc_arith.merge        = alloc_instr.merge;
     alloc_arith.xop          = alloc_instr.xop;
     alloc_arith.xregs        = alloc_instr.xregs;
     alloc_arith.vlmax        = alloc_instr.vlmax;

@@ -113,6 +113,7 @@ module jv_vseq_arith
     uop_o.vm           = op_i.vm;
     uop_o.mask_operand = op_i.mask_operand;
     uop_o.vxrm         = op_i.vxrm;
+    uop_o.merge        = op_i.merge[d_reg];
   end
 
   assign fire_o      = uop_valid_o && uop_ready_i;

@@ -666,6 +666,20 @@ module jv_vseq_decode
       end
       d.dst_partial = !((vm_bit || d.mask_operand) && full_elems);
       d.noop        = no_elems;
+
+      // A destination register read as a source at another layout can be
+      // held at one layout only. It is kept at the source layout, and its old
+      // value goes to a lane save slot at the destination layout, which
+      // supplies the bits the instruction keeps.
+      if (d.dst_partial) begin
+        if (d.src1.used && d.src1.lay != d.dst.lay) begin
+          d.merge = d.merge | group_mask(d.src1.base, d.src1.regs);
+        end
+        if (d.src2.used && d.src2.lay != d.dst.lay) begin
+          d.merge = d.merge | group_mask(d.src2.base, d.src2.regs);
+        end
+        d.merge = d.merge & group_mask(d.dst.base, d.dst.regs);
+      end
     end
 
     if (d.cls == CL_XL && d.known) begin

@@ -127,6 +127,8 @@ module jv_vseq_mem
       vxl.cmd.vd     = rl_head_i.vreg;
       vxl.cmd.vs2    = rl_head_i.vreg;
       vxl.cmd.vm     = 1'b1;
+      vxl.cmd.save   = rl_head_i.save;
+      vxl.cmd.save_w = rl_head_i.save_w;
       rl_pop_o       = vxl.cmd_ready;
     end else if (!inflight_q && xi_ok) begin
       vxl.cmd_valid  = 1'b1;

@@ -12,6 +12,9 @@ package jv_vseq_pkg;
   localparam int unsigned RL_DEPTH = 8;
   localparam int unsigned CNT_W = 4;
 
+  // One bit per vector register
+  typedef logic [N_VREGS-1:0] vregs_t;
+
   // ==========================================================================
   // Decoded instruction
   // ==========================================================================
@@ -49,6 +52,9 @@ package jv_vseq_pkg;
     logic    dst_whole;
     ew_e     dst_old;
     logic    chain_wr;
+
+    // Destination registers that are also sources at another layout
+    vregs_t merge;
 
     // Lane micro-op template
     lop_e       op;
@@ -138,6 +144,7 @@ package jv_vseq_pkg;
     logic [1:0]       sh2;
     logic [1:0]       shd;
     logic [1:0]       vxrm;
+    vregs_t           merge;
     xop_e             xop;
     ew_e              from_w;
     logic [CNT_W-1:0] xregs;
@@ -170,13 +177,16 @@ package jv_vseq_pkg;
   } vmemop_t;
 
   // Relayout of one register on behalf of instruction id. A post relayout
-  // runs once the instruction's command has been sent.
+  // runs once the instruction's command has been sent. A save relayout also
+  // copies the register at layout save_w to the lanes' save slot.
   typedef struct packed {
     logic              post;
     logic [VID_W-1:0]  id;
     logic [VREG_W-1:0] vreg;
     ew_e               from_w;
     ew_e               to_w;
+    logic              save;
+    ew_e               save_w;
   } relayout_t;
 
   // ==========================================================================

@@ -175,7 +175,9 @@ module jv_vseq_queue
     end
   end
 
-  // Registers read at another layout, or written in part at another layout
+  // Registers read at another layout, or written in part at another layout,
+  // and destination registers still to be saved
+  logic [N_VREGS-1:0] saved_q;
   logic [N_VREGS-1:0] need;
   ew_e                want        [N_VREGS];
   ew_e                v0_data_lay;
@@ -203,7 +205,8 @@ module jv_vseq_queue
         want[r] = shaped.src2.lay;
       if (r == 0) v0_data_lay = want[r];
       if (r == 0 && shaped.v0_rd) want[r] = EW_1;
-      need[r] = stage_valid && !shaped.noop && (want[r] != tag_q[r]);
+      need[r] = stage_valid && !shaped.noop &&
+                ((want[r] != tag_q[r]) || (shaped.merge[r] && !saved_q[r]));
     end
   end
 
@@ -238,15 +241,25 @@ module jv_vseq_queue
     end
   end
 
+  // The lanes have one set of save slots. A save waits until the last
+  // instruction that used them has retired.
+  logic             merge_live_q;
+  logic [VID_W-1:0] merge_id_q;
+  logic             save_wait;
+
+  assign save_wait = shaped.merge[rl_reg] && merge_live_q && entry_busy_i[merge_id_q];
+
   logic      post_push;
   relayout_t rl_post;
 
-  assign rl_push        = stage_valid && entry_free && (need != '0) && !rl_full;
+  assign rl_push        = stage_valid && entry_free && (need != '0) && !rl_full && !save_wait;
   assign rl_new.post    = 1'b0;
   assign rl_new.id      = alloc_id_q;
   assign rl_new.vreg    = rl_reg;
   assign rl_new.from_w  = tag_q[rl_reg];
   assign rl_new.to_w    = want[rl_reg];
+  assign rl_new.save    = shaped.merge[rl_reg];
+  assign rl_new.save_w  = shaped.dst.lay;
 
   assign post_push      = advance && v0_split;
   assign rl_post.post   = 1'b1;
@@ -254,6 +267,8 @@ module jv_vseq_queue
   assign rl_post.vreg   = '0;
   assign rl_post.from_w = EW_1;
   assign rl_post.to_w   = v0_data_lay;
+  assign rl_post.save   = 1'b0;
+  assign rl_post.save_w = EW_8;
 
   logic rl_ready;
 
@@ -327,13 +342,28 @@ module jv_vseq_queue
     if (!rst_ni) begin
       alloc_id_q <= '0;
       stage_rl_q <= '0;
+      saved_q    <= '0;
     end else begin
       if (advance) begin
         alloc_id_q <= alloc_id_q + 1'b1;
         stage_rl_q <= '0;
+        saved_q    <= '0;
       end else begin
         stage_rl_q <= (stage_rl_q & ~rl_finished) | (N_VREGS'(rl_push) << rl_reg);
+        saved_q    <= saved_q | (N_VREGS'(rl_push && rl_new.save) << rl_reg);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      merge_live_q <= 1'b0;
+      merge_id_q   <= '0;
+    end else if (advance && !shaped.noop && shaped.merge != '0) begin
+      merge_live_q <= 1'b1;
+      merge_id_q   <= alloc_id_q;
+    end else if (!entry_busy_i[merge_id_q]) begin
+      merge_live_q <= 1'b0;
     end
   end
 

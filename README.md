@@ -131,14 +131,6 @@ failing test or a check not run, with its reason.
 
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
-- `vec_reserved_trap`: every reserved encoding traps as it should, but the
-  part on legal overlaps stops at `vwadd.vv v4, v5, v6` (SEW 16, LMUL 1,
-  vl 15), where the narrow source v5 is the top register of the wide
-  destination group v4 to v5. A register has one layout tag, so the
-  sequencer cannot keep v5 at SEW for the read while its kept tail bytes are
-  written at 2*SEW, and the trace monitor sees the relayout of v5 change its
-  value. Narrowing into a register of its own source and a compare into its
-  own source are the same case.
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
   64-byte vector loads. The 16 tiles read 524,288 bytes in 6,276 cycles,
   32.6% of the peak of 256 bytes per cycle against the target of 70%, and
