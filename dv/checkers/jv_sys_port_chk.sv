@@ -76,6 +76,7 @@ module jv_sys_port_chk (
     input logic                  dma_step_take,
     input logic            [1:0] dma_step_chan,
     input logic            [3:0] dma_hold,
+    input logic            [3:0] dma_idle,
     input logic                  dma_r_beat,
     input logic            [3:0] dma_r_slot,
     input logic                  dma_b_resp,
@@ -428,8 +429,24 @@ module jv_sys_port_chk (
     end
   end
 
+  // The port registers the hold, so a channel can still take one step in
+  // the first cycle of a hold and must not report idle in that cycle
+  logic [3:0] dma_hold_seen;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dma_hold_seen <= '0;
+    end else begin
+      dma_hold_seen <= dma_hold;
+    end
+  end
+
   a_dma_no_held_start :
-  assert property (dma_step_take |-> !dma_hold[dma_step_chan]);
+  assert property (dma_step_take |-> !dma_hold_seen[dma_step_chan]);
+
+  a_dma_idle_final :
+  assert property (dma_step_take |-> !(dma_hold[dma_step_chan] && dma_idle[dma_step_chan]))
+  else $error("DMA channel %0d takes a step while it reports idle under a hold", dma_step_chan);
 
   // Every R beat and B response of a DMA ID finds exactly one waiting slot
   a_dma_r_slot :
@@ -573,13 +590,14 @@ bind jv_sys_port jv_sys_port_chk u_sys_port_chk (
     .dma_step_take  (u_dma_regs.step_take),
     .dma_step_chan  (u_dma_regs.pick),
     .dma_hold       (ctrl.dma_hold),
+    .dma_idle       (ctrl.dma_idle),
     .dma_r_beat     (u_dma_move.r_dma),
     .dma_r_slot     (u_dma_move.r_hit),
     .dma_b_resp     (u_dma_move.b_dma),
     .dma_b_slot     (u_dma_move.b_hit),
     .dma_buf_push      (u_dma_move.u_bank.fifo_push),
     .dma_buf_push_ready(u_dma_move.u_bank.fifo_push_ready),
-    .dma_buf_r_write   (u_dma_move.u_bank.r_write),
+    .dma_buf_r_write   (u_dma_move.u_bank.r_write_q),
     .dma_buf_rsp_write (u_dma_move.u_bank.rsp_write),
     .dma_buf_tx_read   (u_dma_move.u_bank.tx_read),
     .dma_buf_w_read    (u_dma_move.u_bank.w_read),

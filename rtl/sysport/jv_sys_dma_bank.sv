@@ -64,8 +64,11 @@ module jv_sys_dma_bank (
   // ==========================================================================
   // One access per cycle. An R beat always wins, because rready stays high.
   // Bank responses come next, then bank write data, then W beats.
-  logic              r_write;
-  logic [ROW_AW-1:0] r_row;
+  logic              r_beat;
+  logic [ROW_AW-1:0] r_beat_row;
+  logic              r_write_q;
+  logic [ROW_AW-1:0] r_row_q;
+  logic [BEAT_W-1:0] r_data_q;
   logic              rsp_write;
   logic [ROW_AW-1:0] rsp_row;
   logic [BEAT_W-1:0] rsp_row_data;
@@ -81,23 +84,42 @@ module jv_sys_dma_bank (
   logic [BEAT_W-1:0] ram_rdata;
 
   always_comb begin
-    r_write = 1'b0;
-    r_row   = '0;
+    r_beat     = 1'b0;
+    r_beat_row = '0;
     for (int unsigned s = 0; s < N_SLOT; s++) begin
       if (r_hit_i[s]) begin
-        r_write = 1'b1;
-        r_row   = row_of(slot_t'(s), r_beat_i[s][3:1], r_beat_i[s][0]);
+        r_beat     = 1'b1;
+        r_beat_row = row_of(slot_t'(s), r_beat_i[s][3:1], r_beat_i[s][0]);
       end
     end
   end
 
+  // An R beat is registered and written one cycle later, because rdata
+  // arrives late in the cycle. Its row was reserved with the burst, and a
+  // read of the row can only follow the write, so no bypass is needed.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_write_q <= 1'b0;
+      r_row_q   <= '0;
+    end else begin
+      r_write_q <= r_beat;
+      r_row_q   <= r_beat_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_beat) begin
+      r_data_q <= r_data_i;
+    end
+  end
+
   always_comb begin
-    ram_en    = r_write || rsp_write || tx_read || w_read;
-    ram_we    = r_write || rsp_write;
+    ram_en    = r_write_q || rsp_write || tx_read || w_read;
+    ram_we    = r_write_q || rsp_write;
     ram_addr  = w_row;
-    ram_wdata = r_data_i;
-    if (r_write) begin
-      ram_addr = r_row;
+    ram_wdata = r_data_q;
+    if (r_write_q) begin
+      ram_addr = r_row_q;
     end else if (rsp_write) begin
       ram_addr  = rsp_row;
       ram_wdata = rsp_row_data;
@@ -156,7 +178,7 @@ module jv_sys_dma_bank (
   assign chunk = 2'(flit_q - 3'd1);
   assign tx_row = row_of(tx_slot, tx_word, chunk[1]);
   assign send      = rst_ni && (credit_q != '0)
-                     && (tx_open_q ? (!r_write && !rsp_write) : tx_pick_valid);
+                     && (tx_open_q ? (!r_write_q && !rsp_write) : tx_pick_valid);
   assign tx_read = send && tx_open_q;
   assign send_head = send && !tx_open_q;
   assign send_tail = send && (step_i[tx_slot].to_dram || flit_q == 3'(PKT_DATA));
@@ -311,7 +333,7 @@ module jv_sys_dma_bank (
       slot        = fifo_flit[v].tag[TAG_W-1:3];
       keep[v]     = step_i[slot].to_dram && (fifo_flit[v].status == ST_OK);
       pair[v]     = keep[v] && fifo_flit[v].beat[0];
-      can_take[v] = fifo_valid[v] && (!pair[v] || !r_write);
+      can_take[v] = fifo_valid[v] && (!pair[v] || !r_write_q);
     end
   end
 
@@ -372,7 +394,7 @@ module jv_sys_dma_bank (
 
   assign w_beats = {step_i[w_slot_i].words, 1'b0};
   assign w_row = row_of(w_slot_i, w_read_q[3:1], w_read_q[0]);
-  assign w_read   = w_busy_i && (w_read_q != w_beats) && !r_write && !rsp_write && !tx_read
+  assign w_read   = w_busy_i && (w_read_q != w_beats) && !r_write_q && !rsp_write && !tx_read
                     && (2'(wq_count_q) + 2'(w_inflight_q) - 2'(w_take) < 2'd2);
 
   assign axi_wvalid_o = rst_ni && (wq_count_q != '0);

@@ -83,6 +83,7 @@ module jv_sys_dma_regs (
   logic        [ N_DMA-1:0][     LINE_W-1:0] xfer_first_q;
   logic        [ N_DMA-1:0][     LINE_W-1:0] xfer_last_q;
   logic        [ N_DMA-1:0][      N_DMA-1:0] after_q;
+  logic        [ N_DMA-1:0]                  hold_q;
 
   // ==========================================================================
   // Host access decode
@@ -200,6 +201,19 @@ module jv_sys_dma_regs (
   assign dma_reg.rsp_err   = rsp_err_q;
 
   // ==========================================================================
+  // Commit hold
+  // ==========================================================================
+  // The hold arrives late from the partition controller, so the step choice
+  // and the acceptance use it one cycle later.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_i;
+    end
+  end
+
+  // ==========================================================================
   // Bounds check
   // ==========================================================================
   // Limits are counted in 64-byte words. A DRAM window below one word holds
@@ -248,7 +262,7 @@ module jv_sys_dma_regs (
     for (int unsigned c = 0; c < N_DMA; c++) begin
       part_cfg_t entry;
       entry = part_i[cfg_part_q[c]];
-      enter[c] = (state_q[c] == CH_WAIT) && !hold_i[c] && bounds_ok[c] && (words_q[c] != '0);
+      enter[c] = (state_q[c] == CH_WAIT) && !hold_q[c] && bounds_ok[c] && (words_q[c] != '0);
       enter_first[c] = LINE_W'(entry.dram_base[AXI_AW-1:WORD_OFS_W]) + LINE_W'(dram_word_q[c]);
       enter_last[c] = enter_first[c] + LINE_W'(words_q[c]) - LINE_W'(1);
     end
@@ -305,7 +319,7 @@ module jv_sys_dma_regs (
 
   always_comb begin
     for (int unsigned c = 0; c < N_DMA; c++) begin
-      eligible[c] = (state_q[c] == CH_RUN) && !hold_i[c] && !halt_i[c] && !fail_q[c]
+      eligible[c] = (state_q[c] == CH_RUN) && !hold_q[c] && !halt_i[c] && !fail_q[c]
                     && (remain_q[c] != '0) && (after_q[c] == '0);
     end
   end
@@ -433,7 +447,7 @@ module jv_sys_dma_regs (
             end
           end
           CH_WAIT: begin
-            if (!hold_i[c]) begin
+            if (!hold_q[c]) begin
               cur_dram_q[c]    <= dram_word_q[c];
               cur_shared_q[c]  <= shared_word_q[c];
               remain_q[c]      <= words_q[c];
@@ -494,7 +508,7 @@ module jv_sys_dma_regs (
   always_comb begin
     for (int unsigned c = 0; c < N_DMA; c++) begin
       finish[c] = 1'b0;
-      if (state_q[c] == CH_WAIT && !hold_i[c] && (!bounds_ok[c] || words_q[c] == '0)) begin
+      if (state_q[c] == CH_WAIT && !hold_q[c] && (!bounds_ok[c] || words_q[c] == '0)) begin
         finish[c] = 1'b1;
       end
       // Every slot of the channel has reported, so a result cannot be
@@ -513,7 +527,9 @@ module jv_sys_dma_regs (
       run_o[c] = (state_q[c] == CH_RUN);
     end
   end
-  assign idle_o = ~chan_busy_i;
+  // A channel is not reported idle in the first cycle of a hold, because it
+  // can still take a step in that cycle under the registered hold
+  assign idle_o = ~chan_busy_i & (hold_q | ~hold_i);
   assign part_o = cfg_part_q;
 
 endmodule
