@@ -285,18 +285,18 @@ and without wire load, so it is optimistic for long nets.
      - ``req_in.credit[0]`` (``rst_ni``)
      - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
    * - ``jv_sys_port``
-     - 104,924
+     - 106,498
      - 40,000
-     - 15,464
+     - 15,731
      - 1
-     - -59
-     - ``u_dma_move/span_o[4]`` (``ctrl.dma_hold[0]``)
+     - +20
+     - ``u_dma_regs/after_q[6]`` (``ctrl.part[246]``)
      - ``make synth BUILD=build/syn TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
 
 Each row was run on the tree as it stood at the time of the run, except the
 lane row, which is described below. The system port row was run on the
-sources that add the wait buffer and the registered turn of the AXI merge
-(Julier-VPU System Port, sections 2.3 and 4.3). The sources of the
+sources of commit 697a4d6, which register ``dma_hold`` and the R data beat
+of the DMA (Julier-VPU System Port, sections 4.1 and 4.2). The sources of the
 sequencer, partition controller, bank and sync unit were edited again after
 their runs, and those of the core, NI and cross-lane unit after their earlier runs,
 so a repeat run of these units can differ. The router row was run on the RTL
@@ -596,13 +596,8 @@ attempt that the result follows.
      - Second
    * - ``jv_sys_port``
      - Cells
-     - 104,924
+     - 106,498
      - 40,000
-     - Third
-   * - ``jv_sys_port``
-     - Setup slack at WC
-     - -59 ps
-     - 0 ps or more
      - Third
    * - ``jv_tile``, lanes empty
      - Setup slack at WC
@@ -646,23 +641,38 @@ that depends on flip-flops only, so the DMA lookup ends at the merge
 registers. The tile order check itself still runs from the table to the
 receive buffer in one cycle, and it is not among the failing paths.
 
-The 40 failing endpoints of the new run (total -1,421 ps, listed by
-``syn/sta_paths.tcl``) all start at the input ``ctrl.dma_hold`` with its
-1,000 ps input budget. The path passes the step choice of
-``u_dma_regs`` and the step address adders and ends in the burst spans
-``u_dma_move/span_o`` (-59 ps) and in ``u_dma_regs/claim_first_o`` and
-``cur_dram_q`` (-58 ps and less). It is left as it is, because a register on
-``dma_hold`` changes the hold handshake with the partition controller. A
-second input path, ``m_axi_rdata`` to the burst buffer macro, fails by
-27 ps under the same input budget.
+The system port now meets 400 MHz at the slow corner with a worst setup
+slack of +20 ps and no negative slack. The 40 endpoints that failed in the
+run before (worst -59 ps, total -1,421 ps) all started at the input
+``ctrl.dma_hold`` under its 1,000 ps input budget and passed the step choice
+of ``u_dma_regs`` to the burst spans ``u_dma_move/span_o`` and to
+``u_dma_regs/claim_first_o``. ``dma_hold`` is now registered in
+``u_dma_regs``, and ``dma_idle`` stays low in the first cycle of a hold, so
+an idle report still means that the channel can start no further burst
+(Julier-VPU System Port, section 4.1). The second input path, from
+``m_axi_rdata`` to the burst buffer macro (-27 ps before), ends in a beat
+register in front of the macro. The worst path now runs from the input
+``ctrl.part`` through the bounds and overlap checks of a channel being
+accepted to the predecessor mask ``u_dma_regs/after_q``.
 
-The cells rose from 82,167 to 104,924 and the flip-flops from 12,401 to
-15,464. The wait buffer ``u_dram/u_wait`` takes 20,860 cells and 3,008
-flip-flops. Its four entries hold whole request packets (704 bits each), and
-each entry evaluates the order conditions of its line against the table and
-the claims in every cycle. The rest of the port is unchanged in structure,
-so the budget of 40,000 cells is missed by the same causes as before plus
-the wait buffer.
+The post-synthesis report also lists a hold violation of -26 ps at the fast
+corner from ``u_dma_move/u_bank/r_row_q`` to the address pins of the buffer
+macro. It is measured with an ideal clock and the 50 ps hold time of the
+macro model, and the run before had the same violation (-27 ps) from
+``m_axi_rdata``. Hold is repaired after clock tree synthesis, which has not
+been run on the port.
+
+The cells rose from 104,924 to 106,498 and the flip-flops from 15,464 to
+15,731, of which 263 hold the R beat and 4 the hold. The flow does not give
+the same count twice. A run on the same sources with only the declaration
+of the hold register placed elsewhere gave 105,577 cells and +12 ps, and
+the unchanged wait buffer ``u_dram/u_wait`` took 20,818 cells there and
+21,111 here. Before this run the cells had risen from 82,167 to 104,924
+with the wait buffer, which takes 3,008 flip-flops. Its four entries hold
+whole request packets (704 bits each), and each entry evaluates the order
+conditions of its line against the table and the claims in every cycle. No structural
+reduction was made in this run, so the budget of 40,000 cells is missed by
+the same causes as before plus the wait buffer.
 
 The VLSU endpoints below are those of the older RTL. They were listed by
 ``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:

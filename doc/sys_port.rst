@@ -185,7 +185,7 @@ read data zero.
 
 ``jv_sys_dma_regs`` holds the registers and state of the four channels. A
 start moves a channel to a wait state. In the first cycle in which its
-``dma_hold`` is low, the block is checked against the bound partition entry
+registered hold is low, the block is checked against the bound partition entry
 and the channel either ends at once (bounds error or zero words) or starts
 running. A running channel is cut into steps of up to eight words that never
 cross a 4 KiB page of the DRAM address. Steps are chosen among the running
@@ -198,6 +198,20 @@ The first error reported by a slot is kept and shown in ``DMA_STATUS`` and
 channel completes the steps it has already handed out. ``dma_idle`` of a
 channel is low while any slot holds a step of it, and ``dma_part`` is the
 ``PART`` field of ``DMA_CONFIG``.
+
+``dma_hold`` arrives late in the cycle from the partition controller, so the
+channels see it through a register, one cycle after the input. A channel can
+therefore still hand out a step or be accepted in the first cycle of a hold,
+and its ``dma_idle`` is held low in that cycle. The cycle relation is the
+following. If ``dma_hold`` of a channel was high in cycle t-1, the channel
+hands out no step and is not accepted in cycle t. If ``dma_idle`` is
+high in a cycle t in which ``dma_hold`` is high, no slot holds a step of the
+channel in cycle t, and the channel hands out no step in cycle t or later
+until ``dma_hold`` falls. An idle report is therefore never early. A release
+reaches the channels one cycle after ``dma_hold`` falls. The partition
+controller ignores ``dma_idle`` for ``QUIESCE_RT`` (6) cycles after raising
+``dma_hold`` (Julier-VPU Reconfiguration, section 2.4), which covers the
+extra cycle.
 
 A transfer is accepted by the port in its first running cycle. From then on
 the channel claims the DRAM lines it has not yet handed to a slot, from the
@@ -247,7 +261,7 @@ The RAM serves one access per cycle in the priority order below.
      - Access
      - Behaviour when refused
    * - 1
-     - Write of an R beat
+     - Write of a registered R beat
      - Never refused, so ``rready`` stays high
    * - 2
      - Write of two bank response beats
@@ -258,6 +272,13 @@ The RAM serves one access per cycle in the priority order below.
    * - 4
      - Read of a W beat
      - ``wvalid`` drops once the two-entry W queue is empty
+
+An R beat is placed in a register as it is taken and written to the RAM in
+the next cycle, because ``rdata`` arrives late in the cycle. Its row was
+reserved when the step was handed to the slot, so the extra cycle costs no
+throughput. A read of the row cannot come before the write, because the
+slot sends its bank packets only after its last R beat has been taken and
+the write of that beat blocks every other access in the following cycle.
 
 Bank responses wait in a buffer of ``VC_DEPTH`` flits per VC, and a flit's
 credit returns in the cycle after it is taken. An even data beat of a move
@@ -310,12 +331,12 @@ IDs 12 to 15 and to ``jv_sys_dram`` otherwise.
 The points below are known weaknesses of the implementation.
 
 * Bank write packets of a step are sent only after its last R beat.
-* The port misses its area budget of 40,000 cells with 104,924, of which
-  the wait buffer takes 20,860. Its worst setup path misses 400 MHz by
-  59 ps. It runs from the ``dma_hold`` input, under the 1,000 ps input
-  budget, through the step choice to the burst span registers of the mover.
-  Both figures come from ``make synth BUILD=build/syn TOP=jv_sys_port
-  FILELIST=rtl/sysport/sysport.f``.
+* The port misses its area budget of 40,000 cells with 106,498 cells, of
+  which 15,731 are flip-flops and the wait buffer takes 21,111. It meets
+  400 MHz at the slow corner with a worst setup slack of +20 ps, on the path
+  from the ``ctrl.part`` input through the acceptance checks of a channel to
+  its predecessor mask. Both figures come from ``make synth BUILD=build/syn
+  TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f`` on commit 697a4d6.
 * A claim of a channel held by ``dma_hold`` lasts until the hold is
   released, and the tile requests waiting on it keep their wait entries
   that long.
