@@ -564,6 +564,7 @@ module tb_array
   task automatic test_program();
     load_program(program_name);
     error_ranges_from_plusargs();
+    gate_idle_tiles();
     start_tiles();
     wait_tohost_seen();
 
@@ -1527,6 +1528,22 @@ module tb_array
     `include "dv/top/tb_dma_tests.svh"
     `include "dv/top/tb_vec_tests.svh"
   endclass
+
+  // Tiles a program does not use are clock-gated before it starts. They
+  // would otherwise sit halted with their clocks running, which costs the
+  // simulation about as much as the tile under test.
+  task automatic gate_idle_tiles();
+    longint unsigned cycles;
+    logic [N_TILES-1:0] idle;
+    idle = ~tile_mask[N_TILES-1:0];
+    if (idle == '0) return;
+    for (int t = 0; t < N_TILES; t++) begin
+      if (idle[t]) sys_tests::tile_config(t, PWR_CLOCK);
+    end
+    sys_tests::reg_write(REG_IRQ_ENABLE, 32'h3);
+    sys_tests::commit(PRES_OK, cycles);
+    sys_tests::reg_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
 
   // ==========================================================================
   // Test processes

@@ -63,6 +63,9 @@ module tb_axil_host
     wstrb          = '0;
   end
 
+  // Set by a test whose writes must be presented in the cycle they are issued
+  bit no_delay = 1'b0;
+
   function automatic void violation(string msg);
     n_violations++;
     $error("tb_axil_host: %s", msg);
@@ -84,8 +87,8 @@ module tb_axil_host
     bit          w_hs;
     write_lock.get();
     @(negedge clk);
-    aw_delay = $urandom_range(1) ? $urandom_range(3) : 0;
-    w_delay  = $urandom_range(1) ? $urandom_range(3) : 0;
+    aw_delay = (!no_delay && $urandom_range(1)) ? $urandom_range(3) : 0;
+    w_delay  = (!no_delay && $urandom_range(1)) ? $urandom_range(3) : 0;
     aw_done  = 1'b0;
     w_done   = 1'b0;
     awaddr   = addr;

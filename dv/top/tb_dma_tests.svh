@@ -491,6 +491,7 @@
       // both together 200 cycles later, for triage.
       if (!$value$plusargs("first_access=%s", first_access)) first_access = "both";
       if (first_access == "late") repeat (200) @(posedge clk);
+      u_host.no_delay = 1'b1;
       if (first_access == "read") begin
         u_host.read(dma_reg(1, DREG_STATUS), data, resp);
         u_host.write(dma_reg(0, DREG_CTRL), 32'h1, start_resp);
@@ -510,6 +511,7 @@
                          read_cycles, write_cycles, AXIL_ANSWER_LIMIT));
         end
       end
+      u_host.no_delay = 1'b0;
       if ((first_access == "both" || first_access == "read") && !first_arvalid) begin
         fail("status read not presented in the first cycle after reset");
       end
