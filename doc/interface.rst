@@ -679,7 +679,10 @@ bit c of ``DMA_IRQ`` and ``IRQ_STATUS.DMA`` in the same cycle. Clearing
 While ``dma_hold`` of a channel is asserted by a commit sequence, the channel
 issues no new AXI or bank request and a start waits with ``BUSY`` set.
 Transactions already in flight are completed. ``dma_idle`` of the channel is
-high while it has no transaction in flight. When the hold is released, the
+high while it has no transaction in flight and the hold has been registered,
+so it is low in the first cycle of a hold, in which a step can still start.
+The controller ignores ``dma_idle`` for 6 cycles after raising the hold,
+which covers that cycle. When the hold is released, the
 channel continues with the partition entry that is then active. The bounds
 are not checked again, so a commit that shrinks the windows of a partition
 must not be issued under a running transfer of that partition.

@@ -879,7 +879,8 @@ covers each.
 =========
 
 The targets of the requirements are measured by the tests below, all run by
-``make test``. Only the latency target has a test in the list so far.
+``make test``. The table after them gives the cycle counts that are measured
+without a limit of the requirements.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -922,12 +923,35 @@ after one warm-up block, and checks every output against a scalar loop in the
 same program. The figure is the number of MACs over 8 times the cycles.
 ``smem_bw_uniform`` runs on all 16 tiles. After a start handshake in shared
 memory every tile issues 512 ``vle64`` loads of 64 bytes at random 64-byte
-aligned addresses over the 2 MiB window, eight independent loads per round,
-and times them with ``mcycle``. The figure is the bytes read over 256 times
-the longest tile's cycles. Both programs publish their figure in DRAM, the
-testbench prints it as ``tb: figure``, and the program fails with exit code 2
-below the limit. A run that fails stops before the figure is printed, so the
-figure of a failing run is read from the cycle counts in the tiles' traces.
+aligned addresses over the 2 MiB window, sixteen independent loads per round
+into the 16 register pairs, and times them with ``mcycle``. The figure is
+the bytes read over 256 times the longest tile's cycles. Both programs
+publish their figure in DRAM, the testbench prints it as ``tb: figure``
+before it judges the run, and the program fails with exit code 2 below the
+limit. With ``+mem_counters`` the testbench also prints, for every tile, the
+mean requests outstanding, the loaded round trip and the cycles a request
+was refused by the NI or a memory instruction waited for a unit slot or its
+registers.
+
+The rates below have no limit in the requirements. They are printed as
+``tb: FIGURE`` lines by the test named with each.
+
+.. list-table:: Measured rates
+   :header-rows: 1
+   :widths: 44 38 18
+
+   * - Operation
+     - Test
+     - Make target
+   * - ``vlseg2e16.v`` at LMUL 4 from the TCM, cycles per instruction
+     - ``vec_rate_seg_reduce_slide``
+     - ``make test``
+   * - ``vredsum.vs`` at LMUL 8 and SEW 16, cycles per instruction
+     - ``vec_rate_seg_reduce_slide``
+     - ``make test``
+   * - ``vslidedown.vx`` at LMUL 8, cycles per instruction
+     - ``vec_rate_seg_reduce_slide``
+     - ``make test``
 
 7 Vector Unit
 =============

@@ -44,13 +44,13 @@ what has not.
 |---|---|
 | Router and mesh stop | Built, unit and mesh testbenches. A gated or isolated tile gets no flit and no credit. The node takes its position from strap inputs, so three node modules (system, sync, plain) serve the 16 positions |
 | Scalar core (RV64IMA, Zicsr, M/U, PMP, I-cache, BHT) | Built, tested at array level against Spike, with the vector dispatch contract |
-| Network interface | Built, tested at array level |
+| Network interface | Built, tested at array level. Every requester port enters through a request slice with a registered ready |
 | Tile TCM | Built, unit testbench |
 | Shared-memory bank | Built, unit testbench. A request queued when the owner changes completes under the old owner |
-| System port | DRAM path, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map built; DMA tests pass at array level |
+| System port | DRAM path with a wait buffer, so a tile request blocked by a DMA claim does not stop other requests, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map with independent read and write channels built. DMA and order tests pass at array level, and the wait buffer has a unit testbench |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
-| Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox built; barrier, mailbox, isolation, membership-change and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode. 20 directed vector programs and eight random programs match Spike register by register at array level. Lane and load-store unit testbenches |
+| Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox, doorbells built. Barrier, mailbox, mailbox status, doorbell interrupt, isolation, membership-change, reset and random tests pass at array level |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. The directed vector programs and eight random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
@@ -123,11 +123,15 @@ The figures below were measured by the make target named with each.
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
 | Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_8` | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 89.4% (32,768 MACs in 4,584 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
-| Move of one tile, COMMIT to done | 2,000 cycles | 63 and 67 cycles | `make test` (`top_move_one`, 2x2) |
-| Move of four tiles, COMMIT to done | 2,000 cycles | 78 cycles | `make test` (`top_move_four`, 4x4) |
-| Move of four tiles, third partition's loss | at most 2% | no loss: 100 FIR blocks in the window with a move of 69 cycles, 99 in the same window without it | `make test` (`top_perf_move`, 4x4) |
-| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 32.6% (524,288 bytes in 6,276 cycles), missed | `smem_bw_uniform` (4x4) on the `make test` model, cycle counts read from its trace |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
+| Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
+| Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
+| Move of two tiles with 16 vector loads in flight each | no response lost | 176 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
+| Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,327 cycles | `make test` (`top_move_queued_divides`, 2x2) |
+| Move of four tiles, third partition's loss | at most 2% | no loss: 98 FIR blocks in the window with a move of 85 cycles, 98 without it | `make test` (`top_perf_move`, 4x4) |
+| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
+| Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -141,122 +145,101 @@ failing test or a check not run, with its reason.
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
-  64-byte vector loads. The 16 tiles read 524,288 bytes in 6,276 cycles,
-  32.6% of the peak of 256 bytes per cycle against the target of 70%, and
-  the test fails its target check. The figure is taken from the cycle
-  counts the tiles store, because the testbench prints no figure for a
-  failing run. The program loads into the same eight register groups in
-  every round, which probably limits each tile to eight loads in flight of
-  the 16 the load-store unit allows. This was not verified. An earlier
-  version of the program stored the counts of tiles 12 to 15 past the end
-  of the window, faulted and never finished.
-
-- `top_move_queued_divides`: tile 1 dispatches blocks of six `vdivu.vv` at
-  SEW 64 and LMUL 8, 3,381 cycles a block, and a move written just after a
-  block is dispatched takes 3,349 cycles against the 2,000-cycle move
-  target. No drain bound that covers queued arithmetic is stated, so the
-  test holds the move to the target.
-- `top_move_loads_in_flight`: tiles 1 and 2 stream independent 64-byte
-  `vle64.v` loads from one bank but reach at most 4 vector requests in
-  flight (model count) in 50,000 cycles, against the 16 the test needs,
-  because the load group keeps four instructions in flight
-  (Julier-VPU Architecture, section 5.3). The move of both tiles took 73
-  cycles and every tile went on loading.
-- `dma_claim_no_stall`: tile 2 stores to the last line of a 3,000-word DMA
-  transfer into P2 and is held 21,958 cycles by the channel's claim. The
-  DRAM streams of tiles 0 and 1 in P0 and P1 make no progress for 22,024
-  cycles of that, because a request waiting on a claim stalls the system
-  port's request input (Julier-VPU System Port, section 4.4). Their mean
-  load latency is 79.8 cycles before the transfer and 85.5 cycles over the
-  few loads that completed during the wait. The test was written from the
-  system port specification in main, and its wait buffer, now being
-  specified, is meant to remove the stall.
+  64-byte vector loads, sixteen independent loads per round into the 16
+  register pairs. The 16 tiles read 524,288 bytes in 3,983 cycles, 51.4% of
+  the peak of 256 bytes per cycle against the target of 70%. With
+  `+mem_counters` the run prints, for every tile, 12.9 to 13.4 requests
+  outstanding on average of the 16 allowed, a loaded round trip of 92 to
+  99 cycles against 40 unloaded, no request refused by the NI, and about
+  350 cycles in which a load waited for a unit slot and 1,100 in which it
+  waited for its registers. No counter at the routers or banks was read, so
+  which link or bank queue sets the loaded round trip is not measured. This
+  is the second attempt at the target (32.6% with four memory instructions
+  in flight, 51.4% with the pool of 16 remote requests).
 
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
-  and `below_limit` counts an upper bound of the requests, not their exact
+  and the cross-lane unit produces one element per cycle. Measured by
+  `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the TCM moves
+  0.99 bytes per cycle, `vredsum.vs` at LMUL 8 takes 0.83 elements per cycle
+  and `vslidedown.vx` at LMUL 8 0.86 elements per cycle.
+- An indexed load whose destination is the lowest part of a wider index
+  group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
+  and the load-store unit writes it without the merge of kept bytes that
+  the arithmetic forms now have. It very likely keeps wrong tail or masked
+  bytes. This follows from reading the design and is not tested.
+- `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
-- The cross-lane unit produces one element per cycle.
-- Overlapping DMA transfers run one after the other as a whole, and a tile
-  request that waits behind a DMA claim stalls the system port's whole
-  request input (Julier-VPU System Port, section 4.4).
 - The bank accepts link flits during reset and relies on every sender of its
   node being reset with it. A checker assertion flags a flit after the first
-  reset cycle.
+  reset cycle. Its credit output is not masked with reset, and the checker
+  allows a credit only in the first reset cycle.
 - A tile's start address is taken from the live `TILE_START` registers when
   the tile starts, which is safe only because the register bus takes one
   request per cycle.
-- `top_tile_reset_traffic` reads `STATUS` one clock edge after the model sees
-  the tile reset end; that this is exactly the first cycle was not checked.
 
 Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
-  32.6% of peak against 70% (`smem_bw_uniform`, above).
+  51.4% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
-  section 3.1), after two attempts each: core 101,998 against 60,000,
-  router 27,607 against 20,000, bank 58,650 against 20,000, NI 38,861
-  against 30,000 (one attempt), cross-lane unit 30,323 against 30,000,
-  sequencer 39,026 against 30,000, lane 79,411 against 40,000, VLSU with
-  TCM control 92,502 against 40,000 (older RTL, not run again), sync unit
-  26,967 against 20,000, system port 82,167 against 40,000, partition
-  controller 48,518 against 20,000.
-- Setup at 400 MHz after synthesis: the sequencer misses by 42 ps (an input
-  to output path, `vmem.sr_id` to `vmem.sr_gnt`), the system port by 200 ps
-  (DRAM order table through the DMA read request and the AXI merge to the
-  request receiver), the core by 99 ps (input `vdisp.vstore_unsent` through
-  the LSU stall and fetch control to the instruction cache valid bits), the
-  tile by 1,443 ps in a run on an older tree, on a
-  path through five units in one cycle (load-store unit return to the
-  instruction cache), and the array level by 267 ps inside the system port.
-  The NI part of the tile path is removed (skid buffers with a registered
-  ready on every requester port), but the tile run on the present tree was
-  stopped unfinished to free the synthesis slot. The VRF read ports still
-  cross the lane boundary twice in one cycle, and the sequencer's grants
-  reach the lanes through the VLSU (Julier-VPU Architecture, section 5.7). The node classes
-  now meet setup (+85, +292 and +252 ps), but the bank macros' enables are
-  formed at issue and not taken from flip-flops, because a register there
-  would add a cycle to the 40-cycle farthest-bank read. The VLSU was not
-  synthesized after its change to a separate PMP stage.
-- CI took 67 minutes on an 8-core machine (clean clone, empty home) with the
-  earlier schedule, against the half hour the requirements aim at. The
-  present schedule has not been run whole. From the CPU seconds of
-  `dv/tests.cost` and of single runs of the proofs, lint, elaboration and
-  mutants it needs about 12,700 CPU seconds, estimated at 27 minutes on
-  eight cores and 105 minutes on two, above the 100 minutes kept as margin
-  under the 120-minute limit of a CI run. These are estimates, not
-  measurements, and the 4x4 and mesh builds in them are extrapolated. The
-  two-core figure is set by the tests (4,060 s), the mutants (4,130 s, of
-  which about 2,000 s are the 17 array rebuilds and up to 1,200 s the mesh
-  watchdog of rows 2 and 3) and the bench builds (3,050 s, of which 1,650 s
-  are the 4x4 array's).
+  section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
+  bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
+  slices, not run again), cross-lane unit 31,178 against 30,000, sequencer
+  48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
+  the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
+  system port 106,498 against 40,000, partition controller 48,518 against
+  20,000. The sequencer and VLSU grew with the pool of 16 remote requests
+  (16 instructions in the load-store unit, each with its mask, base and
+  stride), the system port with its wait buffer.
+- Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
+  the request estimates of its 16 instructions into `vmem.below_limit`, the
+  core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
+  fetch control to the instruction cache valid bits), the sequencer by
+  30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
+  (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
+  a path through five units. Its NI part is removed (request slices with a
+  registered ready), but the tile was not run again on the present tree.
+  The VRF read ports still cross the lane boundary twice in one cycle, and
+  the sequencer's grants reach the lanes through the VLSU (Julier-VPU
+  Architecture, section 5.7). The array level missed by 267 ps inside the
+  system port on an older tree; the system port alone now meets setup
+  (+20 ps), and the array level was not run again. The node classes meet
+  setup (+85, +292 and +252 ps), but the bank macros' enables are formed at
+  issue and not taken from flip-flops, because a register there would add a
+  cycle to the 40-cycle farthest-bank read. The system port shows a hold
+  violation of 26 ps into its buffer macro before clock tree synthesis,
+  which has not been run.
+- CI_TIME_LINE
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
-  macros without the 64 lanes (Julier-VPU Implementation, section 4). No
-  flat run was made, and no block has been placed and routed. `make pnr`
-  takes a block whole only below about 60,000 cells (about 18 GB of the
-  machine's 24 GB). The tile, the core, the VLSU, the lane, the node classes,
-  the array top and the system port are taken as named sub-units, which the
-  flow does not join into their parent (Julier-VPU Implementation, section
-  4.4).
+  macros without the 64 lanes (Julier-VPU Implementation, section 4), from
+  older trees. No flat run was made, and no block has been placed and
+  routed. `make pnr` takes a block whole only below about 60,000 cells
+  (about 18 GB of the machine's 24 GB). The tile, the core, the VLSU, the
+  lane, the node classes, the array top and the system port are taken as
+  named sub-units, which the flow does not join into their parent
+  (Julier-VPU Implementation, section 4.4).
 
 Verification gaps:
 
-- The specification states no drain bound that includes queued vector
-  arithmetic and no latency bound for tile DRAM requests that share the
-  system port with a DMA transfer. `top_move_queued_divides` is held to
-  the 2,000-cycle move target instead, and `dma_claim_no_stall` prints the
-  latencies without a check.
+- No latency bound is stated for tile DRAM requests that share the system
+  port with a DMA transfer, so `dma_claim_no_stall` prints the latencies
+  (mean 64.4 cycles before the transfer and 66.0 during the wait) and checks
+  only that the other partitions' streams keep moving.
 - The DMA order rules of the model (`dma_order_random`) have not been run
   against a system port with a broken order. With `+dma_order_probe` the
   model is told of each transfer's start 2,000 cycles early, and seed 610
   then fails in its first round on the rule that a transfer never reads a
   later tile write. The other rules were not shown to fail. A seed checks
   about 40 later tile reads and 120 later tile writes.
-- Of the cover points of the verification plan (section 4.1) only the 18
+- `vec_overlap_eew` was not run on the design before its overlap fix, so it
+  is not shown to fail there. `vec_reserved_trap` has no Spike comparison
+  and checks values through the trace monitor only.
+- Of the cover points of the verification plan (section 4.1) only those
   written as `cover property` statements in the checkers are collected. The
   rows for bank request kinds, queue occupancy, read-modify-write hazards,
   reservation outcomes, NI arbitration and reorder, AXI error responses,
@@ -272,9 +255,8 @@ Verification gaps:
   their lines were rewritten, and rows 34 and 35 were drawn in their place.
   A row whose line moved is applied at the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
-  safety and depth 46 for progress within 42 cycles. The progress task took
-  654 s of its 1,800 s beside the test builds. The proof keeps every power
-  acknowledge low during reset.
+  safety and depth 46 for progress within 42 cycles. The proof keeps every
+  power acknowledge low during reset.
 - The Murphi runs `reconfig_swap`, `reconfig_reset`, `reconfig_abort` and
   `reconfig_gating` check invariants and deadlock but not progress, which
   only `reconfig_move` and `bank_rmw` keep within the five-minute limit.
@@ -295,3 +277,9 @@ Verification gaps:
   Specification, section 4.2). Such a tile has an invalid partition entry,
   so every remote access faults in the tile, fetches included, and the
   unit's error for a tile that is not a powered member is left untested.
+- A completion and a withdrawal of a parked synchronization access in the
+  same cycle (the completion wins) is built but was never hit by a test.
+- Single-tile programs run with the other tiles of the array clock-gated by
+  a commit before the program starts, which halves their simulation time.
+  Idle tiles that run with their clocks on are still covered by every
+  multi-tile test.
