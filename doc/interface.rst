@@ -454,7 +454,8 @@ instructions finish. The tile state is given below.
      - 0
 
 A tile in reset, clock-gated or power-gated reads with ``HALTED`` and
-``QUIESCED`` set.
+``QUIESCED`` set. After the array reset or a tile reset, ``HALTED`` reads as set
+from the first cycle after the reset ends until the tile is started.
 
 3.3 Host mailbox access
 -----------------------

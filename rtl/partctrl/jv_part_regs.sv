@@ -387,14 +387,14 @@ module jv_part_regs
     end else begin
       start_q <= '0;
       for (int unsigned t = 0; t < N_TILES; t++) begin
-        // A tile leaves reset stopped, but its stopped report arrives some
-        // cycles later and the release step comes later still. Halt is set
-        // in reset and the reset counts as stopped until the report arrives,
-        // so STATUS reads halted from the first cycle after the reset.
+        // A tile leaves reset stopped, but its stopped report settles only
+        // some cycles later and can drop for a cycle on the way. The reset
+        // counts as stopped until the next START, so STATUS reads halted
+        // from the first cycle after the reset whatever the report does.
         if (tile_rst_i[t]) begin
           halt_q[t]       <= 1'b1;
           reset_stop_q[t] <= 1'b1;
-        end else if (tile_stopped_i[t] || start_q[t]) begin
+        end else if (start_q[t]) begin
           reset_stop_q[t] <= 1'b0;
         end
 
