@@ -46,6 +46,12 @@ module jv_part_ctrl_chk
     input logic                                  req_valid,
     input logic                                  req_ready,
     input logic                                  rsp_valid,
+    input logic                                  req_write,
+    input logic         [REG_AW-1:0]             req_addr,
+    input logic         [REG_DW-1:0]             rsp_rdata,
+    input logic                                  rsp_err,
+    input logic         [N_TILES-1:0]            halt,
+    input logic         [N_TILES-1:0]            start,
     input logic         [1:0]                    irq_o
 );
 
@@ -224,6 +230,37 @@ module jv_part_ctrl_chk
   else $error("power acknowledge hold rose after array reset");
 
   // ==========================================================================
+  // Tile STATUS after a reset
+  // ==========================================================================
+  // A tile counts as fresh from its reset, or the array reset, to its next
+  // START pulse, and every STATUS read of a fresh tile under halt is halted.
+  localparam int unsigned TILE_IDX_W = $clog2(N_TILES);
+  localparam logic [REG_AW-1:0] TILE_END = REG_TILE_BASE + REG_AW'(N_TILES * TILE_REG_STRIDE);
+
+  logic [   N_TILES-1:0] fresh_q;
+  logic                  status_read;
+  logic [TILE_IDX_W-1:0] status_tile;
+  logic                  status_due_q;
+
+  assign status_read = req_valid && req_ready && !req_write && (req_addr >= REG_TILE_BASE)
+                       && (req_addr < TILE_END) && (req_addr[4:2] == TREG_STATUS[4:2]);
+  assign status_tile = req_addr[5+:TILE_IDX_W];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fresh_q      <= '1;
+      status_due_q <= 1'b0;
+    end else begin
+      fresh_q      <= (fresh_q | tile_rst) & ~start;
+      status_due_q <= status_read && fresh_q[status_tile] && halt[status_tile];
+    end
+  end
+
+  a_status_halted_after_reset :
+  assert property (status_due_q |-> rsp_valid && !rsp_err && rsp_rdata[TSTAT_HALTED])
+  else $error("STATUS of a tile not started since its reset read without HALTED");
+
+  // ==========================================================================
   // Unaffected tiles
   // ==========================================================================
   for (genvar t = 0; t < N_TILES; t++) begin : g_tile
@@ -294,5 +331,11 @@ bind jv_part_ctrl jv_part_ctrl_chk #(
     .req_valid      (reg_bus.req_valid),
     .req_ready      (reg_bus.req_ready),
     .rsp_valid      (reg_bus.rsp_valid),
+    .req_write      (reg_bus.req_write),
+    .req_addr       (reg_bus.req_addr),
+    .rsp_rdata      (reg_bus.rsp_rdata),
+    .rsp_err        (reg_bus.rsp_err),
+    .halt           (halt),
+    .start          (start),
     .irq_o          (irq_o)
 );
