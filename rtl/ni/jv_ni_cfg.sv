@@ -42,7 +42,7 @@ module jv_ni_cfg
     if (!rst_ni) begin
       sampled_q      <= 1'b0;
       cfg_in_q       <= '0;
-      stop_q         <= 1'b0;
+      stop_q         <= 1'b1;
       start_q        <= 1'b0;
       start_pc_q     <= '0;
       core_stopped_q <= 1'b0;

@@ -277,6 +277,11 @@ Verification gaps:
   Specification, section 4.2). Such a tile has an invalid partition entry,
   so every remote access faults in the tile, fetches included, and the
   unit's error for a tile that is not a powered member is left untested.
+- `top_tile_reset_traffic` presents its `STATUS` read in the first cycle
+  after the tile reset ends, but the register is sampled five cycles later,
+  after the AXI4-Lite handshake and the register block's stages. The checker
+  assertion `a_status_halted_after_reset` checks every `STATUS` read of a
+  tile that has not been started since its reset.
 - A completion and a withdrawal of a parked synchronization access in the
   same cycle (the completion wins) is built but was never hit by a test.
 - Single-tile programs run with the other tiles of the array clock-gated by
