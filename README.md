@@ -135,7 +135,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run on an 8-core machine | aim 30 minutes | 67 minutes with the earlier schedule (lint, elab, formal and test side by side 37 minutes, then mutants 29 minutes and coverage); the present schedule not yet measured | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 24.6 minutes on six cores (`taskset -c 2-7`), 67.4 minutes on two cores (`taskset -c 0,1`) on an earlier tree, eight cores not run separately | `.ci/run` |
 
 ## 5 Known issues
 
@@ -212,7 +212,15 @@ Targets and budgets missed or not measured:
   cycle to the 40-cycle farthest-bank read. The system port shows a hold
   violation of 26 ps into its buffer macro before clock tree synthesis,
   which has not been run.
-- CI_TIME_LINE
+- CI was measured with `.ci/run` on clean clones with an empty home while
+  other work ran on the remaining cores. Pinned to six cores
+  (`taskset -c 2-7 bash .ci/run`) it took 1,474 s. Its only failure was two
+  mutant rows whose lines had gone, and those rows then left the table
+  (rows 36 and 37 replace them and are killed by their tests). Pinned to two
+  cores (`taskset -c 0,1 bash .ci/run`) it took 4,043 s, with the tests done
+  at 3,340 s, on an earlier tree that still lacked the fixes of the `STATUS`
+  read after a tile reset and of the NI's stop at reset and had the same two
+  mutant rows. A run on eight cores alone was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
