@@ -263,6 +263,11 @@ exists is in the list, and its result is in the known-issues list when it
 fails. A test marked planned does not exist yet, and its unit may not be
 built.
 
+A program test that runs on fewer tiles than the array has (``+tiles``)
+clock-gates the other tiles with one commit before it starts its own, which
+roughly halves the simulation time of a single-tile program on the 2x2
+array. Idle tiles with running clocks are exercised by every multi-tile test.
+
 .. list-table:: Tests
    :header-rows: 1
    :widths: 10 24 50 16
