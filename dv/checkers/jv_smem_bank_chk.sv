@@ -98,9 +98,11 @@ module jv_smem_bank_chk
   // first reset edge.
   logic [1:0] reset_edges_q;
 
+  // Counted from time zero, before the first reset edge, so a plain always
+  // block carries the initial value
   initial reset_edges_q = '0;
 
-  always_ff @(posedge clk_i) begin
+  always @(posedge clk_i) begin
     if (rst_ni) begin
       reset_edges_q <= '0;
     end else if (reset_edges_q != 2'd3) begin

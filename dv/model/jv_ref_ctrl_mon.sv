@@ -10,8 +10,8 @@ module jv_ref_ctrl_mon
 ) (
     input logic               clk_i,
     input logic               rst_ni,
-    jv_tile_ctrl_if.mon       tile_ctrl     [N_TILES],
-    jv_bank_ctrl_if.mon       bank_ctrl     [N_TILES],
+    jv_tile_ctrl_if.ctrl      tile_ctrl     [N_TILES],
+    jv_bank_ctrl_if.ctrl      bank_ctrl     [N_TILES],
     jv_sync_ctrl_if.ctrl      sync_ctrl,
     jv_sys_ctrl_if.ctrl       sys_ctrl,
     input logic [N_TILES-1:0] tile_pwr_ack_i,
