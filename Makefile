@@ -13,7 +13,7 @@ MUTANT_ARGS ?=
 all: lint elab test
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every shipped build
+# Lint: Verilator -Wall and slang on every shipped build, slang on benches
 # ----------------------------------------------------------------------------
 lint:
 	@set -e; for b in $(BUILDS); do \
@@ -22,6 +22,7 @@ lint:
 	  echo "lint slang $$b"; \
 	  slang -q --error-limit 20 --top jv_array -f rtl/$$b.f; \
 	done
+	dv/bin/lint_benches
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys finds no latch, loop, undriven or multiply driven net

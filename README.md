@@ -64,7 +64,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | Command | What it does |
 |---|---|
 | `make test` | Every self-checking test of `dv/tests.list`, ending with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
+| `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds, and slang on every testbench with its checkers and models |
 | `make elab` | Yosys elaboration of each node class with its tile, of the 4x4 array level with its nodes as boxes and of the 2x2 build, failing on any latch, loop, undriven or multiply driven net, including loops through a node's ports |
 | `make formal` | SymbiYosys proofs of the router, the bank and the partition controller's drain sequence at small sizes |
 | `make coverage` | Line, branch and cover point coverage of the tests that passed in the last `make test`, against the goal of 90% (section 4 of the verification plan) |
