@@ -157,6 +157,33 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
 
+- `vec_index_overlap`: an indexed load whose destination is the lowest
+  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
+  in its tail and masked-off elements. 90 of the 100 dumps differ from
+  Spike; only unmasked cases that fill their whole destination at EEW 64
+  under SEW 8 to 32 match. For `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1,
+  vl 13, tail undisturbed, dword 3 of v4 must be 0x00000a58000043a9 (tail
+  elements 13 to 15 keep the index bytes) and is 0x00000000000043a9. The
+  masked form gives 0x0a62 instead of the kept 0x0a64 in masked-off element
+  2. The vector trace monitor decodes the load at its own EEW and merges the
+  old bytes itself, so it agrees with Spike, and the mismatch shows only in
+  the whole-register dump that follows.
+- `vec_random_11` and `vec_random_12` (`dv/bin/gen_random_vector --mode
+  groups`) stop on the trace monitor's check that a relayout keeps a
+  register's value. In `vec_random_12` `csrwi vstart, 4` and `vl2r.v v16`
+  under SEW 16 keep bytes 1 to 3 of v16 wrong (dword 0 is
+  0xa6f9f1b198e75f89, Spike 0xa6f9f1b18b5f5789), and the relayout of v16 for
+  the next `vmacc.vv v24, v8, v16` at SEW 16, LMUL 8 fires the check.
+  Earlier in the same program, `csrwi vstart, 2` and `vs4r.v v8` under SEW 64
+  leave bytes 2 to 15 of memory unwritten (read back 0xe3f3ca3d9d9107b7 and
+  0x5e98245d6e3ca57a, Spike 0x00000000000007b7 and 0x0000000000000008), as
+  if vstart counted SEW elements rather than bytes. In `vec_random_11` the
+  check fires on v24 after a masked `vlsseg8e32.v v19` from vstart 4, and
+  before that `vdiv.vv v17, v20, v15, v0.t` at SEW 8, LMUL 1/8 followed at
+  once by `vloxei32.v v20, (t1), v6, v0.t` leaves tail byte 7 of v17 as 0x71
+  where Spike keeps 0xd8. The vector trace agrees with Spike in every case,
+  and the differences show only in the dumps and read-backs.
+
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
@@ -167,8 +194,7 @@ Features not complete:
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. It very likely keeps wrong tail or masked
-  bytes. This follows from reading the design and is not tested.
+  the arithmetic forms now have. `vec_index_overlap` fails on it (above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
