@@ -404,6 +404,19 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        reserved encodings, compared with Spike
      - exists
    * - top2x2
+     - ``vec_random_9`` to ``vec_random_12``
+     - Random dependent chains from ``dv/bin/gen_random_vector --mode
+       groups`` with no scalar instruction inside a chain: arithmetic into a
+       register stored next, load to arithmetic to store, reduction of a
+       just-loaded group, slide of a just-computed group, a load into a
+       register an older instruction reads or writes, and mask loads and
+       stores. Accesses are unit-stride, strided and indexed, with segments
+       of two to eight fields, ``vlm.v``, ``vsm.v`` and whole registers, in
+       the TCM and the shared window, under random SEW, LMUL, ``vl``, masks,
+       tail policy and ``vstart``. Every store is read back. Compared with
+       Spike
+     - exists
+   * - top2x2
      - ``vec_seg_ff``
      - Unit, strided and indexed segment accesses and fault-only-first loads
        with and without a trim, EEW 8 to 64, masked with nonzero ``vstart``,
@@ -420,6 +433,27 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - Legal overlaps of a destination and a source of another EEW
        (widening, extension, narrowing and mask results, LMUL 1/2 to 8,
        masked and with tails), compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_index_overlap``
+     - Indexed loads, ordered and unordered, whose destination is the
+       lowest register of a wider index group (index EEW 16, 32 and 64 under
+       SEW 8 to 32, LMUL 1/8 to 4), unmasked and masked, tail undisturbed
+       with ``vl`` short of VLMAX, full and one element, in the TCM and the
+       shared window. The whole index group is dumped, so the kept bytes are
+       compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_chain``
+     - Dependent pairs back to back at every SEW and LMUL 1 to 8, loads
+       from the TCM: arithmetic to unit-stride, masked and strided store,
+       load to arithmetic to store, reduction and widening reduction of a
+       just-loaded group, every slide form of a just-computed group, a load
+       into a register an older multiply, divide or add reads or writes, a
+       loaded mask used at once, a compare stored at once with ``vsm.v``,
+       and segment fields written, stored, loaded and used. Run with tails
+       kept and again at full ``vl`` tail and mask agnostic, compared with
+       Spike
      - exists
    * - top2x2
      - ``top_vld_slverr``
