@@ -456,6 +456,15 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        Spike
      - exists
    * - top2x2
+     - ``vec_vstart_layout``
+     - Whole-register stores of one to eight registers from a nonzero
+       ``vstart`` under SEW 8 to 64, whole-register loads from a nonzero
+       ``vstart`` into registers last written at another width, and
+       unit-stride loads, masked and unmasked, from the same kind of state.
+       Stored bytes are read back and loaded groups dumped, compared with
+       Spike
+     - exists
+   * - top2x2
      - ``top_vld_slverr``
      - A DRAM error on element 5 of a strided vector load and on a
        unit-stride load over the same line give the results of the

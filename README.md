@@ -160,29 +160,36 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 - `vec_index_overlap`: an indexed load whose destination is the lowest
   register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
   in its tail and masked-off elements. 90 of the 100 dumps differ from
-  Spike; only unmasked cases that fill their whole destination at EEW 64
-  under SEW 8 to 32 match. For `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1,
-  vl 13, tail undisturbed, dword 3 of v4 must be 0x00000a58000043a9 (tail
-  elements 13 to 15 keep the index bytes) and is 0x00000000000043a9. The
-  masked form gives 0x0a62 instead of the kept 0x0a64 in masked-off element
-  2. The vector trace monitor decodes the load at its own EEW and merges the
-  old bytes itself, so it agrees with Spike, and the mismatch shows only in
-  the whole-register dump that follows.
+  Spike. The ten that match are unmasked cases with no tail or with tail
+  bytes that are zero in the index. For `vluxei32.v v4, (a1), v4` at SEW
+  16, LMUL 1, vl 13, tail undisturbed, dword 3 of v4 must be
+  0x00000a58000043a9 (tail elements 13 to 15 keep the index bytes) and is
+  0x00000000000043a9. The masked form gives 0x0a62 instead of the kept
+  0x0a64 in masked-off element 2.
+- `vec_vstart_layout`: whole-register accesses from a nonzero `vstart`.
+  A store skips `vstart` elements of SEW, which in every case is also the
+  width the register was last written at, instead of `vstart` bytes. After
+  `vid.v v8` at SEW 64, `csrwi vstart, 2` and `vs1r.v v8` leave bytes 8 to
+  15 unwritten (read back 0, Spike 1). Five of seven stores fail, all those
+  at SEW 16 to 64. A load keeps wrong bytes below `vstart`: `vl1re8.v v16`
+  from element 4 under SEW 16, with v16 last written at SEW 64, gives dword
+  0 0x49ce469700010001 where Spike has 0x49ce469700000001. Five of six
+  whole-register loads fail, and the one at EEW 8 into a register last
+  written at EW 8 passes. The six unit-stride loads from a nonzero `vstart`
+  into registers last written at another width, masked or not, pass.
 - `vec_random_11` and `vec_random_12` (`dv/bin/gen_random_vector --mode
-  groups`) stop on the trace monitor's check that a relayout keeps a
-  register's value. In `vec_random_12` `csrwi vstart, 4` and `vl2r.v v16`
-  under SEW 16 keep bytes 1 to 3 of v16 wrong (dword 0 is
-  0xa6f9f1b198e75f89, Spike 0xa6f9f1b18b5f5789), and the relayout of v16 for
-  the next `vmacc.vv v24, v8, v16` at SEW 16, LMUL 8 fires the check.
-  Earlier in the same program, `csrwi vstart, 2` and `vs4r.v v8` under SEW 64
-  leave bytes 2 to 15 of memory unwritten (read back 0xe3f3ca3d9d9107b7 and
-  0x5e98245d6e3ca57a, Spike 0x00000000000007b7 and 0x0000000000000008), as
-  if vstart counted SEW elements rather than bytes. In `vec_random_11` the
-  check fires on v24 after a masked `vlsseg8e32.v v19` from vstart 4, and
-  before that `vdiv.vv v17, v20, v15, v0.t` at SEW 8, LMUL 1/8 followed at
-  once by `vloxei32.v v20, (t1), v6, v0.t` leaves tail byte 7 of v17 as 0x71
-  where Spike keeps 0xd8. The vector trace agrees with Spike in every case,
-  and the differences show only in the dumps and read-backs.
+  groups`) first fail on the faults of `vec_vstart_layout`. In
+  `vec_random_11`, `csrwi vstart, 2` and `vs2r.v v8` under SEW 32 leave
+  memory at 0x10008dc8 as 0x2dcf4895225f6e10 (Spike 0x00af000084006e10),
+  and 23 later dumps differ after loads of that memory. In `vec_random_12`,
+  `csrwi vstart, 2` and `vs4r.v v8` under SEW 64 leave bytes 2 to 15
+  unwritten (read back 0xe3f3ca3d9d9107b7 and 0x5e98245d6e3ca57a, Spike
+  0x00000000000007b7 and 0x0000000000000008), and `csrwi vstart, 4` with
+  `vl2r.v v16` under SEW 16 keeps bytes 1 to 3 of v16 wrong (dword 0
+  0xa6f9f1b198e75f89, Spike 0xa6f9f1b18b5f5789). Both programs then stop
+  on the trace monitor's check that a relayout keeps a register's value
+  (v24 in `vec_random_11`, v16 before `vmacc.vv v24, v8, v16` in
+  `vec_random_12`), so the rest of each program is not compared.
 
 Features not complete:
 
@@ -260,6 +267,10 @@ Targets and budgets missed or not measured:
 
 Verification gaps:
 
+- The vector trace monitor merges the kept bytes of a load itself, so it
+  agreed with Spike on every load of `vec_index_overlap` and
+  `vec_vstart_layout`. Those faults show only in the whole-register dumps
+  and read-backs that follow each instruction.
 - No latency bound is stated for tile DRAM requests that share the system
   port with a DMA transfer, so `dma_claim_no_stall` prints the latencies
   (mean 64.4 cycles before the transfer and 66.0 during the wait) and checks
