@@ -456,6 +456,17 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        Spike
      - exists
    * - top2x2
+     - ``vec_chain_xlane``
+     - Pairs through the cross-lane unit back to back at every SEW and LMUL
+       1 to 8, loads from the TCM: slides, gathers and compression of a
+       just-loaded group, a slide read by a slide, a reduction result read
+       by a reduction, a slide result stored, ``vmv.x.s``, ``vcpop.m`` and
+       ``vfirst.m`` of a load, a compare used as the next mask, a store and
+       a load of the same bytes, widening results stored and narrowing of a
+       wide load. Run with tails kept and again at full ``vl`` tail and mask
+       agnostic, compared with Spike
+     - exists
+   * - top2x2
      - ``vec_vstart_layout``
      - Whole-register stores of one to eight registers from a nonzero
        ``vstart`` under SEW 8 to 64, whole-register loads from a nonzero
