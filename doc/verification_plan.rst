@@ -404,7 +404,7 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        reserved encodings, compared with Spike
      - exists
    * - top2x2
-     - ``vec_random_9`` to ``vec_random_12``
+     - ``vec_random_9`` to ``vec_random_14``
      - Random dependent chains from ``dv/bin/gen_random_vector --mode
        groups`` with no scalar instruction inside a chain: arithmetic into a
        register stored next, load to arithmetic to store, reduction of a
@@ -414,7 +414,9 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        of two to eight fields, ``vlm.v``, ``vsm.v`` and whole registers, in
        the TCM and the shared window, under random SEW, LMUL, ``vl``, masks,
        tail policy and ``vstart``. Every store is read back. Compared with
-       Spike
+       Spike. ``vec_random_13`` and ``vec_random_14`` are generated with
+       ``--no-whole-vstart``, which starts every whole-register access at
+       element 0
      - exists
    * - top2x2
      - ``vec_seg_ff``

@@ -267,6 +267,11 @@ Targets and budgets missed or not measured:
 
 Verification gaps:
 
+- `vec_random_13` and `vec_random_14` start every whole-register access at
+  element 0 (`--no-whole-vstart`), so that the fault of `vec_vstart_layout`
+  does not stop them before their chains are compared. Whole-register
+  accesses from a nonzero `vstart` are left to `vec_vstart_layout`,
+  `vec_random_11` and `vec_random_12`.
 - The vector trace monitor merges the kept bytes of a load itself, so it
   agreed with Spike on every load of `vec_index_overlap` and
   `vec_vstart_layout`. Those faults show only in the whole-register dumps
