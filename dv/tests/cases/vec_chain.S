@@ -6,11 +6,12 @@
 
 #include "vec_test.h"
 
-# Loads read the TCM, which returns a group per cycle, so a consumer follows
-# its producer as closely as the sequencer allows. Stores go to a second TCM
-# block, which is read back after each chain, and the source block is never
-# written. Both blocks are written before use, because the TCM holds no
-# defined value after reset and Spike's memory starts at zero.
+# Loads read the TCM, which answers one 32-byte row per cycle, so a
+# consumer follows its producer as closely as the sequencer allows. Stores
+# go to a second TCM block, which is read back after each chain, and the
+# source block is never written. Both blocks are written before use,
+# because the TCM holds no defined value after reset and Spike's memory
+# starts at zero.
 #define SOURCE_BLOCK 0x00016000
 #define STORE_BLOCK  0x00017000
 
