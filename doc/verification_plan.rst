@@ -404,6 +404,21 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        reserved encodings, compared with Spike
      - exists
    * - top2x2
+     - ``vec_random_9`` to ``vec_random_14``
+     - Random dependent chains from ``dv/bin/gen_random_vector --mode
+       groups`` with no scalar instruction inside a chain: arithmetic into a
+       register stored next, load to arithmetic to store, reduction of a
+       just-loaded group, slide of a just-computed group, a load into a
+       register an older instruction reads or writes, and mask loads and
+       stores. Accesses are unit-stride, strided and indexed, with segments
+       of two to eight fields, ``vlm.v``, ``vsm.v`` and whole registers, in
+       the TCM and the shared window, under random SEW, LMUL, ``vl``, masks,
+       tail policy and ``vstart``. Every store is read back. Compared with
+       Spike. ``vec_random_13`` and ``vec_random_14`` are generated with
+       ``--no-whole-vstart``, which starts every whole-register access at
+       element 0
+     - exists
+   * - top2x2
      - ``vec_seg_ff``
      - Unit, strided and indexed segment accesses and fault-only-first loads
        with and without a trim, EEW 8 to 64, masked with nonzero ``vstart``,
@@ -420,6 +435,47 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - Legal overlaps of a destination and a source of another EEW
        (widening, extension, narrowing and mask results, LMUL 1/2 to 8,
        masked and with tails), compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_index_overlap``
+     - Indexed loads, ordered and unordered, whose destination is the
+       lowest register of a wider index group (index EEW 16, 32 and 64 under
+       SEW 8 to 32, LMUL 1/8 to 4), unmasked and masked, tail undisturbed
+       with ``vl`` short of VLMAX, full and one element, in the TCM and the
+       shared window. The whole index group is dumped, so the kept bytes are
+       compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_chain``
+     - Dependent pairs back to back at every SEW and LMUL 1 to 8, loads
+       from the TCM: arithmetic to unit-stride, masked and strided store,
+       load to arithmetic to store, reduction and widening reduction of a
+       just-loaded group, every slide form of a just-computed group, a load
+       into a register an older multiply, divide or add reads or writes, a
+       loaded mask used at once, a compare stored at once with ``vsm.v``,
+       and segment fields written, stored, loaded and used. Run with tails
+       kept and again at full ``vl`` tail and mask agnostic, compared with
+       Spike
+     - exists
+   * - top2x2
+     - ``vec_chain_xlane``
+     - Pairs through the cross-lane unit back to back at every SEW and LMUL
+       1 to 8, loads from the TCM: slides, gathers and compression of a
+       just-loaded group, a slide read by a slide, a reduction result read
+       by a reduction, a slide result stored, ``vmv.x.s``, ``vcpop.m`` and
+       ``vfirst.m`` of a load, a compare used as the next mask, a store and
+       a load of the same bytes, widening results stored and narrowing of a
+       wide load. Run with tails kept and again at full ``vl`` tail and mask
+       agnostic, compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_vstart_layout``
+     - Whole-register stores of one to eight registers from a nonzero
+       ``vstart`` under SEW 8 to 64, whole-register loads from a nonzero
+       ``vstart`` into registers last written at another width, and
+       unit-stride loads, masked and unmasked, from the same kind of state.
+       Stored bytes are read back and loaded groups dumped, compared with
+       Spike
      - exists
    * - top2x2
      - ``top_vld_slverr``
