@@ -1,0 +1,141 @@
+# ============================================================================
+# vec_seg_unit.S : Unit-stride segment loads and stores at every nf
+# ============================================================================
+# spike-harts: 0
+# march: zve64x
+
+#include "vec_test.h"
+
+#define SRC_TCM    0x00012000
+#define DST_TCM    0x00013000
+#define SRC_SMEM   0x10001000
+#define DST_SMEM   0x10002000
+#define SRC_DRAM   0x80200000
+#define DST_DRAM   0x80201000
+
+# ============================================================================
+# Helpers
+# ============================================================================
+# 2 KiB of operand bytes at \base
+.macro fill base
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  li    a5, \base
+  .irp reg, v8, v16, v24, v8, v16, v24, v8, v16
+    vse8.v \reg, (a5)
+    addi  a5, a5, 256
+  .endr
+.endm
+
+# Address \offset bytes into the TCM, shared or DRAM block held in \tcm,
+# \smem or \dram
+.macro pick reg, where, tcm, smem, dram, offset
+  .if \where == 0
+    addi  \reg, \tcm, \offset
+  .elseif \where == 1
+    addi  \reg, \smem, \offset
+  .else
+    addi  \reg, \dram, \offset
+  .endif
+.endm
+
+.macro regs_of lmul
+  .set regs_, 1
+  .ifc \lmul, m2
+    .set regs_, 2
+  .endif
+  .ifc \lmul, m4
+    .set regs_, 4
+  .endif
+  .ifc \lmul, m8
+    .set regs_, 8
+  .endif
+.endm
+
+# ============================================================================
+# One configuration
+# ============================================================================
+# Each case takes the next of a few rotations: the memory of the masked
+# access (TCM, shared, DRAM), vstart 0 to 3, tail policy and a start offset
+# that is element-aligned but rarely group-aligned. Every fifth case runs at
+# vl = VLMAX. Loads land in v8 upward, stores take v16 upward and every
+# stored block is read back into v24.
+.set case_, 0
+
+.macro unit_case eew, lmul, nf
+  .set case_, case_ + 1
+  .set start_, case_ % 4
+  .set near_, case_ % 3
+  .set far_, (case_ + 1) % 3
+  .set offset_, (case_ * 3 * \eew / 8) % 64
+  .set trim_, 3
+  .if case_ % 5 == 0
+    .set trim_, 0
+  .endif
+  .if case_ % 2
+    vcfg  \eew, \lmul, trim_, ta
+  .else
+    vcfg  \eew, \lmul, trim_
+  .endif
+
+  # Loads
+  pick  a1, near_, s2, s3, s4, offset_
+  csrwi vstart, start_
+  vlseg\nf\()e\eew\().v v8, (a1), v0.t
+  pick  a1, far_, s2, s3, s4, 64 - offset_
+  vlseg\nf\()e\eew\().v v8, (a1)
+
+  # Stores
+  pick  a2, near_, s5, s6, s7, offset_
+  csrwi vstart, start_
+  vsseg\nf\()e\eew\().v v16, (a2), v0.t
+  pick  a3, far_, s5, s6, s7, 64 - offset_
+  vsseg\nf\()e\eew\().v v8, (a3)
+
+  # Read back
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  vle8.v v24, (a2)
+  vle8.v v24, (a3)
+.endm
+
+.macro unit_cfg sew, lmul
+  regs_of \lmul
+  .irp nf, 2, 3, 4, 5, 6, 7, 8
+    .if \nf * regs_ <= 8
+      unit_case \sew, \lmul, \nf
+    .endif
+  .endr
+.endm
+
+# ============================================================================
+# Program
+# ============================================================================
+  .text
+  .globl main
+main:
+  vload_operands
+  fill  SRC_TCM
+  fill  SRC_SMEM
+  fill  SRC_DRAM
+  vnot.v v8, v8
+  vnot.v v16, v16
+  vnot.v v24, v24
+  fill  DST_TCM
+  fill  DST_SMEM
+  fill  DST_DRAM
+  vload_operands
+  li    s2, SRC_TCM
+  li    s3, SRC_SMEM
+  li    s4, SRC_DRAM
+  li    s5, DST_TCM
+  li    s6, DST_SMEM
+  li    s7, DST_DRAM
+
+  each_cfg unit_cfg, m4
+
+  csrwi vstart, 0
+  li    a0, 0
+  ret
+
+  vec_data 0x5eed0201
