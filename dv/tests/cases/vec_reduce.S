@@ -11,10 +11,10 @@
 # ============================================================================
 # Sources v8 and v16 with the scalar in v16, v8 or, at single width, a
 # register inside the source group. A widening scalar inside the group would
-# read one register at two EEWs, which RVV 1.0 reserves. Destinations are v1 and v2, the first register of the source
-# group and a register inside it. A masked reduction into v0 is in
-# vec_reduce_vd_v0. Cases alternate tail
-# policy, and every third one runs at vl = VLMAX.
+# read one register at two EEWs, which RVV 1.0 reserves, and so would v0 as
+# the scalar of a masked reduction. Destinations are v1 and v2, the first
+# register of the source group, a register inside it and, masked, v0. Cases
+# alternate tail policy, and every third one runs at vl = VLMAX.
 .set case_, 0
 
 .macro reduce_cfg sew, lmul
@@ -40,6 +40,7 @@
   vredmax.vs v16, v16, v17, v0.t
   vredminu.vs v8, v8, v8
   vredxor.vs v1, v16, v0
+  vredor.vs v0, v8, v16, v0.t
   vload_operands
   vcfg  \sew, \lmul, trim_
 
@@ -51,6 +52,7 @@
     vwredsum.vs v8, v8, v3, v0.t
     vwredsumu.vs v17, v16, v2
     vwredsum.vs v2, v8, v0
+    vwredsumu.vs v0, v16, v8, v0.t
     vload_operands
   .endif
 .endm
