@@ -713,6 +713,63 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        the segment, compared with Spike
      - exists
    * - top2x2
+     - ``vec_seg_unit``, ``vec_seg_stride_index``
+     - Unit-stride, strided and indexed segment loads and stores at every
+       EEW and every legal EMUL and nf (nf times EMUL at most 8), masked
+       with ``vstart`` 0 to 3 and unmasked, both tail policies, vl below and
+       at VLMAX, start addresses that are element-aligned but not
+       group-aligned, positive, negative and zero strides, index EEW 8 to 64
+       and an ordered indexed store that hits each segment twice, on the
+       TCM, shared memory and DRAM, each stored block read back with vector
+       loads, compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_fault``
+     - U-mode segment loads (unit-stride, strided, indexed, EEW 8 to 64,
+       masked, from a nonzero ``vstart``, on the TCM, shared memory and
+       DRAM) whose segment k crosses into a no-access NAPOT region. The
+       handler checks cause, ``mtval`` and ``vstart`` equal to k, opens the
+       region and returns to the load, which resumes at segment k, compared
+       with Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_fault_store``
+     - The same for segment stores. Seed 804 runs without Spike and checks
+       every stored byte after the resume against the operand table with
+       scalar loads. Seed 805 runs the same program compared with Spike
+       (section 7.2)
+     - exists
+   * - top2x2
+     - ``vec_slide``
+     - ``vslideup``, ``vslidedown`` (``.vx``, ``.vi``), ``vslide1up`` and
+       ``vslide1down`` at every SEW and LMUL with offsets 0, 1, 3, 5, vl,
+       31, VLMAX + 5 and all ones, scalars with the top bit set and zero,
+       in-place slide-downs, masks, both tail policies, vl of zero, and the
+       illegal-instruction trap from a nonzero ``vstart``, compared with
+       Spike
+     - exists
+   * - top2x2
+     - ``vec_reduce``
+     - Every integer and widening reduction at every SEW and LMUL, masked
+       and unmasked, the scalar in the source group (single width), the
+       destination on the source group and, masked, on v0, fully masked
+       sources, vl of zero and the trap from a nonzero ``vstart``, compared
+       with Spike
+     - exists
+   * - top2x2
+     - ``vec_mask_ldst``
+     - ``vlm.v`` and ``vsm.v`` at every SEW and LMUL with mask lengths that
+       end inside a byte, from a nonzero ``vstart``, at unaligned addresses
+       on the TCM, shared memory and DRAM, a loaded v0 used as a mask and
+       stores of mask, compare and element-layout registers, compared with
+       Spike
+     - exists
+   * - top2x2
+     - ``vec_rate_group``
+     - Cycles of eight back-to-back segment, reduction, slide and mask
+       instructions against the limits of section 6 (self-checking)
+     - exists
+   * - top2x2
      - ``dma_claim_no_stall``
      - A store that waits on a DMA channel's claim in one partition while the
        tiles of the others stream DRAM loads and stores, each of which must
@@ -883,9 +940,10 @@ covers each.
 6 Targets
 =========
 
-The targets of the requirements are measured by the tests below, all run by
-``make test``. The table after them gives the cycle counts that are measured
-without a limit of the requirements.
+The targets of the requirements, and the vector rates of the architecture
+marked as such, are measured by the tests below, all run by ``make test``.
+The table after them gives the cycle counts that are measured without a
+limit.
 
 .. list-table:: Measured targets
    :header-rows: 1
@@ -912,6 +970,38 @@ without a limit of the requirements.
      - at most 40 cycles
      - ``latency_far_bank``
      - ``make test``
+   * - ``vlseg2e16.v`` at LMUL 4 from the TCM, 8 groups each (architecture rate)
+     - 222 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vsseg2e16.v`` at LMUL 4 to the TCM, 8 groups each (architecture rate)
+     - 222 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vredsum.vs`` at LMUL 8 and SEW 16, 8 groups each (architecture rate)
+     - 222 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vwredsum.vs`` at LMUL 4 and SEW 16, 4 groups each (architecture rate)
+     - 190 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vslidedown.vx`` at LMUL 8 and SEW 16, 8 groups each (architecture rate)
+     - 222 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vslideup.vx`` at LMUL 8 and SEW 16, 8 groups each (architecture rate)
+     - 222 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vlm.v`` at SEW 8 and LMUL 8 from the TCM, 1 group each (architecture rate)
+     - 166 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
+   * - ``vsm.v`` at SEW 8 and LMUL 8 to the TCM, 1 group each (architecture rate)
+     - 166 cycles for 8
+     - ``vec_rate_group``
+     - ``make test``
 
 ``top_perf_move`` runs the same layout twice, separated by an array reset:
 P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7 and banks 4 to 7,
@@ -921,6 +1011,20 @@ runs scalar traffic. The FIR blocks that P2 completes in a 30,000-cycle
 window are counted in both runs. In the second run tiles 4 to 7 move to P0
 a quarter of the way into the window. The move time is counted from the
 ``COMMIT`` write to the rise of ``irq_o``, and the test prints both figures.
+
+The rows marked as architecture rates are not requirements. They come from
+the vector throughput specification of the Julier-VPU Architecture
+(sections 5.4 and 5.5): unit-stride segment and mask accesses move one
+element group (32 bytes, one vector register) per cycle, slides write one
+element group per cycle after a fixed start-up, and a reduction combines
+each element group as it is read. ``vec_rate_group`` runs each instruction
+eight times back to back on one tile between two ``mcycle`` reads, with a
+fence before the second read, and fails with exit code 2 when a block takes
+longer than its limit. The limit allows one cycle per element group of each
+instruction, 16 cycles of start-up per instruction and 30 cycles per block
+for the fences and the counter reads. Figure i of the test is the cycle
+count of block i over its limit. The reductions and slides are chained
+through their results, so their start-up is not hidden by overlap.
 
 ``fir_tcm_mac_rate`` runs the 64-tap FIR on one tile with samples, taps and
 results in the TCM. It times eight blocks of 64 outputs with ``mcycle``,
@@ -1014,8 +1118,12 @@ counted in the output.
 
 Every directed and random vector program also stores each result with a
 whole-register store to the TCM and reads it back into a scalar register, so
-every value also reaches the core trace. Element addresses and vector store data are compared only
-through these read-backs and the later loads of the stored memory.
+every value also reaches the core trace. The segment, slide, reduction and
+mask programs (``vec_seg_unit`` to ``vec_mask_ldst``) skip that step to keep
+their run time down. Their register results are compared through the vector
+trace only, and every block they store is read back with vector loads.
+Element addresses and vector store data are compared only through these
+read-backs and the later loads of the stored memory.
 
 7.2 Limits of the comparison
 ----------------------------
@@ -1033,6 +1141,16 @@ The points below are not covered by the Spike comparison.
   Zve64x and are not generated.
 * Unordered indexed stores use distinct offsets, because their order among
   equal addresses is not defined.
+* Spike executes some encodings that RVV 1.0 reserves and the design traps,
+  for example a widening reduction whose scalar lies in its source group or
+  a masked instruction that also reads v0 as data (a register read at two
+  EEWs). The directed programs avoid them, and ``vec_reserved_trap`` checks
+  the traps.
+* Spike logs a vector store that traps part-way, with its memory writes and
+  the new ``vstart``, but the vector trace prints a faulting access only when
+  it wrote a register. Every trapped store therefore fails the comparison
+  (``vec_seg_fault_store`` seed 805), and seed 804 checks the stored bytes
+  itself.
 
 7.3 Lane testbench
 ------------------
