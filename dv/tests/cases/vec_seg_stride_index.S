@@ -115,17 +115,29 @@
   mv    s8, t0
 .endm
 
+# \op \vd, <last field>, \vs1 on the field group of the load into v8
+.macro last_field op, vd, vs1
+  .set field_reg_, 8 + (nf_ - 1) * regs_
+  .irp reg, 8, 9, 10, 11, 12, 13, 14, 15
+    .if \reg == field_reg_
+      \op \vd, v\reg, \vs1
+    .endif
+  .endr
+.endm
+
 # ============================================================================
 # One configuration
 # ============================================================================
 # As in vec_seg_unit, each case takes the next memory (TCM, shared, DRAM),
 # vstart, tail policy and, every fifth case, vl = VLMAX. Loads land in v8
 # upward, stores take v16 upward, indices sit in v24 and every stored block
-# is read back into v24.
+# is read back into v24. An arithmetic reader of the last field follows a
+# load at once, and a write of the store data follows a store.
 .set case_, 0
 
 .macro stride_case sew, lmul, nf
   .set case_, case_ + 1
+  .set nf_, \nf
   .set start_, case_ % 4
   .set near_, case_ % 3
   .set far_, (case_ + 1) % 3
@@ -148,6 +160,7 @@
   li    t2, stride_
   csrwi vstart, start_
   vlsseg\nf\()e\sew\().v v8, (a1), t2, v0.t
+  last_field vadd.vv, v24, v16
   pick  a1, far_, s2, s3, s4
   .if case_ % 2
     li    t2, seg_
@@ -161,6 +174,7 @@
   li    t2, seg_ + \sew / 8
   csrwi vstart, start_
   vssseg\nf\()e\sew\().v v16, (a2), t2, v0.t
+  vadd.vi v16, v16, 1
   pick  a3, far_, s5, s6, s7
   li    t2, -seg_
   vssseg\nf\()e\sew\().v v8, (a3), t2
@@ -204,6 +218,7 @@
   pick  a1, near_, s2, s3, s4
   csrwi vstart, start_
   vluxseg\nf\()ei\eew\().v v8, (a1), v24, v0.t
+  last_field vsub.vv, v16, v8
   pick  a1, far_, s2, s3, s4
   vloxseg\nf\()ei\eew\().v v8, (a1), v24
   pick  a2, near_, s5, s6, s7

@@ -52,6 +52,16 @@
   .endif
 .endm
 
+# \op \vd, <last field>, \vs1 on the field group of the load into v8
+.macro last_field op, vd, vs1
+  .set field_reg_, 8 + (nf_ - 1) * regs_
+  .irp reg, 8, 9, 10, 11, 12, 13, 14, 15
+    .if \reg == field_reg_
+      \op \vd, v\reg, \vs1
+    .endif
+  .endr
+.endm
+
 # ============================================================================
 # One configuration
 # ============================================================================
@@ -59,11 +69,13 @@
 # access (TCM, shared, DRAM), vstart 0 to 3, tail policy and a start offset
 # that is element-aligned but rarely group-aligned. Every fifth case runs at
 # vl = VLMAX. Loads land in v8 upward, stores take v16 upward and every
-# stored block is read back into v24.
+# stored block is read back into v24. An arithmetic reader of the last field
+# follows a load at once, and a write of the store data follows a store.
 .set case_, 0
 
 .macro unit_case eew, lmul, nf
   .set case_, case_ + 1
+  .set nf_, \nf
   .set start_, case_ % 4
   .set near_, case_ % 3
   .set far_, (case_ + 1) % 3
@@ -78,17 +90,20 @@
     vcfg  \eew, \lmul, trim_
   .endif
 
-  # Loads
+  # Loads, each followed at once by a reader of its last field
   pick  a1, near_, s2, s3, s4, offset_
   csrwi vstart, start_
   vlseg\nf\()e\eew\().v v8, (a1), v0.t
+  last_field vadd.vv, v24, v16
   pick  a1, far_, s2, s3, s4, 64 - offset_
   vlseg\nf\()e\eew\().v v8, (a1)
+  last_field vxor.vv, v24, v8
 
-  # Stores
+  # Stores, the first followed at once by a write of its data
   pick  a2, near_, s5, s6, s7, offset_
   csrwi vstart, start_
   vsseg\nf\()e\eew\().v v16, (a2), v0.t
+  vadd.vi v16, v16, 1
   pick  a3, far_, s5, s6, s7, 64 - offset_
   vsseg\nf\()e\eew\().v v8, (a3)
 
@@ -133,6 +148,16 @@ main:
   li    s7, DST_DRAM
 
   each_cfg unit_cfg, m4
+
+  # Unmasked segment loads into v0, then a load masked by the result
+  li    a1, SRC_TCM + 6
+  vsetivli t0, 30, e8, m1, tu, mu
+  vlseg3e8.v v0, (a1)
+  vle8.v v24, (s2), v0.t
+  li    a1, SRC_SMEM + 40
+  vsetivli t0, 14, e16, m2, ta, mu
+  vlseg4e16.v v0, (a1)
+  vle16.v v24, (s3), v0.t
 
   csrwi vstart, 0
   li    a0, 0
