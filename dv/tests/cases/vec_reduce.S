@@ -42,6 +42,16 @@
   vredxor.vs v1, v16, v0
   vredor.vs v0, v8, v16, v0.t
   vload_operands
+
+  # Reductions between a producer and a consumer
+  vcfg  \sew, \lmul, trim_
+  vadd.vv v8, v8, v16
+  vredmaxu.vs v1, v8, v16
+  vmv.x.s a7, v1
+  vredsum.vs v16, v16, v1, v0.t
+  vredand.vs v2, v16, v8
+  vmv.x.s a7, v2
+  vload_operands
   vcfg  \sew, \lmul, trim_
 
   # Widening sums

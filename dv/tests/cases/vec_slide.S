@@ -57,6 +57,15 @@
   vslide1down.vx v24, v16, a6
   vslide1down.vx v8, v8, a5
   vslide1down.vx v16, v16, a6, v0.t
+
+  # Slides between a producer and a consumer
+  vadd.vv v8, v8, v16
+  vslidedown.vx v24, v8, a1
+  vsub.vv v16, v24, v8
+  vslideup.vi v24, v16, 2, v0.t
+  vxor.vv v8, v24, v16
+  vslide1down.vx v24, v8, a5
+  vmv.x.s a7, v24
   vload_operands
 .endm
 
