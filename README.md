@@ -132,6 +132,7 @@ The figures below were measured by the make target named with each.
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 1,159, `vwredsum.vs` LMUL 4 SEW 16 615, `vslidedown.vx` and `vslideup.vx` LMUL 8 1,194 each, `vlm.v` 53, `vsm.v` 76; the first six missed | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -156,6 +157,26 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
+
+- `vec_rate_group` (2x2, architecture rates, not a requirement): eight
+  instructions of each kind run back to back on one tile. Against limits of
+  one element group per cycle plus 16 cycles per instruction and 30 per
+  block, `vlseg2e16.v` at LMUL 4 from the TCM takes 2,068 cycles (limit
+  222), `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), `vredsum.vs` at
+  LMUL 8 and SEW 16 1,159 (222), `vwredsum.vs` at LMUL 4 and SEW 16 615
+  (190), `vslidedown.vx` and `vslideup.vx` at LMUL 8 1,194 each (222).
+  `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
+  load-store unit moves segment elements one at a time and the cross-lane
+  unit one element per cycle (below).
+- `vec_seg_fault_store` seed 805 (2x2, Spike comparison): the same program
+  passes its own checks as seed 804. Spike logs a segment store that traps
+  part-way as an instruction with its memory writes and `vstart`, but the
+  vector trace (`dv/checkers/jv_vec_trace.sv`) prints a faulting access
+  only when it wrote a register, so the comparison stops at the first
+  trapped store (vector instruction 36, the masked `vsseg4e32.v` at
+  `0x80000470`). The mismatch follows from that rule of the trace, and
+  seed 804 finds the cause, `mtval`, `vstart` and stored bytes of every
+  trapped store correct.
 
 Features not complete:
 
@@ -244,6 +265,13 @@ Verification gaps:
   then fails in its first round on the rule that a transfer never reads a
   later tile write. The other rules were not shown to fail. A seed checks
   about 40 later tile reads and 120 later tile writes.
+- The segment, slide, reduction and mask programs (`vec_seg_unit`,
+  `vec_seg_stride_index`, `vec_seg_fault`, `vec_slide`, `vec_reduce`,
+  `vec_mask_ldst`) compare register results through the vector trace only
+  and do not read them back into scalar registers. `vec_seg_fault_store`
+  seed 804 checks the stored bytes of a trapped and resumed store with
+  scalar loads but is not compared with Spike, and `vec_rate_group` is not
+  compared with Spike because it reads `mcycle`.
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
