@@ -123,6 +123,31 @@
   .endr
 .endm
 
+# Eight accesses without a pause, loads into v8 and v16 and stores from
+# them, each register group read by a store right after its load
+.macro burst eew, lmul, nf
+  vsetvli t0, zero, e\eew, \lmul, tu, mu
+  addi  a1, s2, 8
+  vlseg\nf\()e\eew\().v v8, (a1)
+  addi  a1, s3, 16
+  vlseg\nf\()e\eew\().v v16, (a1), v0.t
+  addi  a2, s5, 24
+  vsseg\nf\()e\eew\().v v8, (a2)
+  addi  a1, s4, 32
+  vlseg\nf\()e\eew\().v v8, (a1)
+  addi  a3, s6, 40
+  vsseg\nf\()e\eew\().v v16, (a3)
+  vlseg\nf\()e\eew\().v v16, (a2)
+  addi  a4, s7, 48
+  vsseg\nf\()e\eew\().v v8, (a4), v0.t
+  vsseg\nf\()e\eew\().v v16, (a3)
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  vle8.v v24, (a2)
+  vle8.v v24, (a3)
+  vle8.v v24, (a4)
+.endm
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -148,6 +173,13 @@ main:
   li    s7, DST_DRAM
 
   each_cfg unit_cfg, m4
+
+  # Segment loads and stores back to back on all three memories
+  burst 8, m1, 8
+  burst 16, m2, 3
+  burst 32, mf2, 5
+  burst 64, m4, 2
+  vload_operands
 
   # Unmasked segment loads into v0, then a load masked by the result
   li    a1, SRC_TCM + 6
