@@ -721,7 +721,11 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        group-aligned, positive, negative and zero strides, index EEW 8 to 64
        and an ordered indexed store that hits each segment twice, on the
        TCM, shared memory and DRAM, each stored block read back with vector
-       loads, compared with Spike
+       loads. An arithmetic reader of the last field follows each load and
+       a write of the store data follows each store. ``vec_seg_unit`` also
+       runs unit-stride segments at an EEW other than SEW, eight accesses
+       back to back across the three memories and unmasked segment loads
+       into v0, compared with Spike
      - exists
    * - top2x2
      - ``vec_seg_fault``
@@ -742,19 +746,19 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
    * - top2x2
      - ``vec_slide``
      - ``vslideup``, ``vslidedown`` (``.vx``, ``.vi``), ``vslide1up`` and
-       ``vslide1down`` at every SEW and LMUL with offsets 0, 1, 3, 5, vl,
-       31, VLMAX + 5 and all ones, scalars with the top bit set and zero,
+       ``vslide1down`` at every SEW and LMUL with offsets 0, 1, 3, 5, vl - 1,
+       vl, 31, VLMAX + 5 and all ones, scalars with the top bit set and zero,
        in-place slide-downs, masks, both tail policies, vl of zero, and the
-       illegal-instruction trap from a nonzero ``vstart``, compared with
-       Spike
+       illegal-instruction trap from a nonzero ``vstart``, and slides between
+       a producer and a consumer, compared with Spike
      - exists
    * - top2x2
      - ``vec_reduce``
      - Every integer and widening reduction at every SEW and LMUL, masked
        and unmasked, the scalar in the source group (single width), the
        destination on the source group and, masked, on v0, fully masked
-       sources, vl of zero and the trap from a nonzero ``vstart``, compared
-       with Spike
+       sources, vl of zero, the trap from a nonzero ``vstart`` and
+       reductions between a producer and a consumer, compared with Spike
      - exists
    * - top2x2
      - ``vec_mask_ldst``

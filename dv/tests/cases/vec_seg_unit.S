@@ -148,6 +148,26 @@
   vle8.v v24, (a4)
 .endm
 
+# Segments at an EEW other than SEW, so EMUL is EEW / SEW * LMUL
+.macro mixed sew, lmul, eew, nf
+  .set case_, case_ + 1
+  vcfg  \sew, \lmul, case_ % 4
+  addi  a1, s3, (case_ * \eew / 8) % 64
+  csrwi vstart, case_ % 3
+  vlseg\nf\()e\eew\().v v8, (a1), v0.t
+  addi  a1, s2, 64 - (case_ * \eew / 8) % 64
+  vlseg\nf\()e\eew\().v v16, (a1)
+  addi  a2, s5, (case_ * \eew / 8) % 64
+  csrwi vstart, case_ % 3
+  vsseg\nf\()e\eew\().v v16, (a2), v0.t
+  addi  a3, s7, 8
+  vsseg\nf\()e\eew\().v v8, (a3)
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  vle8.v v24, (a2)
+  vle8.v v24, (a3)
+.endm
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -173,6 +193,21 @@ main:
   li    s7, DST_DRAM
 
   each_cfg unit_cfg, m4
+
+  #     sew lmul eew nf
+  mixed 8,  m1,  16, 4
+  mixed 8,  mf2, 32, 3
+  mixed 8,  mf8, 64, 8
+  mixed 16, mf2, 8,  7
+  mixed 16, m1,  64, 2
+  mixed 16, mf4, 32, 6
+  mixed 32, m2,  8,  8
+  mixed 32, m1,  16, 5
+  mixed 32, m4,  16, 4
+  mixed 64, m4,  8,  6
+  mixed 64, m2,  32, 4
+  mixed 64, m8,  16, 4
+  vload_operands
 
   # Segment loads and stores back to back on all three memories
   burst 8, m1, 8

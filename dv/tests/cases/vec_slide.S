@@ -10,7 +10,7 @@
 # One configuration
 # ============================================================================
 # Offsets in x registers: a1 small, a2 one, a3 past VLMAX, a4 all ones, t0
-# the vl that vcfg set. Slides write v24 from v8 and v16, except the in-place
+# the vl that vcfg set and t3 one less. Slides write v24 from v8 and v16, except the in-place
 # slide-downs. Cases alternate tail policy, and every third one runs at
 # vl = VLMAX.
 .set case_, 0
@@ -37,6 +37,8 @@
   vslideup.vx v24, v16, a3, v0.t
   vslideup.vi v24, v8, 31
   vslideup.vx v24, v16, a4
+  addi  t3, t0, -1
+  vslideup.vx v24, v8, t3, v0.t
 
   # Slide down
   vslidedown.vx v24, v8, a1, v0.t
@@ -46,6 +48,7 @@
   vslidedown.vx v24, v8, a3
   vslidedown.vx v24, v16, a4, v0.t
   vslidedown.vi v24, v8, 31
+  vslidedown.vx v24, v16, t3
   vslidedown.vx v16, v16, a2
   vslidedown.vi v16, v16, 5, v0.t
 
