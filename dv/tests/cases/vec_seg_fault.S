@@ -45,13 +45,13 @@
 # ============================================================================
 # One fault
 # ============================================================================
-# A 256-byte no-access NAPOT region starts at \guard, and the access runs in
+# A no-access NAPOT region starts at \guard (256 bytes, or 8 with \napot 0), and the access runs in
 # U-mode with its base in a1 so that field \field of segment \segment is the
 # first byte past the guard. The handler checks cause, mtval and vstart,
 # opens the region and returns to the same instruction, which resumes at the
 # segment. The U-mode ecall after it returns to M-mode.
-.macro fault code, guard, cause, segment, field_offset, pitch, config, op, start=0
-  li    t0, ((\guard) >> 2) | 0x1F
+.macro fault code, guard, cause, segment, field_offset, pitch, config, op, start=0, napot=0x1F
+  li    t0, ((\guard) >> 2) | \napot
   csrw  pmpaddr0, t0
   li    t0, PMP_CLOSED
   csrw  pmpcfg0, t0
@@ -115,6 +115,12 @@ main:
         "li t0, 120; vsetvli t0, t0, e8, m4, tu, mu", "vlseg2e8.v v8, (a1)"
   fault 6, GUARD_DRAM, CAUSE_LOAD_ACCESS, 3, 16, 20, \
         "vsetivli t0, 8, e32, m1, tu, mu", "vlseg5e32.v v8, (a1)", 1
+
+  # Guards of 8 bytes inside a 64-byte line
+  fault 7, GUARD_SMEM + 24, CAUSE_LOAD_ACCESS, 4, 2, 6, \
+        "vsetivli t0, 16, e16, m1, tu, mu", "vlseg3e16.v v8, (a1)", 0, 0
+  fault 8, GUARD_DRAM + 40, CAUSE_LOAD_ACCESS, 3, 8, 24, \
+        "vsetivli t0, 4, e64, m1, tu, mu", "vlseg3e64.v v8, (a1), v0.t", 1, 0
 
   # Strided segments
   li    t2, 20

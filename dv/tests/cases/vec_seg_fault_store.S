@@ -45,13 +45,13 @@
 # ============================================================================
 # One fault
 # ============================================================================
-# A 256-byte no-access NAPOT region starts at \guard, and the access runs in
+# A no-access NAPOT region starts at \guard (256 bytes, or 8 with \napot 0), and the access runs in
 # U-mode with its base in a1 so that field \field of segment \segment is the
 # first byte past the guard. The handler checks cause, mtval and vstart,
 # opens the region and returns to the same instruction, which resumes at the
 # segment. The U-mode ecall after it returns to M-mode.
-.macro fault code, guard, cause, segment, field_offset, pitch, config, op, start=0
-  li    t0, ((\guard) >> 2) | 0x1F
+.macro fault code, guard, cause, segment, field_offset, pitch, config, op, start=0, napot=0x1F
+  li    t0, ((\guard) >> 2) | \napot
   csrw  pmpaddr0, t0
   li    t0, PMP_CLOSED
   csrw  pmpcfg0, t0
@@ -177,6 +177,11 @@ main:
   fault 15, GUARD_SMEM, CAUSE_STORE_ACCESS, 70, 1, 2, \
         "li t0, 120; vsetvli t0, t0, e8, m4, tu, mu", "vsseg2e8.v v16, (a1)"
   check 15, GUARD_SMEM, 70, 1, 2, 8, 2, 128, 120, ALL
+
+  # A guard of 8 bytes inside a 64-byte line
+  fault 18, GUARD_SMEM + 24, CAUSE_STORE_ACCESS, 3, 4, 8, \
+        "vsetivli t0, 8, e32, m1, tu, mu", "vsseg2e32.v v16, (a1)", 0, 0
+  check 18, GUARD_SMEM + 24, 3, 4, 8, 32, 2, 32, 8, ALL
 
   # Segment k starts at the guard, and vstart or the mask leave nothing below it
   fault 16, GUARD_TCM, CAUSE_STORE_ACCESS, 3, 0, 16, \
