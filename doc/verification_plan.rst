@@ -732,10 +732,9 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - U-mode segment loads (unit-stride, strided, indexed, EEW 8 to 64,
        masked, from a nonzero ``vstart``, on the TCM, shared memory and
        DRAM) whose segment k crosses into a no-access NAPOT region of 256
-       bytes, or of 8 bytes inside a 64-byte line. The
-       handler checks cause, ``mtval`` and ``vstart`` equal to k, opens the
-       region and returns to the load, which resumes at segment k, compared
-       with Spike
+       bytes, or of 8 bytes inside a 64-byte line. The handler checks cause,
+       ``mtval`` and ``vstart`` equal to k, opens the region and returns to
+       the load, which resumes at segment k, compared with Spike
      - exists
    * - top2x2
      - ``vec_seg_fault_store``
