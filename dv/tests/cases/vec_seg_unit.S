@@ -216,6 +216,34 @@ main:
   burst 64, m4, 2
   vload_operands
 
+  # Scalar stores read by a segment load, segment stores read by scalar loads
+  .irp base, s2, s3
+    vsetivli t0, 8, e32, m1, tu, mu
+    li    t1, 0x13572468
+    sw    t1, 12(\base)
+    sw    t1, 104(\base)
+    vlseg4e32.v v8, (\base)
+    vsseg4e32.v v16, (\base)
+    lw    t2, 20(\base)
+    lw    t2, 124(\base)
+    vlseg4e32.v v8, (\base)
+  .endr
+
+  # vl of zero and a mask of zeros move nothing
+  vsetivli t0, 0, e16, m2, tu, mu
+  vlseg3e16.v v8, (s3)
+  vsseg3e16.v v16, (s6)
+  vsetivli t0, 4, e64, m1, tu, mu
+  vmv.v.i v0, 0
+  vsetivli t0, 12, e16, m1, tu, mu
+  vlseg5e16.v v8, (s2), v0.t
+  vsseg5e16.v v16, (s5), v0.t
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  vle8.v v24, (s5)
+  vle8.v v24, (s6)
+  vload_operands
+
   # Unmasked segment loads into v0, then a load masked by the result
   li    a1, SRC_TCM + 6
   vsetivli t0, 30, e8, m1, tu, mu
