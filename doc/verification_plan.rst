@@ -725,7 +725,8 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        a write of the store data follows each store. ``vec_seg_unit`` also
        runs unit-stride segments at an EEW other than SEW, eight accesses
        back to back across the three memories, scalar stores and loads of
-       the words of a segment access, vl of zero, an all-zero mask and
+       the words of a segment access just before and just after it, vl of
+       zero, an all-zero mask and
        unmasked segment loads into v0, compared with Spike
      - exists
    * - top2x2

@@ -168,6 +168,24 @@
   vle8.v v24, (a3)
 .endm
 
+.macro scalar_behind source, destination
+  li    t0, 32
+  vsetvli t1, t0, e8, m1, tu, mu
+  li    t1, 0x0123456789abcdef
+  vlseg8e8.v v8, (\source)
+  sd    t1, 0(\source)
+  sd    t1, 72(\source)
+  sd    t1, 248(\source)
+  vsseg8e8.v v8, (\destination)
+  sd    t1, 8(\destination)
+  sd    t1, 136(\destination)
+  ld    t2, 136(\destination)
+  vlseg8e8.v v16, (\source)
+  li    t0, 256
+  vsetvli t1, t0, e8, m8, tu, mu
+  vle8.v v24, (\destination)
+.endm
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -227,6 +245,12 @@ main:
     lw    t2, 20(\base)
     lw    t2, 124(\base)
     vlseg4e32.v v8, (\base)
+  .endr
+
+  # Scalar stores right behind a segment load and a segment store of the
+  # same words, which the load must not see and the store must not undo
+  .irp pair, "s2, s5", "s3, s6"
+    scalar_behind \pair
   .endr
 
   # vl of zero and a mask of zeros move nothing
