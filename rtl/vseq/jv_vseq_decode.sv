@@ -602,10 +602,12 @@ module jv_vseq_decode
         d.chain_wr = (nf == 3'd0);
         d.dst_partial = !(vm_bit && !d.ff && full_elems && (lg_data >= 0));
 
+        // A whole-register load resumed at a nonzero vstart keeps the bytes
+        // below it, so its destination is brought to the load's layout first
         if (d.mode == VM_WHOLE) begin
           d.data_regs   = CNT_W'({1'b0, nf} + 4'd1);
           d.dst.regs    = d.data_regs;
-          d.dst_partial = 1'b0;
+          d.dst_partial = (vstart != '0);
           d.chain_wr    = 1'b1;
           d.v0_rd       = 1'b0;
         end

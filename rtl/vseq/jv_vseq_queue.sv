@@ -158,7 +158,8 @@ module jv_vseq_queue
   ew_e     tag_q    [N_VREGS];
 
   // Whole-register moves and stores take the layout of their first source
-  // register. A mask-layout store source is first brought to bytes.
+  // register. A mask-layout store source is first brought to bytes, and so is
+  // the source of a store resumed at a nonzero vstart, which counts bytes.
   ew_e     copy_lay;
   vinstr_t shaped;
 
@@ -171,7 +172,8 @@ module jv_vseq_queue
       shaped.sew      = copy_lay;
     end
     if (decoded.cls == CL_STORE && decoded.mode == VM_WHOLE) begin
-      shaped.srcd.lay = (tag_q[decoded.srcd.base] == EW_1) ? EW_8 : tag_q[decoded.srcd.base];
+      shaped.srcd.lay = (tag_q[decoded.srcd.base] == EW_1 || slot_q[0].vstart != '0) ?
+          EW_8 : tag_q[decoded.srcd.base];
       shaped.eew      = shaped.srcd.lay;
     end
   end

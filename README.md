@@ -167,30 +167,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   0x00000a58000043a9 (tail elements 13 to 15 keep the index bytes) and is
   0x00000000000043a9. The masked form gives 0x0a62 instead of the kept
   0x0a64 in masked-off element 2.
-- `vec_vstart_layout`: whole-register accesses from a nonzero `vstart`.
-  A store skips `vstart` elements of SEW, which in every case is also the
-  width the register was last written at, instead of `vstart` bytes. After
-  `vid.v v8` at SEW 64, `csrwi vstart, 2` and `vs1r.v v8` leave bytes 8 to
-  15 unwritten (read back 0, Spike 1). Five of seven stores fail, all those
-  at SEW 16 to 64. A load keeps wrong bytes below `vstart`: `vl1re8.v v16`
-  from element 4 under SEW 16, with v16 last written at SEW 64, gives dword
-  0 0x49ce469700010001 where Spike has 0x49ce469700000001. Five of six
-  whole-register loads fail, and the one at EEW 8 into a register last
-  written at EW 8 passes. The six unit-stride loads from a nonzero `vstart`
-  into registers last written at another width, masked or not, pass.
-- `vec_random_11` and `vec_random_12` (`dv/bin/gen_random_vector --mode
-  groups`) first fail on the faults of `vec_vstart_layout`. In
-  `vec_random_11`, `csrwi vstart, 2` and `vs2r.v v8` under SEW 32 leave
-  memory at 0x10008dc8 as 0x2dcf4895225f6e10 (Spike 0x00af000084006e10),
-  and 23 later dumps differ after loads of that memory. In `vec_random_12`,
-  `csrwi vstart, 2` and `vs4r.v v8` under SEW 64 leave bytes 2 to 15
-  unwritten (read back 0xe3f3ca3d9d9107b7 and 0x5e98245d6e3ca57a, Spike
-  0x00000000000007b7 and 0x0000000000000008), and `csrwi vstart, 4` with
-  `vl2r.v v16` under SEW 16 keeps bytes 1 to 3 of v16 wrong (dword 0
-  0xa6f9f1b198e75f89, Spike 0xa6f9f1b18b5f5789). Both programs then stop
-  on the trace monitor's check that a relayout keeps a register's value
-  (v24 in `vec_random_11`, v16 before `vmacc.vv v24, v8, v16` in
-  `vec_random_12`), so the rest of each program is not compared.
 - `vec_rate_group` (2x2, architecture rates, not a requirement): eight
   instructions of each kind run back to back on one tile. Against limits of
   one element group per cycle plus 16 cycles per instruction and 30 per
@@ -287,15 +263,10 @@ Targets and budgets missed or not measured:
 
 Verification gaps:
 
-- `vec_random_13` and `vec_random_14` start every whole-register access at
-  element 0 (`--no-whole-vstart`), so that the fault of `vec_vstart_layout`
-  does not stop them before their chains are compared. Whole-register
-  accesses from a nonzero `vstart` are left to `vec_vstart_layout`,
-  `vec_random_11` and `vec_random_12`.
 - The vector trace monitor merges the kept bytes of a load itself, so it
-  agreed with Spike on every load of `vec_index_overlap` and
-  `vec_vstart_layout`. Those faults show only in the whole-register dumps
-  and read-backs that follow each instruction.
+  agreed with Spike on every load of `vec_index_overlap` and of
+  `vec_vstart_layout` before its fix. Such faults show only in the
+  whole-register dumps and read-backs that follow each instruction.
 - No latency bound is stated for tile DRAM requests that share the system
   port with a DMA transfer, so `dma_claim_no_stall` prints the latencies
   (mean 64.4 cycles before the transfer and 66.0 during the wait) and checks
