@@ -1208,11 +1208,11 @@ The points below are not covered by the Spike comparison.
   a masked instruction that also reads v0 as data (a register read at two
   EEWs). The directed programs avoid them, and ``vec_reserved_trap`` checks
   the traps.
-* Spike logs a vector store that traps part-way, with its memory writes and
-  the new ``vstart``, but the vector trace prints a faulting access only when
-  it wrote a register. Every trapped store therefore fails the comparison
-  (``vec_seg_fault_store`` seed 805), and seed 804 checks the stored bytes
-  itself.
+* Spike logs every vector store that traps, with its memory writes and the
+  ``vstart`` it leaves, and a trapped load only when it wrote a register. The
+  vector trace prints faulting accesses by the same rule. Memory writes of a
+  vector store are not compared, so seed 804 of ``vec_seg_fault_store``
+  checks the stored bytes itself.
 
 7.3 Lane testbench
 ------------------

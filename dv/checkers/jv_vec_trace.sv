@@ -275,8 +275,9 @@ module jv_vec_trace
     while (emitted < dispatched) begin
       id = int'(emitted % 64'(SB_DEPTH));
       if (!rec[id].done) break;
-      // A faulting access is printed only if it wrote a register, as Spike does
-      if (enabled && !(rec[id].faulted && rec[id].written == '0)) emit(id);
+      // A faulting load is printed only if it wrote a register, and a faulting
+      // store always, because Spike logs the vstart it leaves
+      if (enabled && !(rec[id].faulted && rec[id].written == '0 && !mem_cmd[id].store)) emit(id);
       rec[id].valid = 1'b0;
       emitted++;
     end

@@ -122,7 +122,7 @@ The figures below were measured by the make target named with each.
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_8`, except at the trapped segment stores of `vec_seg_fault_store` seed 805 (section 5) | `make test` (2x2 array) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14`, except `vec_index_overlap` (section 5) | `make test` (2x2 array) |
 | 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
@@ -177,16 +177,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
   load-store unit moves segment elements one at a time and the cross-lane
   unit one element per cycle (below).
-- `vec_seg_fault_store` seed 805 (2x2, Spike comparison): the same program
-  passes its own checks as seed 804. Spike logs a segment store that traps
-  part-way as an instruction with its memory writes and `vstart`, but the
-  vector trace (`dv/checkers/jv_vec_trace.sv`) prints a faulting access
-  only when it wrote a register, so the comparison stops at the first
-  trapped store (vector instruction 36, the masked `vsseg4e32.v` at
-  `0x80000470`). The mismatch follows from that rule of the trace, and
-  seed 804 finds the cause, `mtval`, `vstart` and stored bytes of every
-  trapped store correct.
-
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
