@@ -177,6 +177,7 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
   load-store unit moves segment elements one at a time and the cross-lane
   unit one element per cycle (below).
+
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
