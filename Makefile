@@ -7,7 +7,7 @@ BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
 MUTANT_ARGS ?=
 
-.PHONY: all lint test coverage elab formal model mutants synth pnr clean \
+.PHONY: all lint test coverage elab formal model mutants synth pnr gls clean \
         $(addprefix elab-,$(ELAB_RUNS))
 
 all: lint elab test
@@ -95,6 +95,17 @@ synth:
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
+
+# ----------------------------------------------------------------------------
+# Gate-level reset check of one synthesized unit, outside CI
+# ----------------------------------------------------------------------------
+# Reads the netlist that make synth left for TOP unless NETLIST names one.
+# Two reset cycles are the fewest that jv_rst_sync gives a unit.
+NETLIST      ?= $(BUILD)/flow/$(TOP)/results/asap7/$(TOP)/jv/1_2_yosys.v
+RESET_CYCLES ?= 2
+
+gls:
+	syn/gls.sh $(TOP) $(NETLIST) $(BUILD)/gls/$(TOP) $(RESET_CYCLES)
 
 clean:
 	rm -rf $(BUILD)
