@@ -55,20 +55,21 @@ iverilog -g2012 -o "$build/gls.vvp" -s gls_tb \
   "$build/netlist.v" "$build/gls_tb.v" > "$build/compile.log" 2>&1 \
   || fail "iverilog could not compile, see $build/compile.log"
 
-rm -f "$build/unknown.txt" "$build/registers.txt"
+rm -f "$build"/unknown*.txt "$build"/lost*.txt
 vvp -n "$build/gls.vvp" > "$build/sim.log" 2>&1
 status=$?
 
-# Unknown flip-flops by register, bit index and cell suffix dropped
-if [[ -s $build/unknown.txt ]]; then
+# Unknown and lost flip-flops by register, bit index and cell suffix dropped
+for list in unknown lost; do
+  [[ -s $build/$list.txt ]] || continue
   awk 'NR == FNR { name[$1] = $3; next }
        { register = name[$1]; sub(/\$_[A-Z0-9_]+_$/, "", register);
          sub(/\[[0-9]+\]$/, "", register); sub(/^\\/, "", register); bits[register]++ }
        END { for (register in bits) printf "%6d %s\n", bits[register], register }' \
-    "$build/flops.txt" "$build/unknown.txt" | sort -k1,1nr -k2 > "$build/registers.txt"
-  echo "unknown flip-flops by register ($build/registers.txt):"
-  head -40 "$build/registers.txt"
-fi
+    "$build/flops.txt" "$build/$list.txt" | sort -k1,1nr -k2 > "$build/${list}_registers.txt"
+  echo "$list flip-flops by register ($build/${list}_registers.txt):"
+  head -20 "$build/${list}_registers.txt"
+done
 awk 'NR == FNR { name[$1] = $3; next }
      /^gls |\$finish called/ { next }
      { for (i = 1; i <= NF; i++) if ($i in name) $i = name[$i]; print }' \

@@ -192,12 +192,14 @@ module gls_tb;
   task check_lost;
     begin
       lost = 0;
+      listing = $fopen("{out_dir}/lost.txt", "w");
       for (index = 0; index < FLOPS; index = index + 1) begin
         if (known[index] && flop_q[index] !== 1'b0 && flop_q[index] !== 1'b1) begin
           lost = lost + 1;
-          if (lost <= 20) $display("flip-flop gls_ff_%0d unknown again", index);
+          $fdisplay(listing, "gls_ff_%0d", index);
         end
       end
+      $fclose(listing);
     end
   endtask
 
