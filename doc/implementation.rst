@@ -178,7 +178,7 @@ and without wire load, so it is optimistic for long nets.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
-   :widths: 11 8 8 8 7 8 20 20 10
+   :widths: 10 7 8 7 6 7 8 17 20 10
 
    * - Unit
      - Cells
@@ -186,6 +186,7 @@ and without wire load, so it is optimistic for long nets.
      - Flip-flops
      - Macros
      - Slack (ps)
+     - Time, memory
      - Worst endpoint (start)
      - Command
      - Tree
@@ -195,33 +196,37 @@ and without wire load, so it is optimistic for long nets.
      - 7,321
      - 3
      - -99
+     - 27 min, 0.85 GB
      - Instruction cache ``valid_q[0][9]`` (``vdisp.vstore_unsent``)
      - ``syn/run_flow.sh synth build/syn/core jv_core rtl/core/core.f``
      - ``3137968``
    * - ``jv_ni``
-     - 38,861
+     - 44,093
      - 30,000
-     - 6,966
+     - 7,738
      - 1
-     - +101
-     - ``vlsu.req_ready`` (``icache.req_valid``)
-     - ``syn/run_flow.sh synth build/flow jv_ni rtl/ni/ni.f``
-     - older tree
+     - +329
+     - 6 min, 0.54 GB
+     - ``req_out.valid`` (``rst_ni``)
+     - ``syn/run_flow.sh synth build/syn/ni jv_ni rtl/ni/ni.f``
+     - ``db39871``
    * - ``jv_tcm``
      - 19,539
      - see ``jv_vlsu``
      - 888
      - 8
      - +205
+     - 3 min, 0.41 GB
      - ``scalar.req_ready`` (``scalar.req_addr[7]``)
-     - ``syn/run_flow.sh synth build/flow jv_tcm rtl/vlsu/vlsu.f``
-     - older tree
+     - ``syn/run_flow.sh synth build/syn/tcm jv_tcm rtl/vlsu/vlsu.f``
+     - ``db39871``
    * - ``jv_vseq``
      - 48,924
      - 30,000
      - 3,935
      - 0
      - -30
+     - not recorded
      - ``vmem.lw_gnt`` (``vmem.lw_reg[0]``)
      - ``syn/run_flow.sh synth build/syn/flow jv_vseq rtl/vseq/vseq.f``
      - ``d2377c3``
@@ -231,6 +236,7 @@ and without wire load, so it is optimistic for long nets.
      - 4,090
      - 0
      - +113
+     - not recorded
      - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
      - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
      - older tree
@@ -240,14 +246,17 @@ and without wire load, so it is optimistic for long nets.
      - 3,683
      - 0
      - +342
+     - not recorded
      - ``vrf.wr_data[100]`` (``idx_q[3]``)
      - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
+     - older tree
    * - ``jv_vlsu``
      - 172,437
      - 40,000 with ``jv_tcm``
      - 17,610
      - 0
      - -924
+     - not recorded
      - ``vmem.below_limit`` (``remain_q[13]``)
      - ``syn/run_flow.sh synth build/syn/flow jv_vlsu rtl/jv_array_4x4.f``
      - ``d2377c3``
@@ -257,72 +266,92 @@ and without wire load, so it is optimistic for long nets.
      - 5,600
      - 0
      - +284
+     - 4 min, 0.45 GB
      - Input 4 ``count_q[1]`` (``north_i.dst[5]``)
-     - ``syn/run_flow.sh synth build/h_impl/unit jv_router rtl/router/router.f``
-     - older tree
+     - ``syn/run_flow.sh synth build/syn/router jv_router rtl/router/router.f``
+     - ``db39871``
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
-     - 43,240
+     - 43,404
      - none
      - 8,183
      - 0
-     - not timed alone
-     - Counted inside the system node run of section 4.2
-     - ``syn/synth_stat.py build/h_impl/node_sys2/jv_node/reports/asap7/jv_node/jv/synth_stat.txt stop``
-     - older tree
+     - +35
+     - 6 min, 0.54 GB
+     - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
+     - ``syn/run_flow.sh synth build/syn/mesh_stop jv_mesh_stop rtl/router/router.f "HAS_SYS 1"``
+     - ``db39871``
    * - ``jv_smem_bank``
      - 58,650
      - 20,000
      - 7,583
      - 16
      - +301
+     - not recorded
      - Macro ``u_array/g_depth[0].g_col[0].u_sram`` (``req_in.valid``)
      - ``syn/run_flow.sh synth build/h_reconfig/flow jv_smem_bank rtl/smem/smem.f``
      - older tree
    * - ``jv_part_ctrl``
-     - 48,518
+     - 48,242
      - 20,000
      - 6,840
      - 0
-     - +846
-     - ``u_regs/shadow_members_o[8]`` (``reg_bus.req_addr[5]``)
-     - ``syn/run_flow.sh synth build/h_reconfig/flow jv_part_ctrl rtl/partctrl/partctrl.f``
-     - older tree
+     - +858
+     - 7 min, 0.85 GB
+     - ``u_regs/shadow_part_o[321]`` (``reg_bus.req_addr[15]``)
+     - ``syn/run_flow.sh synth build/syn/part_ctrl jv_part_ctrl rtl/partctrl/partctrl.f``
+     - ``db39871``
    * - ``jv_sync``
-     - 26,967
+     - 26,966
      - 20,000
      - 3,094
      - 1
      - +296
+     - 3 min, 0.45 GB
      - ``req_in.credit[0]`` (``rst_ni``)
-     - ``syn/run_flow.sh synth build/h_sys/flow jv_sync rtl/sync/sync.f``
-     - older tree
+     - ``syn/run_flow.sh synth build/syn/sync jv_sync rtl/sync/sync.f``
+     - ``db39871``
    * - ``jv_sys_port``
      - 106,498
      - 40,000
      - 15,731
      - 1
      - +20
+     - 25 min, 0.90 GB
      - ``u_dma_regs/after_q[6]`` (``ctrl.part[246]``)
-     - ``make synth BUILD=build/syn TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
-     - ``697a4d6``
+     - ``syn/run_flow.sh synth build/syn/sys_port jv_sys_port rtl/sysport/sysport.f``
+     - ``db39871``
 
-The last column names the tree of each row. The core row was run after its
-instruction cache tags moved into a RAM, and the system port row on the
-sources that register ``dma_hold`` and the R data beat of the DMA
-(Julier-VPU System Port, sections 4.1 and 4.2). Every other row is from an
-older tree. The earlier core run gave 101,998 cells, 12,042 flip-flops, two
-macros and +107 ps. The NI has changed since its run (skid buffers on the
-requester ports) and has not been run again. Each row was run on the tree as
-it stood at the time of the run, except the lane row, which is described
-below. The sources of the sequencer, partition controller, bank and sync unit
-were edited again after their runs, and those of the core, NI and cross-lane
-unit after their earlier runs,
-so a repeat run of these units can differ. The router row was run on the RTL
-of section 3.3, with all five ports and the position on its straps.
+The last column names the tree of each row. The NI, TCM, router, mesh stop,
+partition controller, sync unit and system port were run on ``db39871``, one
+after another with at most two runs at once on the shared machine, each with
+``NUM_CORES=1`` and under ``/usr/bin/time -v``, which gives the time and the
+peak memory of the whole ``synth`` step. A row on that tree holds for a later
+tree as long as every file that the unit reads is unchanged, together with
+``syn/config.mk``, ``syn/constraint.sdc`` and ``syn/run_flow.sh``. The files
+that a unit reads are those that slang lists for its top module with
+``--Mmodule FILE --depfile-trim``.
+
+The other rows are from older trees, and their units have changed since. The
+core row was run after its instruction cache tags moved into a RAM. The
+earlier core run gave 101,998 cells, 12,042 flip-flops, two macros and
++107 ps. Each of these rows was run on the tree as it stood at the time of
+the run, except the lane row, which is described below. The sources of the
+sequencer and the bank were edited again after their runs, and those of the
+core and the cross-lane unit after their earlier runs, so a repeat run of
+these units can differ.
+
+On ``db39871`` the router, TCM and system port gave the cells, flip-flops
+and worst paths of their earlier rows again, and the sync unit one cell
+fewer. The partition
+controller fell from 48,518 to 48,242 cells with the same 6,840 flip-flops.
+The NI grew from 38,861 cells and 6,966 flip-flops, measured before its
+request slices, to 44,093 and 7,738. The router row was run with all five
+ports and the position on its straps, and the mesh stop row is its first run
+alone on the RTL of section 3.3.
 
 The second area attempt changed the units below. The earlier figures are
-those of the runs named in the last column, and the later ones are the rows
-above.
+those of the runs named in the last column, and the later ones those of the
+first runs after the attempt, on older trees.
 
 .. list-table:: Cells before and after the second area attempt
    :header-rows: 1
@@ -490,8 +519,9 @@ The partition controller no longer keeps its own copy of the start addresses
 for ``TILE_START`` (``start_pc_q``, 16 by 64 flip-flops). ``start_pc`` is
 driven from the start address register, bits 1 and 0 of the register address
 are ignored, and isolation is held by the reset hold of the power
-acknowledge. Of the 48,518 cells the sequencer (``jv_part_seq``) takes 23,708
-and the registers (``jv_part_regs``) 16,960. The budget is still missed.
+acknowledge. Of the 48,242 cells on ``db39871`` the sequencer
+(``jv_part_seq``) takes 24,542, the registers (``jv_part_regs``) 16,471 and
+the validation (``jv_part_check``) 6,414. The budget is still missed.
 
 The bank no longer gates the link valid with ``rst_ni`` ahead of the bypass
 into issue, which takes the reset off the worst path. Ownership is decided
@@ -513,21 +543,23 @@ register handshake are gated with ``rst_ni``, so the new worst path starts
 at the reset.
 
 The DMA burst buffers of the system port have moved from 16,384 flip-flops
-into one 64 by 256 RAM (``jv_sys_dma_bank``, ``fakeram7_64x256``). The mover
-and its buffer now take 21,224 cells, where the mover alone took 38,844. The
-DMA registers (``jv_sys_dma_regs``) have grown from 9,179 to 20,928 cells,
-because the transfer order logic (channel claims and predecessor checks) was
-added there. The DRAM table (``u_dram``) takes 23,245 cells and also compares
-channel claims. The earlier run met setup with +65 ps, and this run misses it
-by 200 ps on the path listed in section 3.1.
+into one 64 by 256 RAM (``jv_sys_dma_bank``, ``fakeram7_64x256``). On
+``db39871`` the mover and its buffer take 22,198 cells, where the mover alone
+took 38,844 before the move. The DMA registers (``jv_sys_dma_regs``) take
+21,765 cells, up from 9,179, because the transfer order logic (channel claims
+and predecessor checks) was added there. The DRAM table (``u_dram``) takes
+46,063 cells, of which 21,111 are its wait buffer (``u_wait``), and also
+compares channel claims. The request receiver takes 8,513 cells and the
+response sender 4,916.
 
 The router and the stop were reduced by the changes of section 3.3. The mesh
-stop row adds the four parts of the stop (two injection and two ejection
-blocks) in the system node run. A separate run of the stop on this RTL has
-not been made because no synthesis slot was free, so the row has no timing of
-its own. The earlier unit run of the stop gave +74 ps. That netlist was timed
-with the exception of section 2.1, and without it missed setup by 91 ps, as
-described in section 3.2. No budget is given for the mesh stop.
+stop row is a run of the stop alone with ``HAS_SYS 1``, which builds all of
+its endpoints except the sync unit. Its 43,404 cells compare with 43,240 for
+the four parts of the stop in the system node run of section 3.3. Its worst
+path (+35 ps) runs from the level input ``tile_iso_i`` through the response
+ejection to ``tile_rsp_o``, a through path with 450 ps. The run is timed with
+the exception of section 2.1, and without it the ejection path misses setup
+by 111 ps, as described in section 3.2. No budget is given for the mesh stop.
 
 The VLSU row is from older RTL. The VLSU has not been synthesized since its
 latest changes: registered TCM and network requests, a PMP stage of its own
@@ -576,9 +608,9 @@ attempt that the result follows.
      - First, found in the run after the tag RAM change
    * - ``jv_ni``
      - Cells
-     - 38,861
+     - 44,093
      - 30,000
-     - Not run again
+     - None, first run after the request slices
    * - ``jv_vseq``
      - Cells
      - 48,924
@@ -621,12 +653,12 @@ attempt that the result follows.
      - Second
    * - ``jv_part_ctrl``
      - Cells
-     - 48,518
+     - 48,242
      - 20,000
      - Second
    * - ``jv_sync``
      - Cells
-     - 26,967
+     - 26,966
      - 20,000
      - Second
    * - ``jv_sys_port``
@@ -679,7 +711,8 @@ registers. The tile order check itself still runs from the table to the
 receive buffer in one cycle, and it is not among the failing paths.
 
 The system port now meets 400 MHz at the slow corner with a worst setup
-slack of +20 ps and no negative slack. The 40 endpoints that failed in the
+slack of +20 ps and no negative slack, and the run on ``db39871`` gave the
+same figures. The 40 endpoints that failed in the
 run before (worst -59 ps, total -1,421 ps) all started at the input
 ``ctrl.dma_hold`` under its 1,000 ps input budget and passed the step choice
 of ``u_dma_regs`` to the burst spans ``u_dma_move/span_o`` and to
@@ -747,22 +780,24 @@ in section 4.2.
 ---------------------------
 
 Under the port budgets of every other block, ``jv_mesh_stop`` misses setup by
-91 ps. Every failing endpoint is an output of the stop to an endpoint
-(``bank_req_o``, ``sys_req_o``, ``tile_rsp_o``, ``sys_rsp_o``) reached without
-a register from the destination field of an ejection link
-(``req_eject_i.dst``, ``rsp_eject_i.dst``). The path runs through the bypass
-of an empty ejection buffer, the credit check and the VC arbiter and takes
-541 ps against the 450 ps of a through path. The ejection links come from the
-router's output flip-flops inside the same node, so the input budget of
-1,000 ps did not describe them. With the exception of section 2.1 the same
-path has +659 ps. Both figures come from the earlier unit netlist of the
-stop:
+111 ps. The worst path runs from the destination field of an ejection link
+(``rsp_eject_i.dst``) without a register to an output of the stop to an
+endpoint (``sys_rsp_o.payload``), through the bypass of an empty ejection
+buffer, the credit check and the VC arbiter. It takes 561 ps against the
+450 ps of a through path. The ejection links come from the router's output
+flip-flops inside the same node, so the input budget of 1,000 ps does not
+describe them. With the exception of section 2.1 the same path has +639 ps.
+Both figures come from the unit netlist of the stop in section 3 (tree
+``db39871``):
 
 .. code-block:: sh
 
    TOP=jv_mesh_stop FROM='req_eject_i.* rsp_eject_i.*' \
-     RESULTS=build/flow/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
+     RESULTS=build/syn/mesh_stop/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
      sta -exit syn/sta_paths.tcl
+
+An earlier netlist of the stop gave 541 ps for the same kind of path, -91 ps
+without the exception and +659 ps with it.
 
 3.3 Router and Mesh Stop Area
 -----------------------------
@@ -1263,14 +1298,139 @@ The 2x2 array, which ``make pnr`` takes without ``TOP``, is far above the
 limit and is not a layout target on this machine. No layout has been started
 on the present tree.
 
-5 Not Run
+5 Gate-Level Reset Check
+========================
+
+``make gls`` simulates the synthesized netlist of one unit in Icarus Verilog
+with the ASAP7 cell models of the platform (the RVT files of
+``verilog/stdcell`` and ``empty.v``) and the fakeram models of
+``syn/gls_macros.v``, whose contents start unknown. ``syn/gls.sh`` flattens
+the netlist with Yosys, and ``syn/gls_bench.py`` writes a testbench that
+connects every port. Every flip-flop starts unknown and every input is held
+at zero. ``rst_ni`` is held low for two rising edges with the clock running,
+which is the shortest reset that ``jv_rst_sync`` gives a unit, and the unit
+then runs 16 idle cycles.
+
+The check passes only if all of the following hold:
+
+* Every flip-flop output is 0 or 1 at the end of reset.
+* No flip-flop that is known at the end of reset is unknown after the 16 idle
+  cycles.
+* The ports that the interface specification defines at reset (Julier-VPU
+  Interface, section 9.1) hold their values in every reset cycle after the
+  first edge. These are ``tile_pwr_req_o`` of ``jv_part_ctrl`` and the AXI
+  handshakes and ``irq_o`` of ``jv_sys_port``. ``m_axi_rready`` and
+  ``m_axi_bready`` must also be high in every idle cycle.
+
+A missing tool, netlist or port, a netlist without flip-flops and a
+simulation that ends without its result line fail the check. The flip-flops
+that are unknown at the end of reset, and those that are unknown again after
+the idle cycles, are listed by register in ``unknown_registers.txt`` and
+``lost_registers.txt`` of the build folder. The check runs outside CI and
+reads the netlist of a run of section 3, for example:
+
+.. code-block:: sh
+
+   make gls TOP=jv_part_ctrl \
+     NETLIST=build/syn/part_ctrl/jv_part_ctrl/results/asap7/jv_part_ctrl/jv/1_2_yosys.v
+
+The table below gives the result for each netlist of section 3 on tree
+``db39871``, each run with the command above and its own ``TOP`` and
+``NETLIST``.
+
+.. list-table:: Gate-level reset check
+   :header-rows: 1
+   :widths: 18 12 16 16 24 14
+
+   * - Unit
+     - Flip-flops
+     - Unknown at the end of reset
+     - Unknown again after 16 cycles
+     - Ports checked
+     - Result
+   * - ``jv_part_ctrl``
+     - 6,840
+     - 0
+     - 0
+     - ``tile_pwr_req_o`` low
+     - Pass
+   * - ``jv_sync``
+     - 3,094
+     - 1,779
+     - 0
+     - none defined
+     - Fail
+   * - ``jv_router``
+     - 5,600
+     - 5,375
+     - 0
+     - none defined
+     - Fail
+   * - ``jv_mesh_stop``, ``HAS_SYS 1``
+     - 8,183
+     - 7,680
+     - 0
+     - none defined
+     - Fail
+   * - ``jv_tcm``
+     - 888
+     - 867
+     - 0
+     - none defined
+     - Fail
+   * - ``jv_ni``
+     - 7,738
+     - 6,970
+     - 164
+     - none defined
+     - Fail
+   * - ``jv_sys_port``
+     - 15,731
+     - 13,317
+     - 33
+     - 11 in reset, 2 after it
+     - Fail
+
+Only the partition controller passes. In the other units the unknown
+flip-flops belong to registers without a reset in the RTL: the flit buffers and output payloads of the router and the
+stop, the pipeline registers of the TCM (``s1_q``, ``s2_q``, ``v1_q``,
+``v2_q`` and the two row registers), the FIFO storage and payload registers
+of the NI, the link fields, pending entries and bypass data of the sync unit,
+and the request buffers, wait buffer entries, read data and DMA data stages
+of the system port. The house style resets control state only, so the check
+as stated cannot pass on these units unless every such register gets a
+reset. Of these registers, only those of the sync unit's link input
+(``u_rx``) and the ``b_`` and ``hb_`` fields of ``u_exec`` were read in the
+RTL, and each of them is loaded together with a valid bit that is reset. The
+others were not examined one by one.
+
+In the NI, 164 flip-flops that are known at the end of reset are unknown
+again after the idle cycles. They are the count and read pointer of the VC 1
+response FIFO, the staging valid bits and the credits of the response path
+(``u_rsp``), and the counters, head pointers, fail flags and word valid bits
+of the three reorder buffers. In the RTL the response FIFO is popped only
+while it holds a flit, whatever its storage holds, and the buffers see no
+response while it is empty. The unknown value therefore comes either from the
+way the synthesized gates combine the unreset FIFO storage with its valid
+bits, which a simulator evaluates more pessimistically than hardware, or from
+a register without reset that was not found. It was not traced further.
+
+In the system port the 11 ports hold their reset values and both AXI ready
+outputs are high after reset. The 33 flip-flops that are unknown again after
+the idle cycles are the read data and the error bit of the DMA register
+response (``u_dma_regs``, ``dma_reg.rsp_rdata`` and ``dma_reg.rsp_err``). Its
+valid bit stays known. This was not traced further either.
+
+6 Not Run
 =========
 
 The following has not been run, so no figure is given for it:
 
-* Synthesis of the tile on the present tree. The run was stopped unfinished
-  (section 4.2), because only one synthesis runs at a time on the shared
-  machine.
+* Synthesis of the tile, the unit rows and the levels on the tree that
+  follows ``db39871``. The rows on ``db39871`` hold for a later tree only
+  while the files that the unit reads are unchanged, together with
+  ``syn/config.mk``, ``syn/constraint.sdc``, ``syn/run_flow.sh`` and, for a
+  level, the port shell of the level below.
 * Synthesis of the tile with its lanes. A lane alone takes 46 minutes.
 * Place and route of every unit (``pnr``). A layout of ``jv_tcm`` completed
   floorplan, macro placement, tap cells and the power grid and was stopped
@@ -1281,14 +1441,13 @@ The following has not been run, so no figure is given for it:
   array is measured only as the sum of its levels (section 4.3).
 * Timing across the level boundaries, from a tile into its node and from a
   node into the array top or a neighbouring node.
-* A separate run of ``jv_mesh_stop`` on the RTL of section 3.3.
 * A separate run of ``jv_vec``. Its cells are read from the hierarchy of the
   tile run, where its lanes are empty.
 * A run of ``jv_vlane`` on the RTL in the tree, which is that of run A with
   the reworked divider (section 3).
-* A run of ``jv_vlsu`` on its present RTL. No synthesis slot was free on the
-  shared machine, so the unit row stays that of the older RTL.
-* A repeat run of ``jv_ni`` on its present RTL.
-* Repeat runs of the sequencer, partition controller, bank, sync unit and
-  system port after the edits that followed their runs.
-* The gate-level reset check of the synthesized netlist in Icarus Verilog.
+* A run of ``jv_vlsu`` on its present RTL, and repeat runs of the core,
+  sequencer, cross-lane unit and bank after the edits that followed their
+  runs. These units change in parallel with the runs on ``db39871``.
+* The gate-level reset check (section 5) of the core, VLSU, sequencer, lane,
+  cross-lane unit and bank, and of the levels, whose netlists hold empty
+  boxes.
