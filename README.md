@@ -186,12 +186,13 @@ Targets and budgets missed or not measured:
   51.4% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
-  bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
-  slices, not run again), cross-lane unit 31,178 against 30,000, sequencer
-  48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
-  the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
-  system port 106,498 against 40,000, partition controller 48,518 against
-  20,000. The sequencer and VLSU grew with the pool of 16 remote requests
+  bank 58,650 against 20,000, NI 44,093 against 30,000, cross-lane unit
+  31,178 against 30,000, sequencer 48,924 against 30,000, lane 81,856
+  against 40,000, VLSU 172,437 and with the TCM control 191,976 against
+  40,000, sync unit 26,966 against 20,000, system port 106,498 against
+  40,000, partition controller 48,242 against 20,000. The router, NI, TCM,
+  sync unit, system port and partition controller were run on tree db39871,
+  the other units on older trees. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
   stride), the system port with its wait buffer.
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
@@ -255,8 +256,19 @@ Verification gaps:
   commit result codes have none. Tests that run only on the 4x4 array add
   nothing to the coverage figures, and Verilator's line coverage has no
   point on continuous assignments.
-- The gate-level reset check of the synthesized netlist in Icarus has not
-  been run.
+- The gate-level reset check (`make gls`, Julier-VPU Implementation,
+  section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
+  `jv_router`, `jv_mesh_stop`, `jv_tcm`, `jv_ni` and `jv_sys_port` from tree
+  db39871. It was not run on the core, VLSU, sequencer, lane, cross-lane
+  unit, bank or the array levels. Only `jv_part_ctrl` passes. The others
+  fail because registers without a reset (flit buffers, FIFO storage,
+  payload and data registers) are still unknown after two reset cycles, for
+  example 1,779 of 3,094 flip-flops in the sync unit. In the NI 164
+  flip-flops of the response path and the reorder buffers, and in the system
+  port the 33 bits of the DMA register read response, are unknown again
+  after 16 idle cycles. Whether that is simulation pessimism or a register
+  without reset was not traced. The ports defined at reset
+  (`tile_pwr_req_o`, the AXI handshakes and `irq_o`) hold their values.
 - 30 mutant rows are in the table. Two survivors (one in the stop, one in
   the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
   other row is listed as a survivor. Rows 26 and 33 left the table when
