@@ -36,7 +36,7 @@ def unit(instance):
     # Small submodules are flattened, and their cells keep a dotted prefix
     parts = instance.split("/")
     leaf = parts.pop()
-    if "." in leaf and not leaf.startswith("_"):
+    if re.match(r"[ug]_\w+\.", leaf):
         parts.append(leaf.split(".")[0])
     return "/".join(parts[:depth]) if parts else "top"
 
