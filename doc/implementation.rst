@@ -174,7 +174,9 @@ are ASAP7 standard cells of the whole hierarchy after synthesis, macros
 excluded, and flip-flops are counted among them. The slack is the worst setup
 slack at the slow corner (WC, 0.63 V, 100 C) at 400 MHz, taken from the flow's
 post-synthesis report. It is measured before placement, with an ideal clock
-and without wire load, so it is optimistic for long nets.
+and without wire load, so it is optimistic for long nets. The time and memory
+are the wall time and peak resident memory of the whole ``synth`` step, as
+measured by ``/usr/bin/time -v``, where they were recorded.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
@@ -348,6 +350,18 @@ The NI grew from 38,861 cells and 6,966 flip-flops, measured before its
 request slices, to 44,093 and 7,738. The router row was run with all five
 ports and the position on its straps, and the mesh stop row is its first run
 alone on the RTL of section 3.3.
+
+A unit top keeps its interface ports, and each of them takes the default
+parameters of its interface, which are not always those of the instance in the
+array. The vector port of ``jv_tcm`` and the VLSU port of ``jv_ni`` are 64
+bits wide in their unit runs, against 256 and 512 bits in the tile, and every
+response link (``jv_link_if``) of the stop, the sync unit and the system port
+carries a request payload of 144 bits instead of a response payload of 137
+bits. In the tile run the TCM takes 23,970 cells and 1,320 flip-flops, against
+19,539 and 888 in its unit run. The submodules of the NI take 43,652 cells in
+the tile run and 43,218 in the unit run. In the array level run the system
+port takes 105,803 cells and the sync unit 26,491. The budgets of section 3.1
+are compared with the unit rows.
 
 The second area attempt changed the units below. The earlier figures are
 those of the runs named in the last column, and the later ones those of the
@@ -668,21 +682,15 @@ attempt that the result follows.
      - Third
    * - ``jv_tile``, lanes empty
      - Setup slack at WC
-     - -1,443 ps, older tree
+     - -1,149 ps
      - 0 ps or more
-     - First, NI part of the path removed, run on the present tree stopped
-       unfinished (section 4.2)
+     - First, NI part of the earlier path removed (section 4.2)
    * - ``jv_node``, all classes
      - Macro enables from flip-flops
      - Formed at issue, +930 ps
      - From flip-flops
      - Not changed, because a register would break the 40-cycle
        farthest-bank read (section 4.2)
-   * - ``jv_array``, nodes empty
-     - Setup slack at WC
-     - -267 ps
-     - 0 ps or more
-     -
 
 The core misses setup by 99 ps (total -9,358 ps) on paths from the input
 ``vdisp.vstore_unsent`` with its 1,000 ps port budget through the LSU stall
@@ -773,7 +781,7 @@ without a register. ``tcm.req_wmask``, ``vrf_ix.rd_reg`` and ``vmem.ix_reg``
 failed by less than 70 ps. The new PMP stage and the registered requests are
 meant to remove these paths, which has not been checked by synthesis.
 
-The failures of the tile, the node classes and the array level are described
+The failures of the tile and the node classes are described
 in section 4.2.
 
 3.2 Mesh Stop Ejection Path
@@ -1011,14 +1019,15 @@ measured by ``/usr/bin/time``.
      - Command
      - Tree
    * - ``jv_tile``, lanes empty
-     - 347,372
-     - 36,806
-     - 11
-     - -1,443
-     - 39 min, 1.3 GB
-     - ``u_core/u_fetch/u_icache/valid_q[0][20]`` (``u_vec.u_vlsu/u_ret``)
-     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/h_impl/flow jv_tile rtl/jv_array_4x4.f``
-     - older tree
+     - 424,353
+     - 41,816
+     - 12
+     - -1,149
+     - 72 min, 2.2 GB
+     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
+       (``u_vec.u_vlsu/issued_q[1]``)
+     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile rtl/jv_array_4x4.f``
+     - ``db39871``
    * - ``jv_node``, system class, tile empty
      - 129,740
      - 22,317
@@ -1043,18 +1052,20 @@ measured by ``/usr/bin/time``.
      - 16
      - +252
      - 9 min, 0.6 GB
-     - ``u_req_router/g_input[4].g_on.u_input/route_q[0]`` (``req_north_i.dst[3]``)
+     - ``u_req_router/g_input[4].g_on.u_input/route_q[0]``
+       (``req_north_i.dst[3]``)
      - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_plain jv_node syn/node_level.f``
      - ``9787c3d``
    * - ``jv_array``, nodes empty
-     - 157,348
-     - 22,337
+     - 180,236
+     - 25,667
      - 2
-     - -267
-     - 18 min, 1.1 GB
-     - ``u_sys_port/u_req_rx/pkt_o[205]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
-     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/h_impl/array jv_array syn/array_level.f``
-     - older tree
+     - +354
+     - 17 min, 1.2 GB
+     - ``u_sys_port/u_dma_axi.m_arlen[7]``
+       (``u_sys_port/u_dram/tbl_rd_out_o[1]``)
+     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/syn/array jv_array syn/array_level.f``
+     - ``db39871``
 
 The ten worst endpoints of each level were listed with ``PATHS=10``, for
 example:
@@ -1074,8 +1085,8 @@ They are summarized in the table below.
      - Endpoints
      - Slack (ps)
    * - Tile
-     - ``u_core/u_fetch/u_icache/valid_q``, ten bits of both ways
-     - -1,443 to -1,421
+     - ``u_core/u_fetch/u_icache/valid_q``, ten bits of way 1
+     - -1,149 to -1,149
    * - System node
      - ``sys_rsp_o``, destination, tail and payload bits
      - +85 to +87
@@ -1088,32 +1099,110 @@ They are summarized in the table below.
        router input 1
      - +252 to +285
    * - Array
-     - ``u_sys_port/u_req_rx/pkt_o``, bits 205 to 214
-     - -267
+     - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 3 to 7 and five bits of
+       ``m_araddr``
+     - +354 to +386
 
-The tile row is from the older tree. That tile missed setup by 1,443 ps on a
-path that no unit run can see. It started at the VLSU return stage
-(``u_vec.u_vlsu/u_ret``) and passed without a register through the sequencer
+The tile row is from tree ``db39871``, with the lanes as empty boxes. The tile
+misses setup by 1,149 ps (total -5,132,895 ps) on paths that no unit run can
+see. The worst starts at the issue count of the VLSU
+(``u_vec.u_vlsu/issued_q``) and runs without a register through the request
+estimate sum into ``vmem.below_limit``, through the sequencer into the core's
+``vdisp.remote_below_limit``, and on through the fetch redirect and the refill
+start of the instruction cache to its ``valid_q``, which it reaches at
+3,591 ps against 2,442 ps. Each unit run sees only its own part of this path
+against a port budget (section 3.1). The 3,000 worst endpoints, down to
+-803 ps, are all reached from the bits of ``issued_q``.
+
+The table below gives the worst path between each pair of units of the tile
+that leaves the unit it starts in, as found by ``syn/sta_unit_pairs.tcl``. A
+unit is a top-level instance of the tile (``u_core``, ``u_ni``, ``u_tcm``,
+``u_vec.u_vlsu``, ``u_vec.u_vseq`` and ``u_vec.u_vxlane``) or the tile's own
+logic. The route names each unit that the path enters.
+
+.. code-block:: sh
+
+   TOP=jv_tile RESULTS=build/syn/tile/jv_tile/results/asap7/jv_tile/jv \
+     OUT=pairs.json UNITS="u_core u_ni u_tcm u_vec.u_vlsu u_vec.u_vseq u_vec.u_vxlane u_vec" \
+     sta -exit syn/sta_unit_pairs.tcl
+   syn/worst_paths.py pairs.json 10 crossing
+
+.. list-table:: Worst path between units of the tile
+   :header-rows: 1
+   :widths: 8 22 22 48
+
+   * - Slack (ps)
+     - Start
+     - End
+     - Route (net entering each unit)
+   * - -1,149
+     - ``u_vec.u_vlsu/issued_q[1]``
+     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
+     - ``u_vec.u_vlsu`` (``issued_q[1]``), ``u_vec.u_vseq``
+       (``vmem.below_limit``), ``u_core`` (``vdisp.remote_below_limit``),
+       ``u_core/u_fetch`` (``redirect_i``), ``u_core/u_fetch/u_icache``
+       (``refill_start_i``)
+   * - -369
+     - ``u_vec.u_vlsu/issued_q[1]``
+     - ``u_vec.u_vseq/u_queue/disp_ready_o``
+     - ``u_vec.u_vlsu`` (``issued_q[1]``), ``u_vec.u_vseq``
+       (``vmem.below_limit``), ``u_core`` (``vdisp.remote_below_limit``),
+       ``u_vec.u_vseq/u_queue`` (``disp_valid_i``)
+   * - -292
+     - ``u_vec.u_vlsu/u_addr/slot_q[0]``
+     - ``u_vec.u_vlsu/u_addr/seg_q[57]``
+     - ``u_vec.u_vlsu/u_addr`` (``item[146]``), ``u_vec.u_vseq/u_mem``
+       (``vmem.ix_id[0]``), ``u_vec.u_vlsu/u_addr`` (``ix_gnt_i``)
+   * - -159
+     - ``u_vec.u_vseq/u_sb/done_q[6]``
+     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
+     - ``u_vec.u_vseq/u_sb`` (``done_q[6]``), ``u_vec.u_vseq/u_mem``
+       (``busy_w_i[899]``), ``u_vec.u_vlsu/u_ret`` (``lw_gnt_i``),
+       ``u_vec.u_vlsu`` (``late_valid``), ``u_vec.u_vseq``
+       (``vmem.chk_valid``), ``u_core`` (``vdisp.mem_done``),
+       ``u_core/u_fetch`` (``redirect_i``), ``u_core/u_fetch/u_icache``
+       (``refill_start_i``)
+   * - -81
+     - ``u_core/vdisp.instr[25]``
+     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
+     - ``u_core`` (``vdisp.instr[25]``), ``u_core/u_csr`` (``addr_i[5]``),
+       ``u_core`` (``csr_illegal``), ``u_core/u_lsu`` (``w_go_i``), ``u_tcm``
+       (``scalar.req_addr[5]``), ``u_core/u_lsu`` (``tcm.req_ready``),
+       ``u_core`` (``lsu_done``), ``u_core/u_fetch`` (``redirect_i``),
+       ``u_core/u_fetch/u_icache`` (``refill_start_i``)
+   * - -7
+     - ``rst_ni``
+     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
+     - ``port``, ``u_tcm`` (``rst_ni``), ``u_core/u_lsu`` (``tcm.rsp_valid``),
+       ``u_core`` (``lsu_done``), ``u_core/u_fetch`` (``redirect_i``),
+       ``u_core/u_fetch/u_icache`` (``refill_start_i``)
+   * - +58
+     - ``u_vec.u_vseq/u_sb/entry_taken_o[1]``
+     - ``u_vec.u_vseq/u_mem/sr_free_q``
+     - ``u_vec.u_vseq/u_sb`` (``entry_taken_o[1]``), ``u_vec.u_vseq``
+       (``entry_sent[25]``), ``u_core`` (``vdisp.vstore_unsent``),
+       ``u_core/u_lsu`` (``w_go_i``), ``u_tcm`` (``scalar.req_addr[6]``),
+       ``u_vec.u_vlsu/u_issue`` (``tcm_ready_i``), ``u_vec.u_vlsu``
+       (``sr_id[0]``), ``u_vec.u_vseq/u_mem`` (``vmem.sr_id[0]``)
+   * - +125
+     - ``u_core/vdisp.instr[25]``
+     - ``u_vec.u_vseq/u_mem/sr_free_q``
+     - ``u_core`` (``vdisp.instr[25]``), ``u_core/u_csr`` (``addr_i[5]``),
+       ``u_core`` (``csr_illegal``), ``u_core/u_lsu`` (``w_go_i``), ``u_tcm``
+       (``scalar.req_addr[6]``), ``u_vec.u_vlsu/u_issue`` (``tcm_ready_i``),
+       ``u_vec.u_vlsu`` (``sr_id[0]``), ``u_vec.u_vseq/u_mem``
+       (``vmem.sr_id[0]``)
+
+An earlier tile run on an older tree missed setup by 1,443 ps (total
+-6,276,107 ps) on a path from the VLSU return stage through the sequencer
 memory stage, the VLSU issue stage, the NI request path, the core LSU and the
-fetch stage to the instruction cache ``valid_q``, which it reached at 3,885 ps
-against 2,442 ps. The total negative slack was -6,276,107 ps. The lanes were
-empty boxes in that run.
-
-The NI part of that path is gone. The NI arbiter used to form the ready of
-each requester port from the valid of every port, so a valid of the VLSU
-reached the ready of the core LSU in the same cycle. Every port now enters
-the NI through a skid buffer whose ready is a flip-flop (architecture section
-5.7), which ends every requester path at a register inside the NI. The paths
-that remain inside the vector unit (VLSU return to the sequencer and back to
-the VLSU issue, and the VRF ports) lie in units outside this change and are
-listed in architecture section 5.7. A tile run on the new RTL, with the lanes
-empty as before
-(``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile
-rtl/jv_array_4x4.f``), had mapped 13 of its modules after 46 minutes on the
-loaded machine and was stopped to free the one synthesis slot for the core,
-so no new tile figure is given. The lanes cannot be kept in
-the tile run within the time of one run, because a lane alone took 46 minutes
-(section 3).
+fetch stage to the instruction cache ``valid_q``. The NI part of that path is
+gone. Every requester port now enters the NI through a skid buffer whose
+ready is a flip-flop (architecture section 5.7), which ends every requester
+path at a register inside the NI. The tile grew from 347,372 to 424,353
+cells, of which the VLSU now takes 172,823. The lanes cannot
+be kept in the tile run within the time of one run, because a lane alone
+took 46 minutes (section 3).
 
 Every node class now meets setup. In the earlier runs every failing path of
 a node started at ``rst_ni``, which gated the credit that the bank returns to
@@ -1140,19 +1229,20 @@ already at its 40-cycle target. With the NI skid buffers in place,
 --test latency_far_bank``, the 4x4 testbench of ``make test``). This is listed as
 open in section 3.1.
 
-Every failing path of the array level lies inside the system port. It runs
-from the DRAM table read (``u_sys_port/u_dram``) through the DMA mover to the
-request receiver ``u_sys_port/u_req_rx`` (704 failing bits of ``pkt_o``).
-This path is cut at the AXI merge since the array run, and the unit run of
-``jv_sys_port`` in section 3 no longer fails on it. The array level has not
-been run again.
-The partition controller and the sync unit meet timing at this level.
+The array level meets setup on ``db39871`` with +354 ps. Its worst path runs
+inside the system port from the DRAM table read
+(``u_sys_port/u_dram/tbl_rd_out_o``) through the DMA mover to the AXI read
+address register (``u_sys_port/u_dma_axi``, ``m_arlen``). An earlier run on an
+older tree missed setup by 267 ps on a path from the same table read to the
+request receiver (``u_sys_port/u_req_rx/pkt_o``), which is now cut at the AXI
+merge. The partition controller and the sync unit meet timing at this level.
 
 4.3 Array Total
 ---------------
 
 The table below adds the measured levels for the 4x4 array. It is not a
-single synthesis run. It is low because the 64 lanes are missing.
+single synthesis run. It is low because the 64 lanes are missing. The tile
+and array rows are from tree ``db39871`` and the node rows from ``9787c3d``.
 
 .. list-table:: Array count from measured levels
    :header-rows: 1
@@ -1163,9 +1253,9 @@ single synthesis run. It is low because the 64 lanes are missing.
      - Flip-flops
      - Macros
    * - Tile with its lanes empty, 16 times
-     - 5,557,952
-     - 588,896
-     - 176
+     - 6,789,648
+     - 669,056
+     - 192
    * - Vector lanes, 64
      - not measured
      - not measured
@@ -1183,13 +1273,13 @@ single synthesis run. It is low because the 64 lanes are missing.
      - 323,526
      - 224
    * - Array with its nodes empty
-     - 157,348
-     - 22,337
+     - 180,236
+     - 25,667
      - 2
    * - Sum
-     - 7,869,809
-     - 977,567
-     - 434
+     - 9,124,393
+     - 1,061,057
+     - 450
 
 The parts of one node, taken from the same runs, are listed below. Each
 router count includes its input ports.
@@ -1234,7 +1324,7 @@ below, each in its own ``make pnr`` run, for example
 ``make pnr TOP=jv_ni FILELIST=rtl/ni/ni.f``. The flow has no step that places
 the sub-unit layouts inside their parent, so the glue logic of a parent and
 its top-level routing are not covered. The cell counts are those of sections
-3 and 4, most of them from the older tree.
+3 and 4, each from the tree given there.
 
 .. list-table:: Layout of each block
    :header-rows: 1
@@ -1245,7 +1335,7 @@ its top-level routing are not covered. The cell counts are those of sections
      - Taken
      - Sub-units
    * - ``jv_tile``
-     - 347,372 without lanes
+     - 424,353 without lanes
      - As sub-units
      - ``jv_core`` (split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``,
        ``jv_vxlane``, ``jv_vlsu`` and ``jv_vlane`` (both split as below)
@@ -1265,7 +1355,7 @@ its top-level routing are not covered. The cell counts are those of sections
      - ``jv_vlane_vrf`` (39,452), ``jv_vlane_mac`` (21,479),
        ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp``
    * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
-     - 19,539 to 39,026
+     - 19,539 to 48,924
      - Whole
      -
    * - ``jv_node``, each class, tile empty
@@ -1277,20 +1367,20 @@ its top-level routing are not covered. The cell counts are those of sections
      - Whole
      - Just below the limit, taken from the plain node run
    * - ``jv_router``, ``jv_mesh_stop``
-     - 13,645 to 43,240
+     - 13,645 to 43,404
      - Whole
      -
    * - ``jv_array``, nodes empty
-     - 157,348
+     - 180,236
      - As sub-units
      - ``jv_sys_port`` (split as below), ``jv_part_ctrl``, ``jv_sync``
    * - ``jv_sys_port``
-     - 82,167
+     - 106,498
      - As sub-units
      - ``jv_sys_dram``, ``jv_sys_dma_regs``, the DMA mover with its buffer
        (``jv_sys_dma_move``), ``jv_sys_req_rx``, ``jv_sys_rsp_tx``
    * - ``jv_part_ctrl``, ``jv_sync``
-     - 26,967 to 48,518
+     - 26,966 to 48,242
      - Whole
      -
 
@@ -1392,17 +1482,17 @@ The table below gives the result for each netlist of section 3 on tree
      - Fail
 
 Only the partition controller passes. In the other units the unknown
-flip-flops belong to registers without a reset in the RTL: the flit buffers and output payloads of the router and the
-stop, the pipeline registers of the TCM (``s1_q``, ``s2_q``, ``v1_q``,
-``v2_q`` and the two row registers), the FIFO storage and payload registers
-of the NI, the link fields, pending entries and bypass data of the sync unit,
-and the request buffers, wait buffer entries, read data and DMA data stages
-of the system port. The house style resets control state only, so the check
-as stated cannot pass on these units unless every such register gets a
-reset. Of these registers, only those of the sync unit's link input
-(``u_rx``) and the ``b_`` and ``hb_`` fields of ``u_exec`` were read in the
-RTL, and each of them is loaded together with a valid bit that is reset. The
-others were not examined one by one.
+flip-flops belong to registers without a reset in the RTL: the flit buffers
+and output payloads of the router and the stop, the pipeline registers of the
+TCM (``s1_q``, ``s2_q``, ``v1_q``, ``v2_q`` and the two row registers), the
+FIFO storage and payload registers of the NI, the link fields, pending entries
+and bypass data of the sync unit, and the request buffers, wait buffer
+entries, read data and DMA data stages of the system port. The house style
+resets control state only, so the check as stated cannot pass on these units
+unless every such register gets a reset. Of these registers, only those of the
+sync unit's link input (``u_rx``) and the ``b_`` and ``hb_`` fields of
+``u_exec`` were read in the RTL, and each of them is loaded together with a
+valid bit that is reset. The others were not examined one by one.
 
 In the NI, 164 flip-flops that are known at the end of reset are unknown
 again after the idle cycles. They are the count and read pointer of the VC 1

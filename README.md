@@ -200,14 +200,15 @@ Targets and budgets missed or not measured:
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
   fetch control to the instruction cache valid bits), the sequencer by
   30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
-  (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
-  a path through five units. Its NI part is removed (request slices with a
-  registered ready), but the tile was not run again on the present tree.
+  (`arith.valid`). The tile with its lanes empty misses by 1,149 ps on tree
+  db39871, on a path from the VLSU issue count through the VLSU request
+  estimate sum (`vmem.below_limit`), the sequencer and the core's fetch
+  redirect to the instruction cache valid bits. The NI part of the path of an
+  earlier tile run (1,443 ps) is gone.
   The VRF read ports still cross the lane boundary twice in one cycle, and
   the sequencer's grants reach the lanes through the VLSU (Julier-VPU
-  Architecture, section 5.7). The array level missed by 267 ps inside the
-  system port on an older tree; the system port alone now meets setup
-  (+20 ps), and the array level was not run again. The node classes meet
+  Architecture, section 5.7). The array level with its nodes empty meets setup on
+  tree db39871 (+354 ps), and the system port alone meets it with +20 ps. The node classes meet
   setup (+85, +292 and +252 ps), but the bank macros' enables are formed at
   issue and not taken from flip-flops, because a register there would add a
   cycle to the 40-cycle farthest-bank read. The system port shows a hold
@@ -224,9 +225,10 @@ Targets and budgets missed or not measured:
   mutant rows. A run on eight cores alone was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
-  its nodes empty. Their sum is 7,869,809 cells, 977,567 flip-flops and 434
-  macros without the 64 lanes (Julier-VPU Implementation, section 4), from
-  older trees. No flat run was made, and no block has been placed and
+  its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
+  macros without the 64 lanes (Julier-VPU Implementation, section 4), with
+  the tile and array levels from tree db39871 and the node classes from an
+  older tree. No flat run was made, and no block has been placed and
   routed. `make pnr` takes a block whole only below about 60,000 cells
   (about 18 GB of the machine's 24 GB). The tile, the core, the VLSU, the
   lane, the node classes, the array top and the system port are taken as
