@@ -1112,7 +1112,14 @@ estimate sum into ``vmem.below_limit``, through the sequencer into the core's
 start of the instruction cache to its ``valid_q``, which it reaches at
 3,591 ps against 2,442 ps. Each unit run sees only its own part of this path
 against a port budget (section 3.1). The 3,000 worst endpoints, down to
--803 ps, are all reached from the bits of ``issued_q``.
+-803 ps, are all reached from the bits of ``issued_q``, as listed by
+``syn/sta_worst.tcl``:
+
+.. code-block:: sh
+
+   TOP=jv_tile RESULTS=build/syn/tile/jv_tile/results/asap7/jv_tile/jv \
+     COUNT=3000 OUT=paths.json sta -exit syn/sta_worst.tcl
+   syn/worst_paths.py paths.json 10 registers
 
 The table below gives the worst path between each pair of units of the tile
 that leaves the unit it starts in, as found by ``syn/sta_unit_pairs.tcl``. A
