@@ -342,14 +342,13 @@ sequencer and the bank were edited again after their runs, and those of the
 core and the cross-lane unit after their earlier runs, so a repeat run of
 these units can differ.
 
-On ``db39871`` the router, TCM and system port gave the cells, flip-flops
-and worst paths of their earlier rows again, and the sync unit one cell
-fewer. The partition
-controller fell from 48,518 to 48,242 cells with the same 6,840 flip-flops.
-The NI grew from 38,861 cells and 6,966 flip-flops, measured before its
-request slices, to 44,093 and 7,738. The router row was run with all five
-ports and the position on its straps, and the mesh stop row is its first run
-alone on the RTL of section 3.3.
+On ``db39871`` the router, TCM and system port gave the cells, flip-flops and
+worst paths of their earlier rows again, and the sync unit one cell fewer. The
+partition controller fell from 48,518 to 48,242 cells with the same 6,840
+flip-flops. The NI grew from 38,861 cells and 6,966 flip-flops, measured
+before its request slices, to 44,093 and 7,738. The router row was run with
+all five ports and the position on its straps, and the mesh stop row is its
+first run alone on the RTL of section 3.3.
 
 A unit top keeps its interface ports, and each of them takes the default
 parameters of its interface, which are not always those of the instance in the
@@ -718,16 +717,15 @@ that depends on flip-flops only, so the DMA lookup ends at the merge
 registers. The tile order check itself still runs from the table to the
 receive buffer in one cycle, and it is not among the failing paths.
 
-The system port now meets 400 MHz at the slow corner with a worst setup
-slack of +20 ps and no negative slack, and the run on ``db39871`` gave the
-same figures. The 40 endpoints that failed in the
-run before (worst -59 ps, total -1,421 ps) all started at the input
-``ctrl.dma_hold`` under its 1,000 ps input budget and passed the step choice
-of ``u_dma_regs`` to the burst spans ``u_dma_move/span_o`` and to
-``u_dma_regs/claim_first_o``. ``dma_hold`` is now registered in
-``u_dma_regs``, and ``dma_idle`` stays low in the first cycle of a hold, so
-an idle report still means that the channel can start no further burst
-(Julier-VPU System Port, section 4.1). The second input path, from
+The system port now meets 400 MHz at the slow corner with a worst setup slack
+of +20 ps and no negative slack, and the run on ``db39871`` gave the same
+figures. The 40 endpoints that failed in the run before (worst -59 ps, total
+-1,421 ps) all started at the input ``ctrl.dma_hold`` under its 1,000 ps input
+budget and passed the step choice of ``u_dma_regs`` to the burst spans
+``u_dma_move/span_o`` and to ``u_dma_regs/claim_first_o``. ``dma_hold`` is now
+registered in ``u_dma_regs``, and ``dma_idle`` stays low in the first cycle of
+a hold, so an idle report still means that the channel can start no further
+burst (Julier-VPU System Port, section 4.1). The second input path, from
 ``m_axi_rdata`` to the burst buffer macro (-27 ps before), ends in a beat
 register in front of the macro. The worst path now runs from the input
 ``ctrl.part`` through the bounds and overlap checks of a channel being
@@ -1086,7 +1084,7 @@ They are summarized in the table below.
      - Slack (ps)
    * - Tile
      - ``u_core/u_fetch/u_icache/valid_q``, ten bits of way 1
-     - -1,149 to -1,149
+     - -1,149
    * - System node
      - ``sys_rsp_o``, destination, tail and payload bits
      - +85 to +87
@@ -1121,8 +1119,9 @@ against a port budget (section 3.1). The 3,000 worst endpoints, down to
      COUNT=3000 OUT=paths.json sta -exit syn/sta_worst.tcl
    syn/worst_paths.py paths.json 10 registers
 
-The table below gives the worst path between each pair of units of the tile
-that leaves the unit it starts in, as found by ``syn/sta_unit_pairs.tcl``. A
+``syn/sta_unit_pairs.tcl`` finds the worst path between each pair of units of
+the tile, and the table below gives the eight worst of those that leave the
+unit they start in. A
 unit is a top-level instance of the tile (``u_core``, ``u_ni``, ``u_tcm``,
 ``u_vec.u_vlsu``, ``u_vec.u_vseq`` and ``u_vec.u_vxlane``) or the tile's own
 logic. The route names each unit that the path enters.
