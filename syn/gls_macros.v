@@ -9,12 +9,12 @@ module gls_fakeram #(
     parameter WIDTH = 256,
     parameter AW    = 8
 ) (
-    output reg  [WIDTH-1:0] rd_out,
-    input       [   AW-1:0] addr_in,
-    input                   we_in,
-    input       [WIDTH-1:0] wd_in,
-    input                   clk,
-    input                   ce_in
+    output reg [WIDTH-1:0] rd_out,
+    input      [   AW-1:0] addr_in,
+    input                  we_in,
+    input      [WIDTH-1:0] wd_in,
+    input                  clk,
+    input                  ce_in
 );
 
   reg [WIDTH-1:0] mem[0:WORDS-1];
