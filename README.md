@@ -71,6 +71,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
+| `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown and must be known after reset |
 
 The test command is `make test`. Each testbench is verilated once and shared
 by all its tests. The longest bench builds start first, and a bench's tests
