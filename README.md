@@ -144,19 +144,6 @@ failing test or a check not run, with its reason.
 
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
-- `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
-  64-byte vector loads, sixteen independent loads per round into the 16
-  register pairs. The 16 tiles read 524,288 bytes in 3,983 cycles, 51.4% of
-  the peak of 256 bytes per cycle against the target of 70%. With
-  `+mem_counters` the run prints, for every tile, 12.9 to 13.4 requests
-  outstanding on average of the 16 allowed, a loaded round trip of 92 to
-  99 cycles against 40 unloaded, no request refused by the NI, and about
-  350 cycles in which a load waited for a unit slot and 1,100 in which it
-  waited for its registers. No counter at the routers or banks was read, so
-  which link or bank queue sets the loaded round trip is not measured. This
-  is the second attempt at the target (32.6% with four memory instructions
-  in flight, 51.4% with the pool of 16 remote requests).
-
 - `vec_index_overlap`: an indexed load whose destination is the lowest
   register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
   in its tail and masked-off elements. 90 of the 100 dumps differ from
@@ -190,6 +177,18 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   on the trace monitor's check that a relayout keeps a register's value
   (v24 in `vec_random_11`, v16 before `vmacc.vv v24, v8, v16` in
   `vec_random_12`), so the rest of each program is not compared.
+- `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
+  64-byte vector loads, sixteen independent loads per round into the 16
+  register pairs. The 16 tiles read 524,288 bytes in 3,983 cycles, 51.4% of
+  the peak of 256 bytes per cycle against the target of 70%. With
+  `+mem_counters` the run prints, for every tile, 12.9 to 13.4 requests
+  outstanding on average of the 16 allowed, a loaded round trip of 92 to
+  99 cycles against 40 unloaded, no request refused by the NI, and about
+  350 cycles in which a load waited for a unit slot and 1,100 in which it
+  waited for its registers. No counter at the routers or banks was read, so
+  which link or bank queue sets the loaded round trip is not measured. This
+  is the second attempt at the target (32.6% with four memory instructions
+  in flight, 51.4% with the pool of 16 remote requests).
 
 Features not complete:
 
