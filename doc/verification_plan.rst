@@ -437,7 +437,7 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        masked and with tails), compared with Spike
      - exists
    * - top2x2
-     - ``vec_index_overlap``
+     - ``vec_index_low_dest``
      - Indexed loads, ordered and unordered, whose destination is the
        lowest register of a wider index group (index EEW 16, 32 and 64 under
        SEW 8 to 32, LMUL 1/8 to 4), unmasked and masked, tail undisturbed

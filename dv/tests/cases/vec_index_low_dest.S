@@ -1,5 +1,5 @@
 # ============================================================================
-# vec_index_overlap.S : Indexed load over the low part of its index
+# vec_index_low_dest.S : Indexed load over the low part of its index
 # ============================================================================
 # spike-harts: 0
 # march: zve64x

@@ -144,9 +144,9 @@ failing test or a check not run, with its reason.
 
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
-- `vec_index_overlap`: an indexed load whose destination is the lowest
-  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
-  in its tail and masked-off elements. 90 of the 100 dumps differ from
+- `vec_index_low_dest`: an indexed load whose destination is the lowest
+  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes in
+  its tail and masked-off elements. 90 of the 100 dumps differ from
   Spike. The ten that match are unmasked cases with no tail or with tail
   bytes that are zero in the index. For `vluxei32.v v4, (a1), v4` at SEW
   16, LMUL 1, vl 13, tail undisturbed, dword 3 of v4 must be
@@ -200,7 +200,7 @@ Features not complete:
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. `vec_index_overlap` fails on it (above).
+  the arithmetic forms now have. `vec_index_low_dest` fails on it (above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
@@ -272,7 +272,7 @@ Verification gaps:
   accesses from a nonzero `vstart` are left to `vec_vstart_layout`,
   `vec_random_11` and `vec_random_12`.
 - The vector trace monitor merges the kept bytes of a load itself, so it
-  agreed with Spike on every load of `vec_index_overlap` and
+  agreed with Spike on every load of `vec_index_low_dest` and
   `vec_vstart_layout`. Those faults show only in the whole-register dumps
   and read-backs that follow each instruction.
 - No latency bound is stated for tile DRAM requests that share the system
