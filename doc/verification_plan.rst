@@ -419,24 +419,6 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        element 0
      - exists
    * - top2x2
-     - ``vec_seg_ff``
-     - Unit, strided and indexed segment accesses and fault-only-first loads
-       with and without a trim, EEW 8 to 64, masked with nonzero ``vstart``,
-       compared with Spike
-     - exists
-   * - top2x2
-     - ``vec_reserved_trap``
-     - Every reserved operand overlap of RVV 1.0 section 5.2 traps as an
-       illegal instruction with registers and ``vstart`` unchanged, and its
-       legal neighbour does not trap (self-checking)
-     - exists
-   * - top2x2
-     - ``vec_overlap_eew``
-     - Legal overlaps of a destination and a source of another EEW
-       (widening, extension, narrowing and mask results, LMUL 1/2 to 8,
-       masked and with tails), compared with Spike
-     - exists
-   * - top2x2
      - ``vec_index_low_dest``
      - Indexed loads, ordered and unordered, whose destination is the
        lowest register of a wider index group (index EEW 16, 32 and 64 under
@@ -476,6 +458,24 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        unit-stride loads, masked and unmasked, from the same kind of state.
        Stored bytes are read back and loaded groups dumped, compared with
        Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_ff``
+     - Unit, strided and indexed segment accesses and fault-only-first loads
+       with and without a trim, EEW 8 to 64, masked with nonzero ``vstart``,
+       compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_reserved_trap``
+     - Every reserved operand overlap of RVV 1.0 section 5.2 traps as an
+       illegal instruction with registers and ``vstart`` unchanged, and its
+       legal neighbour does not trap (self-checking)
+     - exists
+   * - top2x2
+     - ``vec_overlap_eew``
+     - Legal overlaps of a destination and a source of another EEW
+       (widening, extension, narrowing and mask results, LMUL 1/2 to 8,
+       masked and with tails), compared with Spike
      - exists
    * - top2x2
      - ``top_vld_slverr``

@@ -200,7 +200,8 @@ Features not complete:
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. `vec_index_low_dest` fails on it (above).
+  the arithmetic forms now have. It very likely keeps wrong tail or masked
+  bytes. This follows from reading the design and is not tested.
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
