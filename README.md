@@ -64,7 +64,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | Command | What it does |
 |---|---|
 | `make test` | Every self-checking test of `dv/tests.list`, ending with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
+| `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds, and slang on every testbench with its checkers and models |
 | `make elab` | Yosys elaboration of each node class with its tile, of the 4x4 array level with its nodes as boxes and of the 2x2 build, failing on any latch, loop, undriven or multiply driven net, including loops through a node's ports |
 | `make formal` | SymbiYosys proofs of the router, the bank and the partition controller's drain sequence at small sizes |
 | `make coverage` | Line, branch and cover point coverage of the tests that passed in the last `make test`, against the goal of 90% (section 4 of the verification plan) |
@@ -122,7 +122,7 @@ The figures below were measured by the make target named with each.
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_8` | `make test` (2x2 array) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14`, except `vec_index_low_dest` (section 5) | `make test` (2x2 array) |
 | 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
@@ -132,6 +132,7 @@ The figures below were measured by the make target named with each.
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 1,159, `vwredsum.vs` LMUL 4 SEW 16 615, `vslidedown.vx` and `vslideup.vx` LMUL 8 1,194 each, `vlm.v` 53, `vsm.v` 76; the first six missed | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -144,39 +145,6 @@ failing test or a check not run, with its reason.
 
 Tests that fail (marked `known-issue` in `dv/tests.list`):
 
-- `vec_index_low_dest`: an indexed load whose destination is the lowest
-  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes in
-  its tail and masked-off elements. 90 of the 100 dumps differ from
-  Spike. The ten that match are unmasked cases with no tail or with tail
-  bytes that are zero in the index. For `vluxei32.v v4, (a1), v4` at SEW
-  16, LMUL 1, vl 13, tail undisturbed, dword 3 of v4 must be
-  0x00000a58000043a9 (tail elements 13 to 15 keep the index bytes) and is
-  0x00000000000043a9. The masked form gives 0x0a62 instead of the kept
-  0x0a64 in masked-off element 2.
-- `vec_vstart_layout`: whole-register accesses from a nonzero `vstart`.
-  A store skips `vstart` elements of SEW, which in every case is also the
-  width the register was last written at, instead of `vstart` bytes. After
-  `vid.v v8` at SEW 64, `csrwi vstart, 2` and `vs1r.v v8` leave bytes 8 to
-  15 unwritten (read back 0, Spike 1). Five of seven stores fail, all those
-  at SEW 16 to 64. A load keeps wrong bytes below `vstart`: `vl1re8.v v16`
-  from element 4 under SEW 16, with v16 last written at SEW 64, gives dword
-  0 0x49ce469700010001 where Spike has 0x49ce469700000001. Five of six
-  whole-register loads fail, and the one at EEW 8 into a register last
-  written at EW 8 passes. The six unit-stride loads from a nonzero `vstart`
-  into registers last written at another width, masked or not, pass.
-- `vec_random_11` and `vec_random_12` (`dv/bin/gen_random_vector --mode
-  groups`) first fail on the faults of `vec_vstart_layout`. In
-  `vec_random_11`, `csrwi vstart, 2` and `vs2r.v v8` under SEW 32 leave
-  memory at 0x10008dc8 as 0x2dcf4895225f6e10 (Spike 0x00af000084006e10),
-  and 23 later dumps differ after loads of that memory. In `vec_random_12`,
-  `csrwi vstart, 2` and `vs4r.v v8` under SEW 64 leave bytes 2 to 15
-  unwritten (read back 0xe3f3ca3d9d9107b7 and 0x5e98245d6e3ca57a, Spike
-  0x00000000000007b7 and 0x0000000000000008), and `csrwi vstart, 4` with
-  `vl2r.v v16` under SEW 16 keeps bytes 1 to 3 of v16 wrong (dword 0
-  0xa6f9f1b198e75f89, Spike 0xa6f9f1b18b5f5789). Both programs then stop
-  on the trace monitor's check that a relayout keeps a register's value
-  (v24 in `vec_random_11`, v16 before `vmacc.vv v24, v8, v16` in
-  `vec_random_12`), so the rest of each program is not compared.
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
   64-byte vector loads, sixteen independent loads per round into the 16
   register pairs. The 16 tiles read 524,288 bytes in 3,983 cycles, 51.4% of
@@ -190,6 +158,26 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
 
+- `vec_index_low_dest`: an indexed load whose destination is the lowest
+  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
+  in its tail and masked-off elements. 90 of the 100 dumps differ from
+  Spike. The ten that match are unmasked cases with no tail or with tail
+  bytes that are zero in the index. For `vluxei32.v v4, (a1), v4` at SEW
+  16, LMUL 1, vl 13, tail undisturbed, dword 3 of v4 must be
+  0x00000a58000043a9 (tail elements 13 to 15 keep the index bytes) and is
+  0x00000000000043a9. The masked form gives 0x0a62 instead of the kept
+  0x0a64 in masked-off element 2.
+- `vec_rate_group` (2x2, architecture rates, not a requirement): eight
+  instructions of each kind run back to back on one tile. Against limits of
+  one element group per cycle plus 16 cycles per instruction and 30 per
+  block, `vlseg2e16.v` at LMUL 4 from the TCM takes 2,068 cycles (limit
+  222), `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), `vredsum.vs` at
+  LMUL 8 and SEW 16 1,159 (222), `vwredsum.vs` at LMUL 4 and SEW 16 615
+  (190), `vslidedown.vx` and `vslideup.vx` at LMUL 8 1,194 each (222).
+  `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
+  load-store unit moves segment elements one at a time and the cross-lane
+  unit one element per cycle (below).
+
 Features not complete:
 
 - The load-store unit moves segment and mask-layout elements one per cycle,
@@ -200,8 +188,7 @@ Features not complete:
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. It very likely keeps wrong tail or masked
-  bytes. This follows from reading the design and is not tested.
+  the arithmetic forms now have. `vec_index_low_dest` fails on it (above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
@@ -267,15 +254,10 @@ Targets and budgets missed or not measured:
 
 Verification gaps:
 
-- `vec_random_13` and `vec_random_14` start every whole-register access at
-  element 0 (`--no-whole-vstart`), so that the fault of `vec_vstart_layout`
-  does not stop them before their chains are compared. Whole-register
-  accesses from a nonzero `vstart` are left to `vec_vstart_layout`,
-  `vec_random_11` and `vec_random_12`.
 - The vector trace monitor merges the kept bytes of a load itself, so it
-  agreed with Spike on every load of `vec_index_low_dest` and
-  `vec_vstart_layout`. Those faults show only in the whole-register dumps
-  and read-backs that follow each instruction.
+  agreed with Spike on every load of `vec_index_low_dest` and of
+  `vec_vstart_layout` before its fix. Such faults show only in the
+  whole-register dumps and read-backs that follow each instruction.
 - No latency bound is stated for tile DRAM requests that share the system
   port with a DMA transfer, so `dma_claim_no_stall` prints the latencies
   (mean 64.4 cycles before the transfer and 66.0 during the wait) and checks
@@ -286,6 +268,13 @@ Verification gaps:
   then fails in its first round on the rule that a transfer never reads a
   later tile write. The other rules were not shown to fail. A seed checks
   about 40 later tile reads and 120 later tile writes.
+- The segment, slide, reduction and mask programs (`vec_seg_unit`,
+  `vec_seg_stride_index`, `vec_seg_fault`, `vec_slide`, `vec_reduce`,
+  `vec_mask_ldst`) compare register results through the vector trace only
+  and do not read them back into scalar registers. `vec_seg_fault_store`
+  seed 804 checks the stored bytes of a trapped and resumed store with
+  scalar loads but is not compared with Spike, and `vec_rate_group` is not
+  compared with Spike because it reads `mcycle`.
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
