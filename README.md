@@ -123,7 +123,7 @@ The figures below were measured by the make target named with each.
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14`, except `vec_index_overlap` (section 5) | `make test` (2x2 array) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14`, except `vec_index_low_dest` (section 5) | `make test` (2x2 array) |
 | 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
@@ -159,7 +159,7 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
 
-- `vec_index_overlap`: an indexed load whose destination is the lowest
+- `vec_index_low_dest`: an indexed load whose destination is the lowest
   register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
   in its tail and masked-off elements. 90 of the 100 dumps differ from
   Spike. The ten that match are unmasked cases with no tail or with tail
@@ -189,7 +189,7 @@ Features not complete:
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. `vec_index_overlap` fails on it (above).
+  the arithmetic forms now have. `vec_index_low_dest` fails on it (above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
@@ -259,7 +259,7 @@ Targets and budgets missed or not measured:
 Verification gaps:
 
 - The vector trace monitor merges the kept bytes of a load itself, so it
-  agreed with Spike on every load of `vec_index_overlap` and of
+  agreed with Spike on every load of `vec_index_low_dest` and of
   `vec_vstart_layout` before its fix. Such faults show only in the
   whole-register dumps and read-backs that follow each instruction.
 - No latency bound is stated for tile DRAM requests that share the system
