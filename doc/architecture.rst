@@ -603,10 +603,53 @@ from flip-flops in the sequencer or the VLSU.
 A bank holds 2048 words of 512 bits in sixteen 8 KiB RAMs. One RAM access
 serves a 64-byte read or write. Partial writes, AMOs and successful SCs are
 read-modify-write. The bank processes requests in arrival order through an
-input queue of at least 16 request heads, with write data held separately. A
-younger request to a word with a read-modify-write in flight waits for the
-write. The response port sends one flit per cycle, so a bank peaks at 16 bytes
-per cycle and the array at 256.
+input queue of 16 request heads, with the write data of four requests held
+separately. Requests reach a bank on VC 0 only, and the bank buffers four
+flits of that VC. The response port sends one flit per cycle, so a bank peaks
+at 16 bytes per cycle and the array at 256.
+
+Every request passes the five stages below. The oldest request issues in
+stage I when its write data is complete, a response slot is free, no write to
+its word is in stage A or R and no write-back holds the RAM port in stage X.
+A head that arrives while the input queue is empty issues in the cycle it
+leaves the router's output register, so an unloaded read sends its first
+response flit into the router input two cycles after it reaches the bank.
+
+.. list-table:: Bank pipeline
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - I
+     - Decode of the oldest request, hazard and slot checks, reservation
+       update, and the RAM access register loaded for a read
+   * - A
+     - RAM read from the access register
+   * - R
+     - Row select on the RAM output, response formed and sent or queued, word
+       registered for stage X
+   * - X
+     - AMO or merge of the write data into the word, and the access register
+       loaded with the write
+   * - W
+     - RAM write from the access register
+
+Every RAM pin is driven by a flip-flop of the access register, which holds
+one enable per RAM row, the write enable, the address and the 512-bit word.
+Every write, including a write of the whole word, is formed in stage X and
+performed in stage W, so a younger request to a word waits while a write of
+it is in stage A or R and then reads the written word. The issue of a request to another word
+continues beside it, except in the cycle in which stage X takes the access
+register. The response is formed from the RAM output without a register,
+through the row select and the response multiplexers into the response queue
+or through the stop into the router's input buffer. This path is timed in the
+node runs (Julier-VPU Implementation, section 4.2).
+
+The bank holds four response slots. A slot is taken at issue and freed when
+the last flit of its response has left, which covers the two stages before
+the response queue and keeps one flit per cycle leaving at the two-cycle
+latency of stages A and R.
 
 All RV64A AMOs in ``.w`` and ``.d`` form execute at the bank, with ``.w``
 chosen by size 4. The bank keeps one reservation per tile on a 64-byte word

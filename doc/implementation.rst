@@ -855,31 +855,111 @@ the upper 26 bits are unused. The read is issued with the next PC one cycle
 ahead of F1 (architecture section 5.1). The valid and replacement bits (384
 flip-flops) stay in flip-flops, because a flush clears them in one cycle.
 
-No other array of the core, the NI, the router, the stop, the bank or the tile
-top holds more than 4,096 bits, so none of them is mapped to a macro. The
-largest arrays that stay in flip-flops are listed below with the reason.
+No other array of the core, the NI, the router, the stop, the bank, the
+system port or the tile top holds more than 4,096 bits, so none of them is
+mapped to a macro. A single-port macro performs one read or one write per
+cycle, so an array that is written and read in the same cycle at full rate
+cannot move behind ``jv_sram_sp`` without losing that rate. Each array that
+stays in flip-flops is listed below with its reason.
 
-.. list-table:: Largest arrays in flip-flops
+The bank keeps about 5,800 bits of queues in flip-flops. Each queue is below
+4,096 bits, and each is written and read in the same cycle at full rate.
+The table below lists them.
+
+.. list-table:: Bank storage in flip-flops
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 34 12 54
 
    * - Array
      - Bits
      - Reason
-   * - Bank write data queue (``u_ingress``), four entries of 576 bits
-     - 2,304
-     - Below 4,096 bits. Data flits are written while issue reads the oldest
-       entry in the same cycle, which one port cannot serve, and the 576-bit
-       entry would take three 256-bit macros.
-   * - Bank response queue (``u_egress.u_rsp_q``), four entries of 526 bits
+   * - Write data queue (``u_ingress``), four entries of 576 bits and a
+       whole-word flag each
+     - 2,308
+     - A data flit is written into one entry while stage X reads the oldest
+       entry in the same cycle. As RAM the 576-bit entry would take three
+       256-bit macros of 16,384 bits each.
+   * - Response queue (``u_egress.u_rsp_q``), four entries of 526 bits
      - 2,104
-     - Below 4,096 bits. A response bypasses the empty queue in the cycle it
-       is made. Through a RAM every response would wait one more cycle for
-       the read, and the farthest-bank read is already at its 40-cycle target.
-   * - Bank request header queue and two VC flit buffers (``u_ingress``)
-     - about 1,800 together
-     - Below 4,096 bits each. Both are bypassed when empty, so a head can
-       issue in the cycle it arrives, which a RAM read would delay by one.
+     - Stage R writes a response while the link reads a beat of the oldest
+       one in the same cycle. A RAM read would add a cycle to every queued
+       flit.
+   * - Request header queue (``u_ingress.u_hdr_q``), 16 entries of 37 bits
+     - 592
+     - An arriving head is written while issue reads the oldest head in the
+       same cycle, and the queue is bypassed when empty.
+   * - Request flit buffer (``u_ingress.u_buf``), four flits of 145 bits
+     - 580
+     - Written and read in the same cycle, and bypassed when empty so that a
+       head can issue in the cycle it arrives.
+   * - Reservations (``u_resv``), 16 rows of 11 bits with a valid bit each
+     - 192
+     - Every row is compared with the word of each write at issue.
+
+The access register in front of the bank macros (537 bits) and the word of
+stage X (512 bits) are pipeline registers, not storage. The request flit
+buffer of VC 1 (580 bits) has been removed, because requests reach a bank
+on VC 0 only. The write data queue no longer has a second read port for
+issue, which now reads only the whole-word flag.
+
+The system port keeps the arrays below in flip-flops. Its DMA burst buffer
+(16,384 bits) is the one array behind ``jv_sram_sp``, in a
+``fakeram7_64x256`` macro (``u_dma_move/u_bank``).
+
+.. list-table:: System port storage in flip-flops
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Array
+     - Bits
+     - Reason
+   * - Read data buffer of the DRAM table (``u_dram``), eight slots of 512
+       bits
+     - 4,096
+     - Not above 4,096 bits. Every R beat is written as it arrives, because
+       ``rready`` is never low, while the response sender reads a flit of
+       another slot in the same cycle.
+   * - Wait buffer (``u_dram/u_wait``), four request packets of 704 bits with
+       their line
+     - about 3,000
+     - Every entry checks its order conditions against the table and the DMA
+       claims in every cycle, so all entries are read at once.
+   * - Request receiver (``u_req_rx``), two VC buffers of four 146-bit flits
+       and the packet being assembled
+     - 1,872
+     - A flit is written and read in the same cycle, and the packet is
+       written one flit at a time and read whole.
+   * - Bank response buffers of the DMA (``u_dma_move/u_bank``), two VC
+       buffers of four 138-bit flits, two staging beats of 128 bits and two
+       AXI write beats of 256 bits
+     - 1,872
+     - A flit is written and read in the same cycle, and the staging and
+       write beats are the register stages around the burst buffer macro.
+   * - Order table (``u_dram``), line and response fields of eight read and
+       eight write slots
+     - 864
+     - Every slot is compared with the line of each new request in the cycle
+       of issue, which a RAM cannot search.
+   * - DMA channel registers (``u_dma_regs``) and burst slots
+       (``u_dma_move``), four of each
+     - about 2,200
+     - Registers of the AXI4-Lite map and the live state of each channel,
+       read by the order checks in every cycle. The channel registers take
+       about 1,200 bits and the slots about 1,000.
+
+The request receiver of the system port builds a VC 0 buffer, but the stop
+sends it requests on VC 1 only. That buffer could be removed in the same
+way as the bank's VC 1 buffer.
+
+Two arrays of other units are listed below for comparison.
+
+.. list-table:: Other arrays in flip-flops
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Array
+     - Bits
+     - Reason
    * - Core register file, 32 by 64 bits
      - 2,048
      - Below 4,096 bits. Two reads and one write per cycle.

@@ -45,21 +45,24 @@ module jv_smem_bank_chk
     input logic                        cfg_apply,
 
     // Internal state
-    input logic [VC_CNT_W-1:0]         vc0_count,
-    input logic [VC_CNT_W-1:0]         vc1_count,
+    input logic [VC_CNT_W-1:0]         buf_count,
     input logic [HDR_CNT_W-1:0]        hdr_count,
     input logic [WDATA_CNT_W-1:0]      wdata_count,
     input logic [WDATA_CNT_W-1:0]      wdata_avail,
-    input logic                        s1_data,
-    input logic                        s2_data,
+    input logic                        a_data,
+    input logic                        r_data,
+    input logic                        x_data,
     input logic [RSP_CNT_W-1:0]        rsp_count,
     input logic [RSP_CNT_W-1:0]        rsp_used,
     input logic [N_VC-1:0][CRD_W-1:0]  rsp_credits,
-    input logic                        s1_valid,
-    input logic                        s2_valid,
+    input logic                        a_valid,
+    input logic                        r_valid,
+    input logic                        x_valid,
+    input logic                        w_valid,
     input logic                        issue,
     input hdr_t                        cand,
     input logic                        c_rmw,
+    input logic                        c_wb,
     input logic                        c_data,
     input logic                        own_ok,
     input logic                        arrive_owned,
@@ -67,13 +70,13 @@ module jv_smem_bank_chk
     input logic                        sram_we,
     input logic [BANK_ROW_W-1:0]       sram_row,
     input logic                        wb_valid,
-    input logic                        s1_rmw,
-    input logic [BANK_ROW_W-1:0]       s1_row,
-    input logic                        s2_rmw,
-    input logic [BANK_ROW_W-1:0]       s2_row,
+    input logic                        a_wb,
+    input logic [BANK_ROW_W-1:0]       a_row,
+    input logic                        r_wb,
+    input logic [BANK_ROW_W-1:0]       r_row,
     input logic                        egress_valid,
     input logic                        egress_vc,
-    input logic [WORD_BYTES-1:0]       wdata_mask
+    input logic                        wdata_whole
 );
 
   default clocking cb @(posedge clk_i);
@@ -120,20 +123,21 @@ module jv_smem_bank_chk
   // ==========================================================================
   // Queue occupancy
   // ==========================================================================
-  a_vc0_bound: assert property (vc0_count <= VC_CNT_W'(VC_DEPTH));
-  a_vc1_bound: assert property (vc1_count <= VC_CNT_W'(VC_DEPTH));
+  a_buf_bound: assert property (buf_count <= VC_CNT_W'(VC_DEPTH));
   a_hdr_bound: assert property (hdr_count <= HDR_CNT_W'(HDR_DEPTH));
   a_wdata_bound: assert property (wdata_count <= WDATA_CNT_W'(WDATA_DEPTH));
 
-  // Write data entries are either waiting for issue or owned by stage R or X
+  // Write data entries are either waiting for issue or owned by stage A, R
+  // or X
   a_wdata_split: assert property (
-    wdata_count == wdata_avail + WDATA_CNT_W'(s1_valid && s1_data) + WDATA_CNT_W'(s2_valid && s2_data)
+    wdata_count == wdata_avail + WDATA_CNT_W'(a_valid && a_data) + WDATA_CNT_W'(r_valid && r_data)
+                   + WDATA_CNT_W'(x_valid && x_data)
   ) else $error("smem: write data count %0d, waiting %0d", wdata_count, wdata_avail);
   a_rsp_bound: assert property (rsp_used <= RSP_CNT_W'(RSP_DEPTH));
 
-  // Every reserved response slot is in stage R, stage X or the queue
+  // Every reserved response slot is in stage A, stage R or the queue
   a_rsp_slots: assert property (
-    rsp_used == RSP_CNT_W'(s1_valid) + RSP_CNT_W'(s2_valid) + rsp_count
+    rsp_used == RSP_CNT_W'(a_valid) + RSP_CNT_W'(r_valid) + rsp_count
   ) else $error("smem: response slot count %0d, queue %0d", rsp_used, rsp_count);
 
   // ==========================================================================
@@ -219,6 +223,11 @@ module jv_smem_bank_chk
     req_valid && !in_pkt_q[req_vc] |->
         arrive_owned == (cfg_q.owned && (arrive_head.part == cfg_q.owner))
   ) else $error("smem: ownership of an arriving head not taken from the applied owner");
+
+  // The bank builds a flit buffer on VC 0 only
+  a_req_vc: assert property (
+    req_valid |-> req_vc == 1'b0
+  ) else $error("smem: request flit on VC 1");
 
   a_req_dest: assert property (
     req_valid && !in_pkt_q[req_vc] |-> (req_dst.node == node) && (req_dst.ep == EP_BANK)
@@ -333,8 +342,8 @@ module jv_smem_bank_chk
   // ==========================================================================
   // Read-modify-write hazard
   // ==========================================================================
-  // Rows of read-modify-writes issued and not yet written back, kept apart
-  // from the bank's own stage registers
+  // Rows of read-modify-writes and whole-word writes issued and not yet
+  // written back, kept apart from the bank's own stage registers
   logic [BANK_ROW_W-1:0] rmw_row_q[$];
 
   always_ff @(posedge clk_i) begin
@@ -343,12 +352,12 @@ module jv_smem_bank_chk
     end else begin
       if (wb_valid) begin
         if (rmw_row_q.size() == 0 || rmw_row_q[0] != sram_row || !sram_we) begin
-          $error("smem: write-back without a matching read-modify-write");
+          $error("smem: write-back without a matching write");
         end else begin
           void'(rmw_row_q.pop_front());
         end
       end
-      if (issue && c_rmw) begin
+      if (issue && c_wb) begin
         rmw_row_q.push_back(cand.row);
       end
     end
@@ -358,7 +367,7 @@ module jv_smem_bank_chk
     if (rst_ni && sram_en) begin
       foreach (rmw_row_q[i]) begin
         if (rmw_row_q[i] == sram_row && !wb_valid) begin
-          $error("smem: access to row %0d with an older read-modify-write in flight", sram_row);
+          $error("smem: access to row %0d with an older write in flight", sram_row);
         end
       end
     end
@@ -370,8 +379,8 @@ module jv_smem_bank_chk
   // read-modify-write
   a_rmw_word_held: assert property (
     sram_en && !wb_valid |->
-        !(s1_valid && s1_rmw && (s1_row == sram_row)) && !(s2_valid && s2_rmw && (s2_row == sram_row))
-  ) else $error("smem: access to row %0d inside a read-modify-write", sram_row);
+        !(a_valid && a_wb && (a_row == sram_row)) && !(r_valid && r_wb && (r_row == sram_row))
+  ) else $error("smem: access to row %0d between the issue and the write of a write", sram_row);
 
   // ==========================================================================
   // Ownership and configuration
@@ -390,8 +399,8 @@ module jv_smem_bank_chk
   a_owner_no_writeback: assert property (issue && !own_ok |-> ##3 !wb_valid)
     else $error("smem: foreign request wrote the SRAM at write-back");
 
-  // A configuration is applied only with stages R, X and W empty
-  a_cfg_point: assert property (cfg_apply |-> !s1_valid && !s2_valid && !wb_valid)
+  // A configuration is applied only with stages A, R, X and W empty
+  a_cfg_point: assert property (cfg_apply |-> !a_valid && !r_valid && !x_valid && !w_valid)
     else $error("smem: configuration applied with a request in flight");
 
   a_ack_applied: assert property (##1 ack_epoch == $past(cfg_q.epoch))
@@ -406,7 +415,7 @@ module jv_smem_bank_chk
 
   // Every owned partial write and AMO takes the read-modify-write path
   a_rmw_kind: assert property (
-    issue && !issue_err && (is_amo(cand.op) || ((cand.op == OP_WRITE) && !(&wdata_mask))) |-> c_rmw
+    issue && !issue_err && (is_amo(cand.op) || ((cand.op == OP_WRITE) && !wdata_whole)) |-> c_rmw
   ) else $error("smem: partial write or AMO issued without read-modify-write");
 
 endmodule
@@ -434,33 +443,36 @@ bind jv_smem_bank jv_smem_bank_chk u_smem_bank_chk (
     .cfg_q      (cfg_q),
     .cfg_pending(cfg_pending),
     .cfg_apply  (cfg_apply),
-    .vc0_count  (u_ingress.g_vc[0].u_buf.count_o),
-    .vc1_count  (u_ingress.g_vc[1].u_buf.count_o),
+    .buf_count  (u_ingress.u_buf.count_o),
     .hdr_count  (u_ingress.u_hdr_q.count_o),
     .wdata_count(u_ingress.wdata_cnt_q),
     .wdata_avail(u_ingress.wdata_avail_q),
-    .s1_data    (s1_q.data),
-    .s2_data    (s2_q.data),
+    .a_data     (a_q.data),
+    .r_data     (r_q.data),
+    .x_data     (x_q.data),
     .rsp_count  (u_egress.u_rsp_q.count_o),
     .rsp_used   (rsp_used_q),
     .rsp_credits(u_egress.credit_q),
-    .s1_valid   (s1_valid_q),
-    .s2_valid   (s2_valid_q),
+    .a_valid    (a_valid_q),
+    .r_valid    (r_valid_q),
+    .x_valid    (x_valid_q),
+    .w_valid    (w_valid_q),
     .issue      (issue),
     .cand       (cand),
     .c_rmw      (c_rmw),
+    .c_wb       (c_wb),
     .c_data     (c_data),
     .own_ok     (own_ok),
     .arrive_owned(u_ingress.in_flit.owned),
     .sram_en    (u_array.en_i),
     .sram_we    (u_array.we_i),
     .sram_row   (u_array.row_i),
-    .wb_valid   (s3_valid_q),
-    .s1_rmw     (s1_q.rmw),
-    .s1_row     (s1_q.row),
-    .s2_rmw     (s2_q.rmw),
-    .s2_row     (s2_q.row),
+    .wb_valid   (x_wb),
+    .a_wb       (a_q.wb),
+    .a_row      (a_q.row),
+    .r_wb       (r_q.wb),
+    .r_row      (r_q.row),
     .egress_valid(u_egress.cur_valid),
     .egress_vc  (u_egress.vc),
-    .wdata_mask (wdata.mask)
+    .wdata_whole(wdata_whole)
 );

@@ -50,9 +50,13 @@ module tb_smem;
   // ==========================================================================
   // Request driver, acting as the mesh stop
   // ==========================================================================
+  // Both streams share request VC 0, the only VC the stop delivers to a
+  // bank, so a packet once started is sent to its tail before the other
+  // stream may go
   tflit_t drv_q0[$];
   tflit_t drv_q1[$];
   int     drv_credit[N_VC];
+  int     drv_open = -1;
   longint head_in_cycle;
   longint release_cycle;
   longint first_after_release;
@@ -61,26 +65,28 @@ module tb_smem;
     rst_n <= !rst_req;
     if (rst_req) begin
       req_if.valid <= 1'b0;
+      drv_open = -1;
       for (int v = 0; v < N_VC; v++) drv_credit[v] = VC_DEPTH;
     end else begin
       bit     can0;
       bit     can1;
-      int     v;
+      int     s;
       tflit_t f;
       if (!rst_n) begin
         release_cycle       = cycle;
         first_after_release = -1;
       end
       for (int c = 0; c < N_VC; c++) if (req_if.credit[c] && rst_n) drv_credit[c]++;
-      can0 = drv_q0.size() > 0 && drv_credit[0] > 0;
-      can1 = drv_q1.size() > 0 && drv_credit[1] > 0;
-      if ((can0 || can1) && ($urandom_range(99) >= gap_pct)) begin
-        if (can0 && can1) v = $urandom_range(1);
-        else v = can1 ? 1 : 0;
-        f = (v == 0) ? drv_q0.pop_front() : drv_q1.pop_front();
-        drv_credit[v]--;
+      can0 = drv_q0.size() > 0 && drv_open != 1;
+      can1 = drv_q1.size() > 0 && drv_open != 0;
+      if ((can0 || can1) && drv_credit[0] > 0 && ($urandom_range(99) >= gap_pct)) begin
+        if (can0 && can1) s = $urandom_range(1);
+        else s = can1 ? 1 : 0;
+        f = (s == 0) ? drv_q0.pop_front() : drv_q1.pop_front();
+        drv_credit[0]--;
+        drv_open = f.tail ? -1 : s;
         req_if.valid   <= 1'b1;
-        req_if.vc      <= v[0];
+        req_if.vc      <= 1'b0;
         req_if.head    <= f.head;
         req_if.tail    <= f.tail;
         req_if.dst     <= '{node: NODE_W'(NODE), ep: EP_BANK};
@@ -209,8 +215,8 @@ module tb_smem;
     repeat (n) @(posedge clk);
   endtask
 
-  // Stream 1 uses request VC 1; its sources and rows are kept apart from
-  // stream 0, so the order between the two VCs does not change any result.
+  // The sources and rows of stream 1 are kept apart from those of stream 0,
+  // so the order in which the driver mixes their packets changes no result.
   task automatic send(op_e op, size_e size, int row, int offset, int src, int part,
                       logic [511:0] wdata, logic [63:0] wmask, int stream = 0);
     req_head_t    hd;

@@ -20,7 +20,7 @@
 
   // ==========================================================================
   // Random request on stream 0 (sources 0-11, first half of the rows) or
-  // stream 1 (sources 12-15, second half, request VC 1)
+  // stream 1 (sources 12-15, second half)
   // ==========================================================================
   task automatic rand_op(int stream, int nrows);
     int    src;
@@ -413,7 +413,7 @@
   endtask
 
   // Same with the header queue full, so that later heads of the old owner
-  // wait in the request VC buffer when the owner changes
+  // wait in the request flit buffer when the owner changes
   task automatic t_owner_change_full();
     int errs;
     int in_buffer;
@@ -427,12 +427,12 @@
     for (int i = 0; i < 40 && in_buffer < 2; i++) begin
       rd(rows[i % 8], 16 * (i % 4), SZ_16, i % 4);
       wait_cycles(4);
-      in_buffer = int'(dut.u_ingress.g_vc[0].u_buf.count_o);
+      in_buffer = int'(dut.u_ingress.u_buf.count_o);
     end
     wait_cycles(8);
-    in_buffer = int'(dut.u_ingress.g_vc[0].u_buf.count_o);
+    in_buffer = int'(dut.u_ingress.u_buf.count_o);
     if (int'(dut.u_ingress.u_hdr_q.count_o) != jv_smem_pkg::HDR_DEPTH || in_buffer == 0) begin
-      $fatal(1, "header queue %0d, VC buffer %0d at the owner change",
+      $fatal(1, "header queue %0d, flit buffer %0d at the owner change",
              dut.u_ingress.u_hdr_q.count_o, in_buffer);
     end
 

@@ -34,8 +34,7 @@ module jv_smem_bank
     dest_t                 dst;
     logic [TAG_W-1:0]      tag;
     logic                  err;
-    logic                  rmw;
-    logic                  rd;
+    logic                  wb;
     logic                  wide;
     logic                  sc_pass;
     logic                  data;
@@ -44,9 +43,9 @@ module jv_smem_bank
   // ==========================================================================
   // Configuration
   // ==========================================================================
-  // A new configuration waits until stages R, X and W are empty, with issue
-  // held. Ownership is decided as each head arrives on the link, so requests
-  // still queued at the change complete under the old owner.
+  // A new configuration waits until stages A, R, X and W are empty, with
+  // issue held. Ownership is decided as each head arrives on the link, so
+  // requests still queued at the change complete under the old owner.
   bank_cfg_t cfg_in_q;
   bank_cfg_t cfg_q;
   logic      sampled_q;
@@ -91,26 +90,26 @@ module jv_smem_bank
   hdr_t                   cand;
   logic                   issue;
   logic                   wdata_valid;
-  wdata_t                 wdata;
+  logic                   wdata_whole;
   logic                   wdata_issue;
   wdata_t                 wdata_exec;
   logic                   wdata_free;
 
-  // The stop has steered the packet here by its destination, and framing
-  // follows from the head's opcode. The bound checker compares these fields.
+  // The stop has steered the packet here by its destination and VC, and
+  // framing follows from the head's opcode. The bound checker compares
+  // these fields.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                   unused_link;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_link = ^{req_in.dst, req_in.head, req_in.tail};
+  assign unused_link = ^{req_in.vc, req_in.dst, req_in.head, req_in.tail};
 
   // The link valid is not masked with rst_ni, which would put reset on the
-  // path to the macro enables. Every sender is reset with the bank, so no
-  // flit arrives after the first reset cycle (bound checker).
+  // issue path. Every sender is reset with the bank, so no flit arrives
+  // after the first reset cycle (bound checker).
   jv_smem_ingress u_ingress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .in_valid_i   (req_in.valid),
-      .in_vc_i      (req_in.vc),
       .in_payload_i (req_pl_t'(req_in.payload)),
       .in_credit_o  (req_in.credit),
       .owned_i      (cfg_q.owned),
@@ -119,7 +118,7 @@ module jv_smem_bank
       .cand_hdr_o   (cand),
       .issue_i      (issue),
       .wdata_valid_o(wdata_valid),
-      .wdata_o      (wdata),
+      .wdata_whole_o(wdata_whole),
       .wdata_issue_i(wdata_issue),
       .wdata_exec_o (wdata_exec),
       .wdata_free_i (wdata_free)
@@ -128,40 +127,44 @@ module jv_smem_bank
   // ==========================================================================
   // Issue
   // ==========================================================================
-  pipe_t                s1_q;
-  logic                 s1_valid_q;
-  // The read flag is spent in stage R
+  // A request issues in stage I, the macros are accessed in stage A from
+  // the access register, and the response leaves in stage R. Every write
+  // forms its word in stage X and is performed in stage W.
+  pipe_t                 a_q;
+  logic                  a_valid_q;
+  pipe_t                 r_q;
+  logic                  r_valid_q;
+  // Only the write-back fields are used in stage X
   /* verilator lint_off UNUSEDSIGNAL */
-  pipe_t                s2_q;
+  pipe_t                 x_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 s2_valid_q;
-  logic [WORD_W-1:0]    s2_word_q;
-  logic                 s3_valid_q;
-  logic [BANK_ROW_W-1:0] s3_row_q;
-  logic [WORD_W-1:0]    s3_word_q;
+  logic                  x_valid_q;
+  logic                  w_valid_q;
+  logic [WORD_W-1:0]     x_word_q;
+  logic                  x_wb;
 
-  logic [RSP_CNT_W-1:0] rsp_used_q;
-  logic                 rsp_release;
+  logic [RSP_CNT_W-1:0]  rsp_used_q;
+  logic                  rsp_release;
 
-  logic                 op_ok;
-  logic                 size_ok;
-  logic                 own_ok;
-  logic                 c_err;
-  logic                 c_data;
-  logic                 c_read;
-  logic                 c_write;
-  logic                 c_full;
-  logic                 c_amo;
-  logic                 c_lr;
-  logic                 c_sc;
-  logic                 c_rmw;
-  logic                 c_rd;
-  logic                 c_wr;
-  logic                 sc_hit;
-  logic                 hazard;
-  logic                 port_busy;
-  logic                 rsp_space;
-  pipe_t                c_pipe;
+  logic                  op_ok;
+  logic                  size_ok;
+  logic                  own_ok;
+  logic                  c_err;
+  logic                  c_data;
+  logic                  c_read;
+  logic                  c_write;
+  logic                  c_full;
+  logic                  c_amo;
+  logic                  c_lr;
+  logic                  c_sc;
+  logic                  c_rmw;
+  logic                  c_rd;
+  logic                  c_wb;
+  logic                  sc_hit;
+  logic                  hazard;
+  logic                  port_busy;
+  logic                  rsp_space;
+  pipe_t                 c_pipe;
 
   // Decode of the oldest request
   assign op_ok   = (cand.op <= OP_AMOMAXU);
@@ -177,16 +180,18 @@ module jv_smem_bank
   assign c_data  = (req_data_flits(cand.op, cand.size) != '0);
 
   // Only a write of the whole word with every byte enabled skips the read
-  assign c_full  = c_write && (&wdata.mask);
+  assign c_full  = c_write && wdata_whole;
   assign c_rmw   = !c_err && ((c_write && !c_full) || c_amo || (c_sc && sc_hit));
   assign c_rd    = !c_err && (c_read || c_lr || c_rmw);
-  assign c_wr    = !c_err && c_full;
+  assign c_wb    = c_rmw || (!c_err && c_full);
 
-  // A younger request to a word waits while a read-modify-write of it is in
-  // R or X. W holds the port, so nothing issues beside it.
-  assign hazard    = (s1_valid_q && s1_q.rmw && (s1_q.row == cand.row))
-                  || (s2_valid_q && s2_q.rmw && (s2_q.row == cand.row));
-  assign port_busy = s3_valid_q;
+  // A younger request to a word waits while a write of it is in A or R. The
+  // write takes the access register from stage X, so nothing issues beside
+  // it.
+  assign x_wb      = x_valid_q && x_q.wb;
+  assign hazard    = (a_valid_q && a_q.wb && (a_q.row == cand.row))
+                  || (r_valid_q && r_q.wb && (r_q.row == cand.row));
+  assign port_busy = x_wb;
   assign rsp_space = (rsp_used_q < RSP_CNT_W'(RSP_DEPTH));
 
   assign issue = cand_valid && (!c_data || wdata_valid) && !hazard && !port_busy
@@ -201,8 +206,7 @@ module jv_smem_bank
       dst:     cand.src,
       tag:     cand.tag,
       err:     c_err,
-      rmw:     c_rmw,
-      rd:      c_rd,
+      wb:      c_wb,
       wide:    !c_err && c_read && (cand.size > SZ_16),
       sc_pass: c_sc && sc_hit,
       data:    c_data
@@ -239,42 +243,76 @@ module jv_smem_bank
   // ==========================================================================
   // Storage
   // ==========================================================================
+  logic [WORD_W-1:0] new_word;
   logic [WORD_W-1:0] rdata;
 
   jv_smem_array u_array (
-      .clk_i   (clk_i),
-      .en_i    (s3_valid_q || (issue && (c_rd || c_wr))),
-      .we_i    (s3_valid_q || c_wr),
-      .row_i   (s3_valid_q ? s3_row_q : cand.row),
-      .wdata_i (s3_valid_q ? s3_word_q : wdata.data),
-      .rd_sel_i(s1_q.row[BANK_ROW_W-1:SRAM_AW]),
-      .rdata_o (rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (x_wb || (issue && c_rd)),
+      .we_i   (x_wb),
+      .row_i  (x_wb ? x_q.row : cand.row),
+      .wdata_i(new_word),
+      .rdata_o(rdata)
   );
+
+  // ==========================================================================
+  // Stage registers
+  // ==========================================================================
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      x_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= issue;
+      r_valid_q <= a_valid_q;
+      x_valid_q <= r_valid_q;
+      w_valid_q <= x_wb;
+    end
+  end
+
+  // Read only while their valid bit is set, so loaded in every cycle
+  always_ff @(posedge clk_i) begin
+    a_q      <= c_pipe;
+    r_q      <= a_q;
+    x_q      <= r_q;
+    x_word_q <= rdata;
+  end
 
   // ==========================================================================
   // Stage R
   // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
+  // The response is formed from the macro output without a register. This
+  // saves the cycle that the access register costs, and the path ends at
+  // the response queue or, through the stop, at the router input buffer.
+  logic [FLIT_DATA_W-1:0] old_chunk;
+  logic [FLIT_DATA_W-1:0] sc_data;
+  logic [FLIT_DATA_W-1:0] narrow_data;
+  rsp_t                   r_rsp;
+
+  assign old_chunk = rdata[r_q.offset[WORD_OFS_W-1:CHUNK_LSB]*FLIT_DATA_W+:FLIT_DATA_W];
+  assign sc_data   = r_q.sc_pass ? '0
+                                 : (FLIT_DATA_W'(1) << {r_q.offset[CHUNK_LSB-1:0], 3'b000});
+
+  always_comb begin
+    if (r_q.err || (r_q.op == OP_WRITE)) begin
+      narrow_data = '0;
+    end else if (r_q.op == OP_SC) begin
+      narrow_data = sc_data;
     end else begin
-      s1_valid_q <= issue;
-      s2_valid_q <= s1_valid_q;
+      narrow_data = old_chunk;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      s1_q <= c_pipe;
-    end
-    if (s1_valid_q) begin
-      s2_q <= s1_q;
-    end
-    if (s1_valid_q && s1_q.rd) begin
-      s2_word_q <= rdata;
-    end
-  end
+  assign r_rsp = '{
+      dst:    r_q.dst,
+      tag:    r_q.tag,
+      status: r_q.err ? ST_ERR : ST_OK,
+      wide:   r_q.wide,
+      data:   r_q.wide ? rdata : WORD_W'(narrow_data)
+  };
 
   // ==========================================================================
   // Stage X
@@ -288,23 +326,18 @@ module jv_smem_bank
   logic [LANE_W-1:0]      amo_result;
   logic [WORD_W-1:0]      merge_data;
   logic [WORD_BYTES-1:0]  merge_mask;
-  logic [WORD_W-1:0]      new_word;
-  logic [FLIT_DATA_W-1:0] old_chunk;
-  logic [FLIT_DATA_W-1:0] sc_data;
-  logic [FLIT_DATA_W-1:0] narrow_data;
   logic                   x_amo;
-  rsp_t                   x_rsp;
 
-  assign lane     = s2_q.offset[WORD_OFS_W-1:3];
-  assign word_op  = (s2_q.size == SZ_4);
-  assign mem_lane = s2_word_q[lane*LANE_W+:LANE_W];
+  assign lane     = x_q.offset[WORD_OFS_W-1:3];
+  assign word_op  = (x_q.size == SZ_4);
+  assign mem_lane = x_word_q[lane*LANE_W+:LANE_W];
   assign opd_lane = wdata_exec.data[lane*LANE_W+:LANE_W];
-  assign amo_mem  = (word_op && s2_q.offset[2]) ? {32'd0, mem_lane[63:32]} : mem_lane;
-  assign amo_opd  = (word_op && s2_q.offset[2]) ? {32'd0, opd_lane[63:32]} : opd_lane;
-  assign x_amo    = is_amo(s2_q.op);
+  assign amo_mem  = (word_op && x_q.offset[2]) ? {32'd0, mem_lane[63:32]} : mem_lane;
+  assign amo_opd  = (word_op && x_q.offset[2]) ? {32'd0, opd_lane[63:32]} : opd_lane;
+  assign x_amo    = is_amo(x_q.op);
 
   jv_amo_alu u_amo_alu (
-      .op_i     (s2_q.op),
+      .op_i     (x_q.op),
       .word_i   (word_op),
       .mem_i    (amo_mem),
       .operand_i(amo_opd),
@@ -312,69 +345,29 @@ module jv_smem_bank
   );
 
   // Merge of new bytes into the old word. The AMO result is repeated over
-  // every lane of its size, so the byte mask alone places it.
+  // every lane of its size, so the byte mask alone places it. A write of up
+  // to 16 bytes keeps only the mask bits of its own chunk.
   always_comb begin
     if (x_amo) begin
       merge_data = word_op ? {(WORD_W / 32) {amo_result[31:0]}} : {LANES{amo_result}};
-      merge_mask = size_mask(s2_q.size, s2_q.offset);
-    end else if (s2_q.op == OP_SC) begin
+      merge_mask = size_mask(x_q.size, x_q.offset);
+    end else if (x_q.op == OP_SC) begin
       merge_data = wdata_exec.data;
-      merge_mask = size_mask(s2_q.size, s2_q.offset);
+      merge_mask = size_mask(x_q.size, x_q.offset);
     end else begin
       merge_data = wdata_exec.data;
-      merge_mask = wdata_exec.mask;
+      merge_mask = wdata_exec.mask & size_mask((x_q.size > SZ_16) ? SZ_64 : SZ_16, x_q.offset);
     end
   end
 
   always_comb begin
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
-      new_word[b*8+:8] = merge_mask[b] ? merge_data[b*8+:8] : s2_word_q[b*8+:8];
+      new_word[b*8+:8] = merge_mask[b] ? merge_data[b*8+:8] : x_word_q[b*8+:8];
     end
   end
 
-  // Response data
-  assign old_chunk = s2_word_q[s2_q.offset[WORD_OFS_W-1:CHUNK_LSB]*FLIT_DATA_W+:FLIT_DATA_W];
-  assign sc_data   = s2_q.sc_pass ? '0
-                                  : (FLIT_DATA_W'(1) << {s2_q.offset[CHUNK_LSB-1:0], 3'b000});
-
-  always_comb begin
-    if (s2_q.err || (s2_q.op == OP_WRITE)) begin
-      narrow_data = '0;
-    end else if (s2_q.op == OP_SC) begin
-      narrow_data = sc_data;
-    end else begin
-      narrow_data = old_chunk;
-    end
-  end
-
-  assign x_rsp = '{
-      dst:    s2_q.dst,
-      tag:    s2_q.tag,
-      status: s2_q.err ? ST_ERR : ST_OK,
-      wide:   s2_q.wide,
-      data:   s2_q.wide ? s2_word_q : WORD_W'(narrow_data)
-  };
-
-  // ==========================================================================
-  // Stage W
-  // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q && s2_q.rmw;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q && s2_q.rmw) begin
-      s3_row_q  <= s2_q.row;
-      s3_word_q <= new_word;
-    end
-  end
-
-  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q;
-  assign wdata_free = s2_valid_q && s2_q.data;
+  assign pipe_empty = !a_valid_q && !r_valid_q && !x_valid_q && !w_valid_q;
+  assign wdata_free = x_valid_q && x_q.data;
 
   // ==========================================================================
   // Response output
@@ -384,8 +377,8 @@ module jv_smem_bank
   jv_smem_egress u_egress (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (s2_valid_q),
-      .push_rsp_i   (x_rsp),
+      .push_i       (r_valid_q),
+      .push_rsp_i   (r_rsp),
       .release_o    (rsp_release),
       .out_valid_o  (rsp_out.valid),
       .out_vc_o     (rsp_out.vc),

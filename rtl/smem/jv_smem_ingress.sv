@@ -1,5 +1,5 @@
 // ============================================================================
-// jv_smem_ingress.sv : Bank request buffers, packet assembly and queues
+// jv_smem_ingress.sv : Bank request buffer, packet assembly and queues
 // ============================================================================
 
 module jv_smem_ingress
@@ -11,7 +11,6 @@ module jv_smem_ingress
 
     // Request link, receive side
     input  logic                   in_valid_i,
-    input  logic                   in_vc_i,
     input  req_pl_t                in_payload_i,
     output logic [N_VC-1:0]        in_credit_o,
 
@@ -24,9 +23,10 @@ module jv_smem_ingress
     output hdr_t                   cand_hdr_o,
     input  logic                   issue_i,
 
-    // Write data of the oldest request that carries data
+    // Oldest request that carries data: its data is complete, and it is a
+    // write of the whole word with every byte enabled
     output logic                   wdata_valid_o,
-    output wdata_t                 wdata_o,
+    output logic                   wdata_whole_o,
     input  logic                   wdata_issue_i,
 
     // Write data of the oldest issued request, freed when it leaves stage X
@@ -40,28 +40,29 @@ module jv_smem_ingress
   // Packet boundaries follow from the head's opcode and size, so the head
   // and tail flags of the link are not kept. The bound checker compares them.
   // Ownership is decided as a head comes off the link, so a head that waits
-  // in its VC buffer across an owner change keeps the old owner. The bit is
-  // meaningless on data flits.
+  // in the flit buffer across an owner change keeps the old owner. The bit
+  // is meaningless on data flits.
   typedef struct packed {
     logic    owned;
     req_pl_t flit;
   } flit_t;
 
   // ==========================================================================
-  // Per-VC flit buffers
+  // Flit buffer
   // ==========================================================================
-  // A flit that finds its buffer empty and is taken at once bypasses it.
+  // Requests reach a bank on VC 0 only (jv_pkg::req_vc), and the stop builds
+  // no bank buffer on VC 1, so the flits of one packet arrive together. A
+  // flit that finds the buffer empty and is taken at once bypasses it.
   // Either way it leaves the buffer in that cycle and returns a credit.
-  flit_t               in_flit;
-  flit_t [N_VC-1:0]    buf_flit;
-  logic  [N_VC-1:0]    buf_valid;
-  logic  [N_VC-1:0]    buf_push;
-  logic  [N_VC-1:0]    buf_pop;
-  logic  [N_VC-1:0]    buf_empty;
-  logic  [N_VC-1:0]    avail;
-  logic  [N_VC-1:0]    take;
-  flit_t [N_VC-1:0]    flit;
-  logic  [N_VC-1:0]    credit_q;
+  flit_t     in_flit;
+  flit_t     buf_flit;
+  logic      buf_valid;
+  logic      buf_push;
+  logic      buf_pop;
+  logic      avail;
+  logic      take;
+  flit_t     flit;
+  logic      credit_q;
 
   // Only the partition field of an arriving head is used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,64 +73,51 @@ module jv_smem_ingress
   assign in_flit.owned = owned_i && (in_head.part == owner_i);
   assign in_flit.flit  = in_payload_i;
 
-  for (genvar v = 0; v < N_VC; v++) begin : g_vc
-    logic arriving;
+  assign avail    = buf_valid || in_valid_i;
+  assign flit     = buf_valid ? buf_flit : in_flit;
+  assign buf_push = in_valid_i && !(!buf_valid && take);
+  assign buf_pop  = buf_valid && take;
 
-    assign arriving     = in_valid_i && (in_vc_i == VC_W'(v));
-    assign buf_empty[v] = !buf_valid[v];
-    assign avail[v]     = buf_valid[v] || arriving;
-    assign flit[v]      = buf_valid[v] ? buf_flit[v] : in_flit;
-    assign buf_push[v]  = arriving && !(buf_empty[v] && take[v]);
-    assign buf_pop[v]   = buf_valid[v] && take[v];
-
-    // The sender holds a credit for every flit, so the buffer never refuses
-    // a push, and its count is read by the bound checker only.
-    /* verilator lint_off PINCONNECTEMPTY */
-    jv_fifo #(
-        .WIDTH($bits(flit_t)),
-        .DEPTH(VC_DEPTH)
-    ) u_buf (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(buf_push[v]),
-        .push_ready_o(),
-        .push_data_i (in_flit),
-        .pop_valid_o (buf_valid[v]),
-        .pop_ready_i (buf_pop[v]),
-        .pop_data_o  (buf_flit[v]),
-        .count_o     ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
+  // The sender holds a credit for every flit, so the buffer never refuses
+  // a push, and its count is read by the bound checker only.
+  /* verilator lint_off PINCONNECTEMPTY */
+  jv_fifo #(
+      .WIDTH($bits(flit_t)),
+      .DEPTH(VC_DEPTH)
+  ) u_buf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(buf_push),
+      .push_ready_o(),
+      .push_data_i (in_flit),
+      .pop_valid_o (buf_valid),
+      .pop_ready_i (buf_pop),
+      .pop_data_o  (buf_flit),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      credit_q <= '0;
+      credit_q <= 1'b0;
     end else begin
       credit_q <= take;
     end
   end
 
   // The credit is not masked with rst_ni, which would put reset on the path
-  // through the stop back into issue and the macro enables. A credit left in
-  // the first reset cycle reaches a sender that is reset in the same cycle.
-  assign in_credit_o = credit_q;
+  // through the stop back into issue. A credit left in the first reset cycle
+  // reaches a sender that is reset in the same cycle.
+  assign in_credit_o = N_VC'(credit_q);
 
   // ==========================================================================
   // Packet assembly
   // ==========================================================================
-  // One packet is taken at a time. The VC of a packet with data flits stays
-  // selected until its last data flit, and the other VC goes first next.
   logic                   lock_q;
-  logic [VC_W-1:0]        lock_vc_q;
   logic [2:0]             left_q;
   logic [CHUNK_W-1:0]     chunk_q;
-  logic                   single_q;
-  logic [VC_W-1:0]        prio_q;
+  logic                   full_q;
 
-  logic [VC_W-1:0]        sel_vc;
-  logic                   sel_valid;
-  flit_t                  sel_flit;
   // Reserved bits, epoch and the address above the bank are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   req_head_t              head;
@@ -140,30 +128,16 @@ module jv_smem_ingress
   logic                   wdata_full;
   logic                   head_take;
   logic                   data_take;
+  logic                   flit_full;
   hdr_t                   head_hdr;
 
-  always_comb begin
-    if (lock_q) begin
-      sel_vc = lock_vc_q;
-    end else if (avail[prio_q]) begin
-      sel_vc = prio_q;
-    end else begin
-      sel_vc = ~prio_q;
-    end
-  end
-
-  assign sel_valid  = avail[sel_vc];
-  assign sel_flit   = flit[sel_vc];
-  assign head       = req_head_t'(sel_flit.flit.data);
+  assign head       = req_head_t'(flit.flit.data);
   assign head_flits = req_data_flits(head.op, head.size);
+  assign flit_full  = &flit.flit.mask;
 
-  assign head_take  = sel_valid && !lock_q && !hdr_full;
-  assign data_take  = sel_valid && lock_q && !wdata_full;
-
-  always_comb begin
-    take = '0;
-    take[sel_vc] = head_take || data_take;
-  end
+  assign head_take  = avail && !lock_q && !hdr_full;
+  assign data_take  = avail && lock_q && !wdata_full;
+  assign take       = head_take || data_take;
 
   assign head_hdr = '{
       op:     head.op,
@@ -172,27 +146,27 @@ module jv_smem_ingress
       offset: head.addr[WORD_OFS_W-1:0],
       src:    head.src,
       tag:    head.tag,
-      owned:  sel_flit.owned
+      owned:  flit.owned
   };
 
+  // A one-flit packet places its flit at the chunk of its address. The
+  // packet is a whole-word write while all four of its flits have every
+  // mask bit set.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      lock_q    <= 1'b0;
-      lock_vc_q <= '0;
-      left_q    <= '0;
-      chunk_q   <= '0;
-      single_q  <= 1'b0;
-      prio_q    <= '0;
+      lock_q  <= 1'b0;
+      left_q  <= '0;
+      chunk_q <= '0;
+      full_q  <= 1'b0;
     end else if (head_take) begin
-      prio_q    <= ~sel_vc;
-      lock_q    <= (head_flits != '0);
-      lock_vc_q <= sel_vc;
-      left_q    <= head_flits;
-      single_q  <= (head_flits == 3'd1);
-      chunk_q   <= (head_flits == 3'd1) ? head.addr[WORD_OFS_W-1:CHUNK_LSB] : '0;
+      lock_q  <= (head_flits != '0);
+      left_q  <= head_flits;
+      chunk_q <= (head_flits == 3'd1) ? head.addr[WORD_OFS_W-1:CHUNK_LSB] : '0;
+      full_q  <= (head_flits == 3'(CHUNKS));
     end else if (data_take) begin
       left_q  <= left_q - 1'b1;
       chunk_q <= chunk_q + 1'b1;
+      full_q  <= full_q && flit_full;
       if (left_q == 3'd1) begin
         lock_q <= 1'b0;
       end
@@ -238,9 +212,11 @@ module jv_smem_ingress
   // Write data queue
   // ==========================================================================
   // Data flits are written into the tail entry in place. The entry becomes
-  // visible with the last flit of its packet. It stays in the queue while its
-  // request is in stages R and X, so the pipeline does not carry the word.
+  // visible with the last flit of its packet. It stays in the queue until
+  // its request leaves stage X, so the pipeline does not carry the word.
+  // Issue reads only the whole-word flag of an entry.
   wdata_t                  wdata_mem_q [WDATA_DEPTH];
+  logic [WDATA_DEPTH-1:0]  wdata_whole_q;
   logic [WDATA_PTR_W-1:0]  wdata_wr_q;
   logic [WDATA_PTR_W-1:0]  wdata_iss_q;
   logic [WDATA_PTR_W-1:0]  wdata_rd_q;
@@ -251,7 +227,7 @@ module jv_smem_ingress
   assign wdata_full    = (wdata_cnt_q == WDATA_CNT_W'(WDATA_DEPTH));
   assign wdata_push    = data_take && (left_q == 3'd1);
   assign wdata_valid_o = (wdata_avail_q != '0);
-  assign wdata_o       = wdata_mem_q[wdata_iss_q];
+  assign wdata_whole_o = wdata_whole_q[wdata_iss_q];
   assign wdata_exec_o  = wdata_mem_q[wdata_rd_q];
 
   always_ff @(posedge clk_i) begin
@@ -276,17 +252,15 @@ module jv_smem_ingress
     end
   end
 
-  // Entry storage, not reset
+  // Entry storage, not reset. The chunks of a one-flit packet other than
+  // its own keep stale bytes and mask bits, which stage X masks by size.
   always_ff @(posedge clk_i) begin
     if (data_take) begin
-      if (single_q) begin
-        wdata_mem_q[wdata_wr_q].mask <= WORD_BYTES'(sel_flit.flit.mask)
-                                        << (chunk_q * FLIT_MASK_W);
-        wdata_mem_q[wdata_wr_q].data <= {CHUNKS{sel_flit.flit.data}};
-      end else begin
-        wdata_mem_q[wdata_wr_q].mask[chunk_q*FLIT_MASK_W+:FLIT_MASK_W] <= sel_flit.flit.mask;
-        wdata_mem_q[wdata_wr_q].data[chunk_q*FLIT_DATA_W+:FLIT_DATA_W] <= sel_flit.flit.data;
-      end
+      wdata_mem_q[wdata_wr_q].mask[chunk_q*FLIT_MASK_W+:FLIT_MASK_W] <= flit.flit.mask;
+      wdata_mem_q[wdata_wr_q].data[chunk_q*FLIT_DATA_W+:FLIT_DATA_W] <= flit.flit.data;
+    end
+    if (wdata_push) begin
+      wdata_whole_q[wdata_wr_q] <= full_q && flit_full;
     end
   end
 

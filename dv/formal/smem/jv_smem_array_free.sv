@@ -10,13 +10,13 @@ module jv_smem_array
   import jv_smem_pkg::*;
 (
     input  logic                  clk_i,
+    input  logic                  rst_ni,
 
     input  logic                  en_i,
     input  logic                  we_i,
     input  logic [BANK_ROW_W-1:0] row_i,
     input  logic [WORD_W-1:0]     wdata_i,
 
-    input  logic [SRAM_SEL_W-1:0] rd_sel_i,
     output logic [WORD_W-1:0]     rdata_o
 );
 

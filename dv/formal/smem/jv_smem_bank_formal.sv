@@ -72,7 +72,8 @@ module jv_smem_bank_formal
   // Request sender
   // ==========================================================================
   // Credits and packet state per VC. The data flit count follows from the
-  // head's opcode and size, as on the real link.
+  // head's opcode and size, as on the real link. The stop delivers bank
+  // requests on VC 0 only, so the sender is held to it.
   req_head_t                         head;
   logic      [2:0]                   head_flits;
   logic      [N_VC-1:0][CREDIT_W-1:0] up_count_q;
@@ -136,6 +137,7 @@ module jv_smem_bank_formal
     end
     if (rst_ni && req_valid) begin
       assume ((up_count_q[req_vc] != '0) || up_credit[req_vc]);
+      assume (req_vc == 1'b0);
     end
   end
 
@@ -232,11 +234,11 @@ module jv_smem_bank_formal
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                    || (taken_q - issued_q == COUNT_W'(u_bank.u_ingress.u_hdr_q.count_o)));
 
-  // Issued requests sit in stage R, stage X or the response queue
+  // Issued requests sit in stage A, stage R or the response queue
   a_issued_answered :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                    || (issued_q - answered_q
-                       == COUNT_W'(u_bank.s1_valid_q) + COUNT_W'(u_bank.s2_valid_q)
+                       == COUNT_W'(u_bank.a_valid_q) + COUNT_W'(u_bank.r_valid_q)
                           + COUNT_W'(u_bank.u_egress.u_rsp_q.count_o)));
 
   // ==========================================================================
@@ -275,8 +277,8 @@ module jv_smem_bank_formal
   // Foreign partition, as decided against the owner applied at arrival
   assign star_bad   = !u_bank.cand.owned;
 
-  assign bank_idle  = (heads_q == answered_q) && !u_bank.u_ingress.buf_valid[0]
-                    && !u_bank.u_ingress.buf_valid[1] && !u_bank.u_ingress.lock_q;
+  assign bank_idle  = (heads_q == answered_q) && !u_bank.u_ingress.buf_valid
+                    && !u_bank.u_ingress.lock_q;
 
   always_comb begin
     if (star_head) begin
@@ -323,19 +325,20 @@ module jv_smem_bank_formal
                    || (rsp_payload.status == ST_ERR));
 
   // A foreign request writes nothing: no full write at issue, no write-back
-  // three cycles later
+  // from stage X three cycles later
   a_star_no_write :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !(star_issue && star_bad)
                    || !(u_bank.u_array.en_i && u_bank.u_array.we_i));
 
   a_star_no_writeback :
-  assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !star_bad_shift_q[2] || !u_bank.s3_valid_q);
+  assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !star_bad_shift_q[2] || !u_bank.x_wb);
 
   // ==========================================================================
   // Tracked word
   // ==========================================================================
-  // A read-modify-write of the word owns it from its read at issue until its
-  // write-back. No other access to the word may fall in between.
+  // A read-modify-write or whole-word write of the word owns it from issue
+  // until its write leaves stage X. No other access to the word may fall in
+  // between.
   logic [BANK_ROW_W-1:0] word_q;
   logic                  rmw_open_q;
   logic                  word_access;
@@ -346,12 +349,12 @@ module jv_smem_bank_formal
   end
 
   assign word_access    = u_bank.u_array.en_i && (u_bank.u_array.row_i == word_q);
-  assign word_writeback = word_access && u_bank.u_array.we_i && u_bank.s3_valid_q;
+  assign word_writeback = word_access && u_bank.u_array.we_i && u_bank.x_wb;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rmw_open_q <= 1'b0;
-    end else if (u_bank.issue && u_bank.c_rmw && (u_bank.cand.row == word_q)) begin
+    end else if (u_bank.issue && u_bank.c_wb && (u_bank.cand.row == word_q)) begin
       rmw_open_q <= 1'b1;
     end else if (word_writeback) begin
       rmw_open_q <= 1'b0;
@@ -365,7 +368,7 @@ module jv_smem_bank_formal
   a_rmw_kind :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !u_bank.issue || u_bank.c_err || u_bank.c_rmw
                    || !(is_amo(u_bank.cand.op)
-                        || ((u_bank.cand.op == OP_WRITE) && !(&u_bank.wdata.mask))));
+                        || ((u_bank.cand.op == OP_WRITE) && !u_bank.wdata_whole)));
 
   // ==========================================================================
   // Helper invariants
@@ -374,20 +377,20 @@ module jv_smem_bank_formal
   // the inductive set inductive. Each one is checked, never assumed.
   logic [N_VC-1:0][CREDIT_W-1:0] in_buffered;
 
-  assign in_buffered[0] = u_bank.u_ingress.g_vc[0].u_buf.count_o;
-  assign in_buffered[1] = u_bank.u_ingress.g_vc[1].u_buf.count_o;
+  assign in_buffered[0] = u_bank.u_ingress.u_buf.count_o;
+  assign in_buffered[1] = '0;
 
   for (genvar v = 0; v < N_VC; v++) begin : g_helper_vc
     a_req_credit_conserved :
     assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                      || ((CREDIT_W + 2)'(up_count_q[v]) + (CREDIT_W + 2)'(in_buffered[v])
                          + (CREDIT_W + 2)'(up_credit[v]) == (CREDIT_W + 2)'(VC_DEPTH)));
-
-    a_in_buffer_pointers :
-    assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
-                     || (u_bank.u_ingress.g_vc[v].u_buf.wr_ptr_q
-                         == u_bank.u_ingress.g_vc[v].u_buf.rd_ptr_q + 2'(in_buffered[v])));
   end
+
+  a_in_buffer_pointers :
+  assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
+                   || (u_bank.u_ingress.u_buf.wr_ptr_q
+                       == u_bank.u_ingress.u_buf.rd_ptr_q + 2'(in_buffered[0])));
 
   // Queue counts within depth, write pointer ahead of the read pointer
   a_hdr_queue :
@@ -402,13 +405,13 @@ module jv_smem_bank_formal
                        && (u_bank.u_egress.u_rsp_q.wr_ptr_q
                            == u_bank.u_egress.u_rsp_q.rd_ptr_q + 2'(u_bank.u_egress.u_rsp_q.count_o))));
 
-  // A read-modify-write of the tracked word is open exactly while it is in
-  // stage R, X or W, and only one of them holds it
+  // A write of the tracked word is open exactly while it is in stage A, R or
+  // X, and only one of them holds it
   logic [2:0] rmw_stage;
 
-  assign rmw_stage = {u_bank.s3_valid_q && (u_bank.s3_row_q == word_q),
-                      u_bank.s2_valid_q && u_bank.s2_q.rmw && (u_bank.s2_q.row == word_q),
-                      u_bank.s1_valid_q && u_bank.s1_q.rmw && (u_bank.s1_q.row == word_q)};
+  assign rmw_stage = {u_bank.x_wb && (u_bank.x_q.row == word_q),
+                      u_bank.r_valid_q && u_bank.r_q.wb && (u_bank.r_q.row == word_q),
+                      u_bank.a_valid_q && u_bank.a_q.wb && (u_bank.a_q.row == word_q)};
 
   a_rmw_open_stage :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || (rmw_open_q == (rmw_stage != '0)));
@@ -416,16 +419,16 @@ module jv_smem_bank_formal
   a_rmw_one_stage :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || ($countones(rmw_stage) <= 1));
 
-  // A foreign request moves through R and X without the write flag and
-  // leaves X with an error response
-  a_star_bad_r :
+  // A foreign request moves through A and R without the write flag and
+  // leaves R with an error response
+  a_star_bad_a :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !star_bad_shift_q[0]
-                   || (u_bank.s1_valid_q && u_bank.s1_q.err && !u_bank.s1_q.rmw));
+                   || (u_bank.a_valid_q && u_bank.a_q.err && !u_bank.a_q.wb));
 
-  a_star_bad_x :
+  a_star_bad_r :
   assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !star_bad_shift_q[1]
-                   || (u_bank.s2_valid_q && u_bank.s2_q.err && !u_bank.s2_q.rmw
-                       && (u_bank.x_rsp.status == ST_ERR)));
+                   || (u_bank.r_valid_q && u_bank.r_q.err && !u_bank.r_q.wb
+                       && (u_bank.r_rsp.status == ST_ERR)));
 
   // A wide response being sent is at the head of the response queue
   a_egress_busy :

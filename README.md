@@ -207,11 +207,12 @@ Targets and budgets missed or not measured:
   Architecture, section 5.7). The array level missed by 267 ps inside the
   system port on an older tree; the system port alone now meets setup
   (+20 ps), and the array level was not run again. The node classes meet
-  setup (+85, +292 and +252 ps), but the bank macros' enables are formed at
-  issue and not taken from flip-flops, because a register there would add a
-  cycle to the 40-cycle farthest-bank read. The system port shows a hold
-  violation of 26 ps into its buffer macro before clock tree synthesis,
-  which has not been run.
+  setup (+85, +292 and +252 ps). Every pin of the bank macros is now driven
+  by a flip-flop, and the read data reaches the response link without a
+  register instead (Julier-VPU Architecture, section 6). The system port
+  shows a hold violation of 26 ps into its buffer macro before clock tree
+  synthesis, and the bank one of 49 ps into its macros (`jv_smem_bank`
+  run, fast corner, ideal clock). Clock tree synthesis has not been run.
 - CI was measured with `.ci/run` on clean clones with an empty home while
   other work ran on the remaining cores. Pinned to six cores
   (`taskset -c 2-7 bash .ci/run`) it took 1,474 s. Its only failure was two
@@ -257,10 +258,11 @@ Verification gaps:
   point on continuous assignments.
 - The gate-level reset check of the synthesized netlist in Icarus has not
   been run.
-- 30 mutant rows are in the table. Two survivors (one in the stop, one in
+- 29 mutant rows are in the table. Two survivors (one in the stop, one in
   the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
   other row is listed as a survivor. Rows 26 and 33 left the table when
   their lines were rewritten, and rows 34 and 35 were drawn in their place.
+  Row 5 left when the bank's request VC select was removed.
   A row whose line moved is applied at the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The proof keeps every
