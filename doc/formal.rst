@@ -236,7 +236,8 @@ them. The data path (merge, AMO results, read data) is not checked.
 ---------------
 
 * A request sender keeps credits and packet state per VC as the router
-  sender does. The number of data flits follows from the head's opcode and
+  sender does, and sends on VC 0 only, the one VC that the stop delivers to
+  a bank. The number of data flits follows from the head's opcode and
   size, and head and tail flags are set to match. Opcodes, sizes, addresses,
   partitions and data are free, including illegal ones.
 * A response receiver frees slots at any time and returns each credit in the
@@ -287,13 +288,14 @@ The bank properties and their results are listed below.
      - Proved
    * - ``a_issued_answered``
      - Requests issued minus responses completed equals the requests in
-       stage R, stage X and the response queue, so each issued request gets
+       stage A, stage R and the response queue, so each issued request gets
        one response.
      - ``prove``
      - Proved
    * - ``a_rmw_read_first``
-     - Between the read and the write-back of a read-modify-write of the
-       tracked word, the SRAM sees no other access to that word.
+     - Between the issue and the write-back of a read-modify-write or
+       whole-word write of the tracked word, the SRAM sees no other access
+       to that word.
      - ``prove``
      - Proved
    * - ``a_rmw_kind``
@@ -305,8 +307,8 @@ The bank properties and their results are listed below.
        neither at issue nor three cycles later at write-back.
      - ``prove``
      - Proved
-   * - ``a_star_bad_x``
-     - Such a request leaves stage X with an error response.
+   * - ``a_star_bad_r``
+     - Such a request leaves stage R with an error response.
      - ``prove``
      - Proved
    * - ``a_rsp_has_request``
@@ -354,7 +356,7 @@ request. The answer bound is tight: with the last response flit allowed only
   finds the bank idle, and only to 14 cycles.
 * A reset after the first cycle.
 * The link-level tracked-request properties past 7 cycles. Their issue-level
-  counterparts are proved (``a_issued_answered``, ``a_star_bad_x``).
+  counterparts are proved (``a_issued_answered``, ``a_star_bad_r``).
 
 4 Simulation Counterparts
 =========================
