@@ -229,12 +229,17 @@ Targets and budgets missed or not measured:
   The VRF read ports still cross the lane boundary twice in one cycle, and
   the sequencer's grants reach the lanes through the VLSU (Julier-VPU
   Architecture, section 5.7). The array level with its nodes empty meets setup on
-  tree db39871 (+354 ps), and the system port alone meets it with +20 ps. The node classes meet
-  setup (+85, +292 and +252 ps), but the bank macros' enables are formed at
-  issue and not taken from flip-flops, because a register there would add a
-  cycle to the 40-cycle farthest-bank read. The system port shows a hold
-  violation of 26 ps into its buffer macro before clock tree synthesis,
-  which has not been run.
+  tree db39871 (+354 ps), and the system port alone meets it with +20 ps. The
+  node classes meet setup (system class +90 ps with the bank of this tree).
+  Every pin of the bank macros is now driven by a flip-flop, and the read
+  data reaches the stop's injection register through the row select and the
+  response multiplexers without a bank register (Julier-VPU Architecture,
+  section 6). That path has +1,612 ps, but it breaks the rule that a macro
+  output drives at most one multiplexer level before a register, which
+  would cost the farthest-bank read its 40th cycle. The system port shows a
+  hold violation of 26 ps into its buffer macro before clock tree
+  synthesis, and the bank one of 49 ps into its macros (`jv_smem_bank`
+  run, fast corner, ideal clock). Clock tree synthesis has not been run.
 - CI was measured with `.ci/run` on clean clones with an empty home while
   other work ran on the remaining cores. Pinned to six cores
   (`taskset -c 2-7 bash .ci/run`) it took 1,474 s. Its only failure was two
@@ -303,10 +308,11 @@ Verification gaps:
   after 16 idle cycles. Whether that is simulation pessimism or a register
   without reset was not traced. The ports defined at reset
   (`tile_pwr_req_o`, the AXI handshakes and `irq_o`) hold their values.
-- 30 mutant rows are in the table. Two survivors (one in the stop, one in
+- 29 mutant rows are in the table. Two survivors (one in the stop, one in
   the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
   other row is listed as a survivor. Rows 26 and 33 left the table when
   their lines were rewritten, and rows 34 and 35 were drawn in their place.
+  Row 5 left when the bank's request VC select was removed.
   A row whose line moved is applied at the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The proof keeps every
