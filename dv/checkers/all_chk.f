@@ -9,4 +9,5 @@ dv/checkers/jv_fifo_chk.sv
 dv/checkers/jv_vec_chk.sv
 dv/checkers/jv_sync_chk.sv
 dv/checkers/jv_vlane_chk.sv
+dv/checkers/jv_vxlane_chk.sv
 dv/checkers/jv_vec_trace.sv

@@ -8,8 +8,9 @@ interface jv_vrf_if #(
 
   localparam int unsigned BE_W = DATA_W / 8;
 
-  // Read, data valid in the same cycle as rd_reg. Data is in lane order:
-  // bits 64 l + 63 to 64 l hold the word of lane l.
+  // Read, data valid in the same cycle as rd_reg, or in the next cycle on
+  // the cross-lane port (vxl), whose data the lane registers. Data is in lane
+  // order: bits 64 l + 63 to 64 l hold the word of lane l.
   logic                            rd_en;
   logic [jv_vec_pkg::VREG_W-1:0]   rd_reg;
   logic [DATA_W-1:0]               rd_data;

@@ -40,9 +40,18 @@ module jv_vlane_vrf
   assign c_data_o        = regs_q[c_reg_i];
   assign vlsu_st.rd_data = regs_q[vlsu_st.rd_reg];
   assign vlsu_ix.rd_data = regs_q[vlsu_ix.rd_reg];
-  assign vxl.rd_data     = regs_q[vxl.rd_reg];
   assign vlsu_ld.rd_data = '0;
   assign v0_o            = regs_q[0];
+
+  // The cross-lane read is registered here, so that no path crosses the
+  // lane boundary twice. Its data follows rd_reg by one cycle.
+  logic [LANE_W-1:0] vxl_rd_q;
+
+  always_ff @(posedge clk_i) begin
+    if (vxl.rd_en) vxl_rd_q <= regs_q[vxl.rd_reg];
+  end
+
+  assign vxl.rd_data = vxl_rd_q;
 
   // ==========================================================================
   // Writes

@@ -26,12 +26,14 @@ module jv_vxlane
   localparam int unsigned CNT_W = 4;
 
   typedef enum logic [2:0] {
-    ST_IDLE  = 3'd0,
-    ST_COPY  = 3'd1,
-    ST_LOAD  = 3'd2,
-    ST_RUN   = 3'd3,
-    ST_FLUSH = 3'd4,
-    ST_DONE  = 3'd5
+    ST_IDLE   = 3'd0,
+    ST_LOAD   = 3'd1,
+    ST_RUN    = 3'd2,
+    ST_SLIDE  = 3'd3,
+    ST_SAVE   = 3'd4,
+    ST_REDUCE = 3'd5,
+    ST_FLUSH  = 3'd6,
+    ST_DONE   = 3'd7
   } state_e;
 
   // Operation classes
@@ -41,14 +43,17 @@ module jv_vxlane
     CL_MASKSCAN = 3'd2,
     CL_MASKOUT  = 3'd3,
     CL_SCALAR   = 3'd4,
-    CL_COPY     = 3'd5
+    CL_SLIDE    = 3'd5
   } class_e;
 
   // ==========================================================================
   // Command decode
   // ==========================================================================
   state_e               state_q;
+  // from_w is taken into the widths at decode
+  /* verilator lint_off UNUSEDSIGNAL */
   vxl_cmd_t             cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   class_e               class_q;
   ew_e                  a_w_q;
   ew_e                  b_w_q;
@@ -85,22 +90,25 @@ module jv_vxlane
     cmd_d_load = 1'b0;
 
     unique case (ctrl.cmd.op)
-      XOP_SLIDEUP, XOP_SLIDEDOWN, XOP_SLIDE1UP, XOP_SLIDE1DOWN, XOP_RGATHERX: begin
-        cmd_class = CL_PERMUTE;
+      XOP_SLIDEUP, XOP_SLIDEDOWN, XOP_SLIDE1UP, XOP_SLIDE1DOWN: begin
+        cmd_class = CL_SLIDE;
       end
-      XOP_RGATHER: begin
-        cmd_class = CL_PERMUTE;
+      XOP_RGATHER, XOP_RGATHERX: begin
+        cmd_a_regs = '0;
       end
       XOP_RGATHER16: begin
-        cmd_b_w = EW_16;
+        cmd_a_regs = '0;
+        cmd_b_w    = EW_16;
       end
       XOP_COMPRESS: begin
+        cmd_a_regs = '0;
         cmd_b_w    = EW_1;
         cmd_b_regs = 4'd1;
       end
       XOP_REDSUM, XOP_REDAND, XOP_REDOR, XOP_REDXOR, XOP_REDMINU, XOP_REDMIN, XOP_REDMAXU,
       XOP_REDMAX: begin
         cmd_class  = CL_REDUCE;
+        cmd_a_regs = '0;
         cmd_b_regs = 4'd1;
         cmd_d_load = 1'b1;
       end
@@ -108,6 +116,7 @@ module jv_vxlane
         cmd_class  = CL_REDUCE;
         cmd_b_w    = wider(ctrl.cmd.sew);
         cmd_d_w    = wider(ctrl.cmd.sew);
+        cmd_a_regs = '0;
         cmd_b_regs = 4'd1;
         cmd_d_load = 1'b1;
       end
@@ -137,8 +146,13 @@ module jv_vxlane
         cmd_a_w    = EW_1;
         cmd_a_regs = 4'd1;
       end
-      XOP_MVNR, XOP_RELAYOUT: begin
-        cmd_class = CL_COPY;
+      XOP_MVNR: begin
+        cmd_class = CL_SLIDE;
+        cmd_a_w   = ctrl.cmd.from_w;
+        cmd_d_w   = ctrl.cmd.from_w;
+      end
+      XOP_RELAYOUT: begin
+        cmd_class = CL_SLIDE;
         cmd_a_w   = ctrl.cmd.from_w;
       end
       default: begin
@@ -151,36 +165,28 @@ module jv_vxlane
   // in the layout the register holds now (from_w) and written back at d_w
   assign cmd_d_load_w = (cmd_class == CL_MASKOUT) ? cmd_d_w : ctrl.cmd.from_w;
 
+  logic copy;
+  assign copy = cmd_q.op == XOP_MVNR || cmd_q.op == XOP_RELAYOUT;
+
   // ==========================================================================
   // Operand buffers, memory byte order
   // ==========================================================================
-  logic [MAX_REGS-1:0][VLEN-1:0] a_buf_q;
-  logic [    VLEN-1:0]           b_buf_q;
-  logic [    VLEN-1:0]           mask_q;
-  logic [    VLEN-1:0]           d_buf_q;
-  logic [    VLEN-1:0]           o_buf_q;
-  logic [   VLENB-1:0]           o_be_q;
-  logic [REGIDX_W-1:0]           o_reg_q;
+  // b_buf holds the vs1 register of vrgather.vv and vrgatherei16 in lane
+  // order, as read, and the vs1 operand of every other operation in memory
+  // order.
+  logic [    VLEN-1:0] src_q;
+  logic [    VLEN-1:0] b_buf_q;
+  logic [    VLEN-1:0] mask_q;
+  logic [    VLEN-1:0] d_buf_q;
+  logic [    VLEN-1:0] o_buf_q;
+  logic [   VLENB-1:0] o_be_q;
+  logic [REGIDX_W-1:0] o_reg_q;
 
-  logic [ GROUP_W-1:0]           a_flat;
-  assign a_flat = a_buf_q;
-
-  // Element idx of a group at width w, zero-extended
-  function automatic logic [63:0] group_elem(logic [GROUP_W-1:0] group, logic [VL_W-1:0] idx,
-                                             ew_e w);
-    logic [GBIT_W-1:0] pos;
-    logic [      63:0] word;
-    logic [      63:0] value;
-    pos   = GBIT_W'(idx) << (int'(w) + 3);
-    word  = group[{pos[GBIT_W-1:6], 6'd0}+:64];
-    value = word >> pos[5:0];
-    case (w)
-      EW_8:    value = {56'd0, value[7:0]};
-      EW_16:   value = {48'd0, value[15:0]};
-      EW_32:   value = {32'd0, value[31:0]};
-      default: value = value;
-    endcase
-    return value;
+  // Element e of a register read in lane order, at width w, zero-extended
+  function automatic logic [63:0] lane_elem(logic [VLEN-1:0] data, logic [4:0] e, ew_e w);
+    logic [63:0] word;
+    word = data[{e[1:0], 6'd0}+:64] >> ({3'd0, e[4:2]} << (int'(w) + 3));
+    return truncate(word, w);
   endfunction
 
   function automatic logic [63:0] sign_extend(logic [63:0] value, ew_e w);
@@ -211,84 +217,82 @@ module jv_vxlane
   logic             found_q;
   logic             any_active_q;
   logic [CNT_W-1:0] load_q;
-  logic [CNT_W-1:0] copy_rd_q;
-  logic             copy_valid_q;
-  logic [CNT_W-1:0] copy_wr_q;
-  logic [ VLEN-1:0] copy_data_q;
-  logic             save_phase_q;
+  logic             load_valid_q;
+  logic [CNT_W-1:0] load_slot_q;
 
   logic             mask_bit;
   logic             active;
   logic             src_bit;
-  logic [     63:0] offset;
-  logic             offset_big;
 
-  assign mask_bit   = mask_q[{idx_q[1:0], idx_q[7:2]}];
-  assign active     = cmd_q.vm || mask_bit;
-  assign src_bit    = a_buf_q[0][idx_q[7:0]];
-  assign offset     = cmd_q.scalar;
-  assign offset_big = (offset[63:VL_W] != '0);
+  assign mask_bit = mask_q[{idx_q[1:0], idx_q[7:2]}];
+  assign active   = cmd_q.vm || mask_bit;
+  assign src_bit  = src_q[idx_q[7:0]];
 
-  // One read of each buffer per cycle. The vs2 index depends on the
-  // operation, the vs1 element is always the current one.
-  logic [      63:0] b_elem_q;
-  logic              index_ready_q;
-  logic              index_wait;
-  logic [GBIT_W-1:0] index_pos;
-  logic [      63:0] index_word;
-  logic [       4:0] index_slot;
+  // ==========================================================================
+  // Gather indices
+  // ==========================================================================
+  // vrgather.vv and vrgatherei16 keep one vs1 register in b_buf and take the
+  // index of the next element from it while the current one is written. A
+  // new vs1 register costs a read and an extract cycle.
+  logic                gather_vv;
+  logic [        63:0] b_elem_q;
+  logic                index_ready_q;
+  logic                index_wait;
+  logic                index_reg_ok_q;
+  logic [REGIDX_W-1:0] index_reg_q;
+  logic                index_rd_q;
+  logic [REGIDX_W-1:0] index_rd_reg_q;
+  logic [    VL_W-1:0] index_elem;
+  logic [  GBIT_W-1:0] index_pos;
+  logic [REGIDX_W-1:0] index_reg;
+  logic [         4:0] index_slot;
+  logic [        63:0] index_word;
+  logic                index_cached;
+  logic                index_read;
 
-  // vrgather.vv and vrgatherei16 read their index from the VRF one cycle
-  // ahead of the element, which keeps the vs1 group out of the buffers
-  assign index_wait = (cmd_q.op == XOP_RGATHER || cmd_q.op == XOP_RGATHER16) && !index_ready_q;
-  assign index_pos = GBIT_W'(idx_q) << (int'(b_w_q) + 3);
+  assign gather_vv = cmd_q.op == XOP_RGATHER || cmd_q.op == XOP_RGATHER16;
+  assign index_wait = gather_vv && !index_ready_q;
+  assign index_elem = index_ready_q ? idx_q + 1'b1 : idx_q;
+  assign index_pos = GBIT_W'(index_elem) << (int'(b_w_q) + 3);
+  assign index_reg = index_pos[GBIT_W-1:8];
   assign index_slot = 5'(index_pos[7:0] >> (int'(b_w_q) + 3));
-  assign index_word = vrf.rd_data[{index_slot[1:0], 6'd0}+:64] >> ({3'd0, index_slot[4:2]} << (int'(b_w_q) + 3));
-  logic [    63:0] gather_index;
-  logic [  VL_W:0] down_index;
-  logic [VL_W-1:0] a_index;
-  logic            a_in_range;
-  logic [    63:0] a_elem;
+  assign index_word = lane_elem(b_buf_q, index_slot, b_w_q);
+  assign index_cached = index_reg_ok_q && index_reg_q == index_reg;
+  assign index_read = index_wait && !index_cached && !index_rd_q && idx_q < end_q;
+
+  // ==========================================================================
+  // Element operations
+  // ==========================================================================
+  // Gathers and vcompress read the vs2 register of each source element in
+  // the element's cycle and take the element from the read data in the next
+  // cycle (stage 1), where every permute and viota result is put into the
+  // output register.
+  logic [      63:0] gather_index;
+  logic [  VL_W-1:0] src_index;
+  logic              src_in_range;
+  logic [GBIT_W-1:0] src_pos;
+  logic              perm_write;
+  logic [  VL_W-1:0] perm_dst;
+  logic              advance;
+  logic              src_read;
 
   assign gather_index = (cmd_q.op == XOP_RGATHERX) ? cmd_q.scalar : b_elem_q;
-  assign down_index   = {1'b0, idx_q} + {1'b0, VL_W'(offset)};
 
   always_comb begin
-    a_index    = idx_q;
-    a_in_range = 1'b1;
-    unique case (cmd_q.op)
-      XOP_SLIDEUP:    a_index = idx_q - VL_W'(offset);
-      XOP_SLIDE1UP:   a_index = idx_q - 1'b1;
-      XOP_SLIDE1DOWN: a_index = idx_q + 1'b1;
-      XOP_SLIDEDOWN: begin
-        a_index    = down_index[VL_W-1:0];
-        a_in_range = !offset_big && (down_index < {1'b0, cmd_q.vlmax});
-      end
-      XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16: begin
-        a_index    = gather_index[VL_W-1:0];
-        a_in_range = (gather_index < 64'(cmd_q.vlmax));
-      end
-      default:        a_index = idx_q;
-    endcase
+    src_index    = idx_q;
+    src_in_range = 1'b1;
+    if (cmd_q.op inside {XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16}) begin
+      src_index    = gather_index[VL_W-1:0];
+      src_in_range = (gather_index < 64'(cmd_q.vlmax));
+    end
   end
 
-  assign a_elem = a_in_range ? group_elem(a_flat, a_index, cmd_q.sew) : '0;
-
-  // Permute result and whether the destination element is written
-  logic [    63:0] perm_value;
-  logic            perm_write;
-  logic [VL_W-1:0] perm_dst;
-  logic            scalar_slot;
-
-  assign scalar_slot = (cmd_q.op == XOP_SLIDE1UP && idx_q == '0) ||
-                       (cmd_q.op == XOP_SLIDE1DOWN && idx_q == cmd_q.vl - 1'b1);
+  assign src_pos = GBIT_W'(src_index) << (int'(cmd_q.sew) + 3);
 
   always_comb begin
-    perm_dst   = idx_q;
-    perm_value = scalar_slot ? truncate(cmd_q.scalar, cmd_q.sew) : a_elem;
+    perm_dst = idx_q;
     unique case (cmd_q.op)
-      XOP_SLIDEUP, XOP_SLIDEDOWN, XOP_SLIDE1UP, XOP_SLIDE1DOWN, XOP_RGATHER, XOP_RGATHERX,
-      XOP_RGATHER16: begin
+      XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16: begin
         perm_write = active;
       end
       XOP_COMPRESS: begin
@@ -297,22 +301,58 @@ module jv_vxlane
       end
       XOP_IOTA: begin
         perm_write = active;
-        perm_value = acc_q;
       end
       default: perm_write = 1'b0;
     endcase
   end
 
-  // Destination position of the permute result
+  assign advance  = state_q == ST_RUN && idx_q < end_q && !index_wait;
+  assign src_read = advance && class_q == CL_PERMUTE && perm_write && src_in_range;
+
+  // Stage 1
+  logic            p1_valid_q;
+  logic            p1_read_q;
+  logic [     4:0] p1_slot_q;
+  logic [VL_W-1:0] p1_dst_q;
+  logic [    63:0] p1_count_q;
+  logic [    63:0] p1_value;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= advance && perm_write && (class_q == CL_PERMUTE || cmd_q.op == XOP_IOTA);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_read_q  <= src_read;
+    p1_slot_q  <= 5'(src_pos[7:0] >> (int'(cmd_q.sew) + 3));
+    p1_dst_q   <= perm_dst;
+    p1_count_q <= acc_q;
+  end
+
+  always_comb begin
+    if (cmd_q.op == XOP_IOTA) begin
+      p1_value = p1_count_q;
+    end else if (p1_read_q) begin
+      p1_value = lane_elem(vrf.rd_data, p1_slot_q, cmd_q.sew);
+    end else begin
+      p1_value = '0;
+    end
+  end
+
+  // Destination position of the stage 1 result. A result for another
+  // register than the one collected writes that one out in the same cycle.
   logic [  GBIT_W-1:0] dst_pos;
   logic [REGIDX_W-1:0] dst_reg;
   logic [         7:0] dst_bit;
-  logic                need_flush;
+  logic                flush;
 
-  assign dst_pos    = GBIT_W'(perm_dst) << (int'(d_w_q) + 3);
-  assign dst_reg    = dst_pos[GBIT_W-1:8];
-  assign dst_bit    = dst_pos[7:0];
-  assign need_flush = perm_write && (o_be_q != '0) && (dst_reg != o_reg_q);
+  assign dst_pos = GBIT_W'(p1_dst_q) << (int'(d_w_q) + 3);
+  assign dst_reg = dst_pos[GBIT_W-1:8];
+  assign dst_bit = dst_pos[7:0];
+  assign flush   = p1_valid_q && (o_be_q != '0) && (dst_reg != o_reg_q);
 
   // Bits and bytes of the destination element inside the output register
   logic [ VLEN-1:0] o_field;
@@ -320,33 +360,6 @@ module jv_vxlane
 
   assign o_field    = VLEN'(truncate('1, d_w_q)) << dst_bit;
   assign o_be_field = VLENB'((64'd1 << (1 << int'(d_w_q))) - 1) << dst_bit[7:3];
-
-  // Reduction step
-  logic [63:0] red_elem;
-  logic [63:0] red_next;
-  logic        red_less_s;
-  logic        red_less_u;
-
-  always_comb begin
-    red_elem = a_elem;
-    if (cmd_q.op == XOP_WREDSUM) begin
-      red_elem = sign_extend(red_elem, cmd_q.sew);
-    end
-    red_less_s = $signed(sign_extend(red_elem, d_w_q)) < $signed(sign_extend(acc_q, d_w_q));
-    red_less_u = truncate(red_elem, d_w_q) < truncate(acc_q, d_w_q);
-
-    unique case (cmd_q.op)
-      XOP_REDAND:  red_next = acc_q & red_elem;
-      XOP_REDOR:   red_next = acc_q | red_elem;
-      XOP_REDXOR:  red_next = acc_q ^ red_elem;
-      XOP_REDMINU: red_next = red_less_u ? red_elem : acc_q;
-      XOP_REDMIN:  red_next = red_less_s ? red_elem : acc_q;
-      XOP_REDMAXU: red_next = red_less_u ? acc_q : red_elem;
-      XOP_REDMAX:  red_next = red_less_s ? acc_q : red_elem;
-      default:     red_next = acc_q + red_elem;
-    endcase
-    red_next = truncate(red_next, d_w_q);
-  end
 
   // Mask-out step (vmsbf, vmsif, vmsof)
   logic mask_out;
@@ -360,168 +373,258 @@ module jv_vxlane
   end
 
   // ==========================================================================
-  // Load order: vs2 group, then vs1 group, then the mask destination
+  // Load order: vs2, vs1, then the old destination, one register each
   // ==========================================================================
+  // The lane returns read data one cycle after the read, so each register
+  // is stored a cycle after its read is issued.
   logic [ CNT_W-1:0] load_total;
+  logic              load_more;
   logic [VREG_W-1:0] load_reg;
   ew_e               load_w;
-  logic [  VLEN-1:0] load_mem;
 
   assign load_total = a_regs_q + b_regs_q + CNT_W'(d_load_q);
+  assign load_more  = load_q < load_total;
 
   always_comb begin
     if (load_q < a_regs_q) begin
       load_reg = cmd_q.vs2 + VREG_W'(load_q);
-      load_w   = a_w_q;
     end else if (load_q < a_regs_q + b_regs_q) begin
       load_reg = cmd_q.vs1 + VREG_W'(load_q - a_regs_q);
-      load_w   = b_w_q;
     end else begin
       load_reg = cmd_q.vd;
-      load_w   = d_load_w_q;
+    end
+
+    if (load_slot_q < a_regs_q) begin
+      load_w = a_w_q;
+    end else if (load_slot_q < a_regs_q + b_regs_q) begin
+      load_w = b_w_q;
+    end else begin
+      load_w = d_load_w_q;
     end
   end
 
-  assign load_mem = lane_to_mem(vrf.rd_data, load_w);
+  logic [VLEN-1:0] read_mem;
+  assign read_mem = lane_to_mem(vrf.rd_data, (state_q == ST_SLIDE) ? a_w_q : load_w);
 
-  logic [VLEN-1:0] copy_mem;
-  assign copy_mem = lane_to_mem(vrf.rd_data, cmd_q.from_w);
+  // ==========================================================================
+  // Mask bits of one source register
+  // ==========================================================================
+  // Bit k of lane l is the mask of element r N + 4 k + l, for the register r
+  // that the slide or reduction unit names, N elements per register.
+  logic [REGIDX_W-1:0]      mask_reg;
+  logic [REGIDX_W-1:0]      slide_mask_reg;
+  logic [REGIDX_W-1:0]      reduce_mask_reg;
+  logic [ N_LANES-1:0][7:0] mask_slots;
 
-  // The save slot is written in the cycle after the register, through the
-  // same layout conversion
-  ew_e             copy_w;
-  logic [VLEN-1:0] copy_lane;
+  assign mask_reg = (state_q == ST_SLIDE) ? slide_mask_reg : reduce_mask_reg;
 
   always_comb begin
-    if (save_phase_q) copy_w = cmd_q.save_w;
-    else if (cmd_q.op == XOP_MVNR) copy_w = cmd_q.from_w;
-    else copy_w = cmd_q.sew;
+    for (int l = 0; l < N_LANES; l++) begin
+      logic [LANE_W-1:0] word;
+      word = mask_q[LANE_W*l+:LANE_W];
+      unique case (cmd_q.sew)
+        EW_8:    mask_slots[l] = word[8*mask_reg+:8];
+        EW_16:   mask_slots[l] = 8'(word[4*mask_reg+:4]);
+        EW_32:   mask_slots[l] = 8'(word[2*mask_reg+:2]);
+        default: mask_slots[l] = 8'(word[{3'd0, mask_reg}]);
+      endcase
+    end
   end
 
-  assign copy_lane = mem_to_lane(copy_data_q, copy_w);
+  // ==========================================================================
+  // Slides and whole-register copies
+  // ==========================================================================
+  logic                slide_start_q;
+  logic                slide_rd_en;
+  logic [  VREG_W-1:0] slide_rd_reg;
+  logic                slide_valid;
+  logic                slide_last;
+  logic [REGIDX_W-1:0] slide_reg;
+  logic [    VLEN-1:0] slide_data;
+  logic [   VLENB-1:0] slide_be;
+  logic                o_ready_q;
+  logic                o_last_q;
+
+  jv_vxlane_slide #(
+      .MAX_REGS(MAX_REGS)
+  ) u_slide (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (slide_start_q),
+      .op_i        (cmd_q.op),
+      .sew_i       (cmd_q.sew),
+      .regs_i      (cmd_q.regs),
+      .vs2_i       (cmd_q.vs2),
+      .vm_i        (cmd_q.vm),
+      .vl_i        (cmd_q.vl),
+      .vstart_i    (cmd_q.vstart),
+      .vlmax_i     (cmd_q.vlmax),
+      .scalar_i    (cmd_q.scalar),
+      .copy_i      (copy),
+      .mask_reg_o  (slide_mask_reg),
+      .mask_slots_i(mask_slots),
+      .rd_en_o     (slide_rd_en),
+      .rd_reg_o    (slide_rd_reg),
+      .rd_mem_i    (read_mem),
+      .out_valid_o (slide_valid),
+      .out_last_o  (slide_last),
+      .out_reg_o   (slide_reg),
+      .out_data_o  (slide_data),
+      .out_be_o    (slide_be)
+  );
+
+  // ==========================================================================
+  // Reductions
+  // ==========================================================================
+  logic              reduce_start_q;
+  logic              reduce_rd_en;
+  logic [VREG_W-1:0] reduce_rd_reg;
+  logic              reduce_done;
+  logic [      63:0] reduce_result;
+
+  jv_vxlane_reduce #(
+      .MAX_REGS(MAX_REGS)
+  ) u_reduce (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (reduce_start_q),
+      .op_i        (cmd_q.op),
+      .sew_i       (cmd_q.sew),
+      .regs_i      (cmd_q.regs),
+      .vs2_i       (cmd_q.vs2),
+      .vm_i        (cmd_q.vm),
+      .vl_i        (cmd_q.vl),
+      .init_i      (b_buf_q[63:0]),
+      .mask_reg_o  (reduce_mask_reg),
+      .mask_slots_i(mask_slots),
+      .rd_en_o     (reduce_rd_en),
+      .rd_reg_o    (reduce_rd_reg),
+      .rd_data_i   (vrf.rd_data),
+      .done_o      (reduce_done),
+      .result_o    (reduce_result)
+  );
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
   logic [VL_W-1:0] run_start;
-  logic [VL_W-1:0] slide_start;
+  logic            accept;
 
-  always_comb begin
-    slide_start = cmd_q.vstart;
-    if (cmd_q.op == XOP_SLIDEUP && (offset_big || VL_W'(offset) > cmd_q.vstart)) begin
-      slide_start = (offset_big || VL_W'(offset) > cmd_q.vl) ? cmd_q.vl : VL_W'(offset);
-    end
-    run_start = (class_q == CL_PERMUTE && cmd_q.op != XOP_COMPRESS) ? slide_start : '0;
-  end
-
-  logic copy_rd_more;
-  assign copy_rd_more = (copy_rd_q < cmd_q.regs);
+  assign run_start = (class_q == CL_PERMUTE && cmd_q.op != XOP_COMPRESS) ? cmd_q.vstart : '0;
+  assign accept    = (state_q == ST_IDLE) && ctrl.cmd_valid;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      cmd_q         <= '0;
-      class_q       <= CL_PERMUTE;
-      a_w_q         <= EW_8;
-      b_w_q         <= EW_8;
-      d_w_q         <= EW_8;
-      a_regs_q      <= '0;
-      b_regs_q      <= '0;
-      d_load_q      <= 1'b0;
-      d_load_w_q    <= EW_8;
-      idx_q         <= '0;
-      end_q         <= '0;
-      dst_q         <= '0;
-      acc_q         <= '0;
-      found_q       <= 1'b0;
-      any_active_q  <= 1'b0;
-      index_ready_q <= 1'b0;
-      load_q        <= '0;
-      copy_rd_q     <= '0;
-      copy_wr_q     <= '0;
-      copy_valid_q  <= 1'b0;
-      save_phase_q  <= 1'b0;
-      o_be_q        <= '0;
-      o_reg_q       <= '0;
+      state_q        <= ST_IDLE;
+      cmd_q          <= '0;
+      class_q        <= CL_PERMUTE;
+      a_w_q          <= EW_8;
+      b_w_q          <= EW_8;
+      d_w_q          <= EW_8;
+      a_regs_q       <= '0;
+      b_regs_q       <= '0;
+      d_load_q       <= 1'b0;
+      d_load_w_q     <= EW_8;
+      idx_q          <= '0;
+      end_q          <= '0;
+      dst_q          <= '0;
+      acc_q          <= '0;
+      found_q        <= 1'b0;
+      any_active_q   <= 1'b0;
+      index_ready_q  <= 1'b0;
+      index_reg_ok_q <= 1'b0;
+      index_reg_q    <= '0;
+      index_rd_q     <= 1'b0;
+      index_rd_reg_q <= '0;
+      load_q         <= '0;
+      load_valid_q   <= 1'b0;
+      load_slot_q    <= '0;
+      slide_start_q  <= 1'b0;
+      reduce_start_q <= 1'b0;
+      o_ready_q      <= 1'b0;
+      o_last_q       <= 1'b0;
+      o_be_q         <= '0;
+      o_reg_q        <= '0;
     end else begin
+      slide_start_q  <= accept && cmd_class == CL_SLIDE;
+      reduce_start_q <= 1'b0;
+      load_valid_q   <= (state_q == ST_LOAD) && load_more;
+      load_slot_q    <= load_q;
+      o_ready_q      <= 1'b0;
+
+      // A gather index register arrives a cycle after its read
+      index_rd_q     <= index_read && state_q == ST_RUN;
+      if (index_read) begin
+        index_rd_reg_q <= index_reg;
+      end
+      if (index_rd_q) begin
+        index_reg_ok_q <= 1'b1;
+        index_reg_q    <= index_rd_reg_q;
+      end
+
       unique case (state_q)
         ST_IDLE: begin
           if (ctrl.cmd_valid) begin
-            cmd_q         <= ctrl.cmd;
-            class_q       <= cmd_class;
-            a_w_q         <= cmd_a_w;
-            b_w_q         <= cmd_b_w;
-            d_w_q         <= cmd_d_w;
-            a_regs_q      <= cmd_a_regs;
-            b_regs_q      <= cmd_b_regs;
-            d_load_q      <= cmd_d_load;
-            d_load_w_q    <= cmd_d_load_w;
-            load_q        <= '0;
-            copy_rd_q     <= '0;
-            copy_wr_q     <= '0;
-            copy_valid_q  <= 1'b0;
-            o_be_q        <= '0;
-            o_reg_q       <= '0;
-            found_q       <= 1'b0;
-            any_active_q  <= 1'b0;
-            index_ready_q <= 1'b0;
-            dst_q         <= '0;
-            acc_q         <= '0;
-            state_q       <= (cmd_class == CL_COPY) ? ST_COPY : ST_LOAD;
+            cmd_q          <= ctrl.cmd;
+            class_q        <= cmd_class;
+            a_w_q          <= cmd_a_w;
+            b_w_q          <= cmd_b_w;
+            d_w_q          <= cmd_d_w;
+            a_regs_q       <= cmd_a_regs;
+            b_regs_q       <= cmd_b_regs;
+            d_load_q       <= cmd_d_load;
+            d_load_w_q     <= cmd_d_load_w;
+            load_q         <= '0;
+            o_be_q         <= '0;
+            o_reg_q        <= '0;
+            found_q        <= 1'b0;
+            any_active_q   <= 1'b0;
+            index_ready_q  <= 1'b0;
+            index_reg_ok_q <= 1'b0;
+            dst_q          <= '0;
+            acc_q          <= '0;
+            state_q        <= (cmd_class == CL_SLIDE) ? ST_SLIDE : ST_LOAD;
           end
         end
 
-        // Whole registers, one per cycle, read and written a cycle apart
-        ST_COPY: begin
-          copy_valid_q <= copy_rd_more;
-          save_phase_q <= copy_valid_q && cmd_q.save;
-          if (copy_rd_more) begin
-            copy_rd_q <= copy_rd_q + 1'b1;
-          end
-          if (copy_valid_q) begin
-            copy_wr_q <= copy_wr_q + 1'b1;
-          end
-          if (!copy_rd_more && !copy_valid_q && !save_phase_q) begin
-            state_q <= ST_DONE;
-          end
-        end
-
+        // The last register is stored at the end of the cycle that leaves
         ST_LOAD: begin
-          if (load_q < load_total) begin
+          if (load_more) begin
             load_q <= load_q + 1'b1;
           end else begin
-            idx_q   <= run_start;
-            end_q   <= cmd_q.vl;
-            acc_q   <= (class_q == CL_REDUCE) ? truncate(b_buf_q[63:0], d_w_q) : '0;
-            state_q <= (class_q == CL_SCALAR) ? ST_FLUSH : ST_RUN;
+            idx_q <= run_start;
+            end_q <= cmd_q.vl;
+            unique case (class_q)
+              CL_SCALAR: state_q <= ST_FLUSH;
+              CL_REDUCE: begin
+                state_q        <= ST_REDUCE;
+                reduce_start_q <= 1'b1;
+              end
+              default:   state_q <= ST_RUN;
+            endcase
           end
         end
 
         ST_RUN: begin
           if (idx_q >= end_q) begin
-            state_q <= ST_FLUSH;
+            if (!p1_valid_q) begin
+              state_q <= ST_FLUSH;
+            end
           end else if (index_wait) begin
-            index_ready_q <= 1'b1;
-          end else if (need_flush) begin
-            o_be_q  <= '0;
-            o_reg_q <= dst_reg;
+            if (index_cached) begin
+              index_ready_q <= 1'b1;
+            end
           end else begin
             idx_q         <= idx_q + 1'b1;
-            index_ready_q <= 1'b0;
+            index_ready_q <= gather_vv && index_cached;
             unique case (class_q)
               CL_PERMUTE, CL_MASKSCAN: begin
-                if (class_q == CL_PERMUTE && perm_write) begin
-                  o_reg_q <= dst_reg;
-                  o_be_q  <= o_be_q | o_be_field;
-                end
                 if (cmd_q.op == XOP_COMPRESS && perm_write) begin
                   dst_q <= dst_q + 1'b1;
                 end
                 if (cmd_q.op == XOP_IOTA) begin
                   if (active) begin
-                    o_reg_q <= dst_reg;
-                    o_be_q  <= o_be_q | o_be_field;
-                    acc_q   <= acc_q + 64'(src_bit);
+                    acc_q <= acc_q + 64'(src_bit);
                   end
                 end else if (cmd_q.op == XOP_CPOP) begin
                   acc_q <= acc_q + 64'(active && src_bit);
@@ -530,11 +633,6 @@ module jv_vxlane
                     found_q <= 1'b1;
                     acc_q   <= 64'(idx_q);
                   end
-                end
-              end
-              CL_REDUCE: begin
-                if (active) begin
-                  acc_q <= red_next;
                 end
               end
               CL_MASKOUT: begin
@@ -548,6 +646,35 @@ module jv_vxlane
               default: begin
               end
             endcase
+          end
+
+          if (p1_valid_q) begin
+            o_reg_q <= dst_reg;
+            o_be_q  <= (flush ? '0 : o_be_q) | o_be_field;
+          end
+        end
+
+        // One destination register per cycle from the slide unit, written
+        // in the next cycle
+        ST_SLIDE: begin
+          if (slide_valid) begin
+            o_ready_q <= 1'b1;
+            o_last_q  <= slide_last;
+            o_reg_q   <= slide_reg;
+            o_be_q    <= slide_be;
+          end
+          if (o_ready_q && o_last_q) begin
+            state_q <= cmd_q.save ? ST_SAVE : ST_DONE;
+          end
+        end
+
+        ST_SAVE: begin
+          state_q <= ST_DONE;
+        end
+
+        ST_REDUCE: begin
+          if (reduce_done) begin
+            state_q <= ST_FLUSH;
           end
         end
 
@@ -570,35 +697,43 @@ module jv_vxlane
   // Buffers, not reset
   // ==========================================================================
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_LOAD && load_q < load_total) begin
-      if (load_q < a_regs_q) begin
-        a_buf_q[REGIDX_W'(load_q)] <= load_mem;
-      end else if (load_q < a_regs_q + b_regs_q) begin
-        b_buf_q <= load_mem;
+    if (load_valid_q) begin
+      if (load_slot_q < a_regs_q) begin
+        src_q <= read_mem;
+      end else if (load_slot_q < a_regs_q + b_regs_q) begin
+        b_buf_q <= read_mem;
       end else begin
-        d_buf_q <= load_mem;
+        d_buf_q <= read_mem;
       end
     end
 
-    if (state_q == ST_IDLE && ctrl.cmd_valid) begin
+    if (index_rd_q) begin
+      b_buf_q <= vrf.rd_data;
+    end
+
+    if (accept) begin
       mask_q <= v0_i;
     end
 
-    if (state_q == ST_COPY && copy_rd_more) begin
-      copy_data_q <= copy_mem;
-    end
-
-    if (state_q == ST_RUN && index_wait) begin
+    if (state_q == ST_RUN && index_wait && index_cached) begin
       b_elem_q <= truncate(index_word, b_w_q);
     end
 
-    if (state_q == ST_RUN && idx_q < end_q && !index_wait && !need_flush) begin
-      if ((class_q == CL_PERMUTE && perm_write) || (cmd_q.op == XOP_IOTA && active)) begin
-        o_buf_q <= (o_buf_q & ~o_field) | ((VLEN'(perm_value) << dst_bit) & o_field);
-      end
+    if (advance) begin
       if (class_q == CL_MASKOUT && active) begin
         d_buf_q[idx_q[7:0]] <= mask_out;
       end
+      if (gather_vv && index_cached) begin
+        b_elem_q <= truncate(index_word, b_w_q);
+      end
+    end
+
+    if (p1_valid_q) begin
+      o_buf_q <= (o_buf_q & ~o_field) | ((VLEN'(p1_value) << dst_bit) & o_field);
+    end
+
+    if (state_q == ST_SLIDE && slide_valid) begin
+      o_buf_q <= slide_data;
     end
   end
 
@@ -615,68 +750,69 @@ module jv_vxlane
   // Element 0 of vd from a reduction or vmv.s.x
   assign scalar_write = (cmd_q.op == XOP_MV_SX) ? (cmd_q.vstart < cmd_q.vl)
                       : (class_q == CL_REDUCE) && (cmd_q.vl != '0);
-  assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : acc_q;
+  assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : reduce_result;
   assign scalar_field = VLEN'(truncate('1, d_w_q));
 
   always_comb begin
-    final_write = 1'b0;
+    final_write = (o_be_q != '0);
     final_mem   = o_buf_q;
     final_be    = o_be_q;
-    if (state_q == ST_FLUSH) begin
-      // A mask result with no active element is not written, as in Spike
-      if (class_q == CL_MASKOUT) begin
-        final_write = any_active_q;
-        final_mem   = d_buf_q;
-        final_be    = '1;
-      end else if (class_q == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
-        final_write = scalar_write;
-        final_mem   = (d_buf_q & ~scalar_field) | (VLEN'(scalar_value) & scalar_field);
-        final_be    = '1;
-      end else begin
-        final_write = (o_be_q != '0);
-      end
+    // A mask result with no active element is not written, as in Spike
+    if (class_q == CL_MASKOUT) begin
+      final_write = any_active_q;
+      final_mem   = d_buf_q;
+      final_be    = '1;
+    end else if (class_q == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
+      final_write = scalar_write;
+      final_mem   = (d_buf_q & ~scalar_field) | (VLEN'(scalar_value) & scalar_field);
+      final_be    = '1;
     end
   end
+
+  // One layout conversion serves every write and the save slot
+  ew_e              write_w;
+  logic [ VLEN-1:0] write_mem;
+  logic [VLENB-1:0] write_be;
+  logic [ VLEN-1:0] write_lane;
+
+  assign write_w    = (state_q == ST_SAVE) ? cmd_q.save_w : d_w_q;
+  assign write_mem  = (state_q == ST_FLUSH) ? final_mem : o_buf_q;
+  assign write_be   = (state_q == ST_FLUSH) ? final_be : o_be_q;
+  assign write_lane = mem_to_lane(write_mem, write_w);
 
   always_comb begin
     vrf.rd_en   = 1'b0;
     vrf.rd_reg  = '0;
     vrf.wr_en   = 1'b0;
-    vrf.wr_reg  = '0;
-    vrf.wr_data = '0;
-    vrf.wr_be   = '0;
+    vrf.wr_reg  = cmd_q.vd + VREG_W'(o_reg_q);
+    vrf.wr_data = write_lane;
+    vrf.wr_be   = be_to_lane(write_be, d_w_q);
 
     unique case (state_q)
-      ST_COPY: begin
-        vrf.rd_en  = copy_rd_more;
-        vrf.rd_reg = cmd_q.vs2 + VREG_W'(copy_rd_q);
-        if (copy_valid_q) begin
-          vrf.wr_en   = 1'b1;
-          vrf.wr_reg  = ((cmd_q.op == XOP_MVNR) ? cmd_q.vd : cmd_q.vs2) + VREG_W'(copy_wr_q);
-          vrf.wr_data = copy_lane;
-          vrf.wr_be   = '1;
-        end
-      end
       ST_LOAD: begin
-        vrf.rd_en  = (load_q < load_total);
+        vrf.rd_en  = load_more;
         vrf.rd_reg = load_reg;
       end
       ST_RUN: begin
-        vrf.rd_en  = index_wait;
-        vrf.rd_reg = cmd_q.vs1 + VREG_W'(index_pos[GBIT_W-1:8]);
-        if (need_flush && !index_wait) begin
-          vrf.wr_en   = 1'b1;
-          vrf.wr_reg  = cmd_q.vd + VREG_W'(o_reg_q);
-          vrf.wr_data = mem_to_lane(o_buf_q, d_w_q);
-          vrf.wr_be   = be_to_lane(o_be_q, d_w_q);
-        end
+        vrf.rd_en = index_read || src_read;
+        vrf.rd_reg = index_read ? cmd_q.vs1 + VREG_W'(index_reg)
+                                : cmd_q.vs2 + VREG_W'(src_pos[GBIT_W-1:8]);
+        vrf.wr_en = flush;
+      end
+      ST_SLIDE: begin
+        vrf.rd_en  = slide_rd_en;
+        vrf.rd_reg = slide_rd_reg;
+        vrf.wr_en  = o_ready_q && o_be_q != '0;
+      end
+      ST_REDUCE: begin
+        vrf.rd_en  = reduce_rd_en;
+        vrf.rd_reg = reduce_rd_reg;
       end
       ST_FLUSH: begin
         vrf.wr_en = final_write;
-        vrf.wr_reg  = cmd_q.vd + ((class_q == CL_PERMUTE || cmd_q.op == XOP_IOTA)
-                                  ? VREG_W'(o_reg_q) : '0);
-        vrf.wr_data = mem_to_lane(final_mem, d_w_q);
-        vrf.wr_be = be_to_lane(final_be, d_w_q);
+        if (!(class_q == CL_PERMUTE || cmd_q.op == XOP_IOTA)) begin
+          vrf.wr_reg = cmd_q.vd;
+        end
       end
       default: begin
       end
@@ -685,9 +821,9 @@ module jv_vxlane
 
   // A relayout with save also hands the register to the lanes' save slot at
   // the layout of the instruction's destination
-  assign save.wr_en   = (state_q == ST_COPY) && save_phase_q;
+  assign save.wr_en   = (state_q == ST_SAVE);
   assign save.wr_slot = cmd_q.vs2[1:0];
-  assign save.wr_data = copy_lane;
+  assign save.wr_data = write_lane;
 
   // ==========================================================================
   // Completion
@@ -696,7 +832,7 @@ module jv_vxlane
 
   always_comb begin
     unique case (cmd_q.op)
-      XOP_MV_XS: xres = sign_extend(a_buf_q[0][63:0], cmd_q.sew);
+      XOP_MV_XS: xres = sign_extend(src_q[63:0], cmd_q.sew);
       XOP_FIRST: xres = found_q ? acc_q : '1;
       default:   xres = acc_q;
     endcase
