@@ -5,6 +5,7 @@
 module jv_vxlane
   import jv_vec_pkg::*;
   import jv_vxlane_layout_pkg::*;
+  import jv_vxlane_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -36,134 +37,18 @@ module jv_vxlane
     ST_DONE   = 3'd7
   } state_e;
 
-  // Operation classes
-  typedef enum logic [2:0] {
-    CL_PERMUTE  = 3'd0,
-    CL_REDUCE   = 3'd1,
-    CL_MASKSCAN = 3'd2,
-    CL_MASKOUT  = 3'd3,
-    CL_SCALAR   = 3'd4,
-    CL_SLIDE    = 3'd5
-  } class_e;
-
   // ==========================================================================
-  // Command decode
+  // Command
   // ==========================================================================
-  state_e               state_q;
+  state_e     state_q;
   // from_w is taken into the widths at decode
   /* verilator lint_off UNUSEDSIGNAL */
-  vxl_cmd_t             cmd_q;
+  vxl_cmd_t   cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  class_e               class_q;
-  ew_e                  a_w_q;
-  ew_e                  b_w_q;
-  ew_e                  d_w_q;
-  logic     [CNT_W-1:0] a_regs_q;
-  logic     [CNT_W-1:0] b_regs_q;
-  logic                 d_load_q;
-  ew_e                  d_load_w_q;
+  xl_decode_t dec_q;
+  xl_decode_t cmd_dec;
 
-  class_e               cmd_class;
-  ew_e                  cmd_a_w;
-  ew_e                  cmd_b_w;
-  ew_e                  cmd_d_w;
-  logic     [CNT_W-1:0] cmd_a_regs;
-  logic     [CNT_W-1:0] cmd_b_regs;
-  logic                 cmd_d_load;
-  ew_e                  cmd_d_load_w;
-
-  function automatic ew_e wider(ew_e w);
-    case (w)
-      EW_8:    return EW_16;
-      EW_16:   return EW_32;
-      default: return EW_64;
-    endcase
-  endfunction
-
-  always_comb begin
-    cmd_class  = CL_PERMUTE;
-    cmd_a_w    = ctrl.cmd.sew;
-    cmd_b_w    = ctrl.cmd.sew;
-    cmd_d_w    = ctrl.cmd.sew;
-    cmd_a_regs = ctrl.cmd.regs;
-    cmd_b_regs = '0;
-    cmd_d_load = 1'b0;
-
-    unique case (ctrl.cmd.op)
-      XOP_SLIDEUP, XOP_SLIDEDOWN, XOP_SLIDE1UP, XOP_SLIDE1DOWN: begin
-        cmd_class = CL_SLIDE;
-      end
-      XOP_RGATHER, XOP_RGATHERX: begin
-        cmd_a_regs = '0;
-      end
-      XOP_RGATHER16: begin
-        cmd_a_regs = '0;
-        cmd_b_w    = EW_16;
-      end
-      XOP_COMPRESS: begin
-        cmd_a_regs = '0;
-        cmd_b_w    = EW_1;
-        cmd_b_regs = 4'd1;
-      end
-      XOP_REDSUM, XOP_REDAND, XOP_REDOR, XOP_REDXOR, XOP_REDMINU, XOP_REDMIN, XOP_REDMAXU,
-      XOP_REDMAX: begin
-        cmd_class  = CL_REDUCE;
-        cmd_a_regs = '0;
-        cmd_b_regs = 4'd1;
-        cmd_d_load = 1'b1;
-      end
-      XOP_WREDSUMU, XOP_WREDSUM: begin
-        cmd_class  = CL_REDUCE;
-        cmd_b_w    = wider(ctrl.cmd.sew);
-        cmd_d_w    = wider(ctrl.cmd.sew);
-        cmd_a_regs = '0;
-        cmd_b_regs = 4'd1;
-        cmd_d_load = 1'b1;
-      end
-      XOP_MV_XS: begin
-        cmd_class  = CL_SCALAR;
-        cmd_a_regs = 4'd1;
-      end
-      XOP_MV_SX: begin
-        cmd_class  = CL_SCALAR;
-        cmd_a_regs = '0;
-        cmd_d_load = 1'b1;
-      end
-      XOP_CPOP, XOP_FIRST: begin
-        cmd_class  = CL_MASKSCAN;
-        cmd_a_w    = EW_1;
-        cmd_a_regs = 4'd1;
-      end
-      XOP_MSBF, XOP_MSIF, XOP_MSOF: begin
-        cmd_class  = CL_MASKOUT;
-        cmd_a_w    = EW_1;
-        cmd_d_w    = EW_1;
-        cmd_a_regs = 4'd1;
-        cmd_d_load = 1'b1;
-      end
-      XOP_IOTA: begin
-        cmd_class  = CL_MASKSCAN;
-        cmd_a_w    = EW_1;
-        cmd_a_regs = 4'd1;
-      end
-      XOP_MVNR: begin
-        cmd_class = CL_SLIDE;
-        cmd_a_w   = ctrl.cmd.from_w;
-        cmd_d_w   = ctrl.cmd.from_w;
-      end
-      XOP_RELAYOUT: begin
-        cmd_class = CL_SLIDE;
-        cmd_a_w   = ctrl.cmd.from_w;
-      end
-      default: begin
-        cmd_class = CL_PERMUTE;
-      end
-    endcase
-  end
-
-  // Element 0 writers rewrite the whole destination, so the old value is read
-  // in the layout the register holds now (from_w) and written back at d_w
-  assign cmd_d_load_w = (cmd_class == CL_MASKOUT) ? cmd_d_w : ctrl.cmd.from_w;
+  assign cmd_dec = xl_decode(ctrl.cmd.op, ctrl.cmd.sew, ctrl.cmd.from_w);
 
   logic copy;
   assign copy = cmd_q.op == XOP_MVNR || cmd_q.op == XOP_RELAYOUT;
@@ -182,47 +67,22 @@ module jv_vxlane
   logic [   VLENB-1:0] o_be_q;
   logic [REGIDX_W-1:0] o_reg_q;
 
-  // Element e of a register read in lane order, at width w, zero-extended
-  function automatic logic [63:0] lane_elem(logic [VLEN-1:0] data, logic [4:0] e, ew_e w);
-    logic [63:0] word;
-    word = data[{e[1:0], 6'd0}+:64] >> ({3'd0, e[4:2]} << (int'(w) + 3));
-    return truncate(word, w);
-  endfunction
-
-  function automatic logic [63:0] sign_extend(logic [63:0] value, ew_e w);
-    case (w)
-      EW_8:    return {{56{value[7]}}, value[7:0]};
-      EW_16:   return {{48{value[15]}}, value[15:0]};
-      EW_32:   return {{32{value[31]}}, value[31:0]};
-      default: return value;
-    endcase
-  endfunction
-
-  function automatic logic [63:0] truncate(logic [63:0] value, ew_e w);
-    case (w)
-      EW_8:    return {56'd0, value[7:0]};
-      EW_16:   return {48'd0, value[15:0]};
-      EW_32:   return {32'd0, value[31:0]};
-      default: return value;
-    endcase
-  endfunction
-
   // ==========================================================================
   // Element loop state
   // ==========================================================================
-  logic [ VL_W-1:0] idx_q;
-  logic [ VL_W-1:0] end_q;
-  logic [ VL_W-1:0] dst_q;
-  logic [     63:0] acc_q;
-  logic             found_q;
-  logic             any_active_q;
-  logic [CNT_W-1:0] load_q;
-  logic             load_valid_q;
-  logic [CNT_W-1:0] load_slot_q;
+  logic [    VL_W-1:0] idx_q;
+  logic [    VL_W-1:0] end_q;
+  logic [    VL_W-1:0] dst_q;
+  logic [        63:0] acc_q;
+  logic                found_q;
+  logic                any_active_q;
+  logic [   CNT_W-1:0] load_q;
+  logic                load_valid_q;
+  logic [   CNT_W-1:0] load_slot_q;
 
-  logic             mask_bit;
-  logic             active;
-  logic             src_bit;
+  logic                mask_bit;
+  logic                active;
+  logic                src_bit;
 
   assign mask_bit = mask_q[{idx_q[1:0], idx_q[7:2]}];
   assign active   = cmd_q.vm || mask_bit;
@@ -253,10 +113,10 @@ module jv_vxlane
   assign gather_vv = cmd_q.op == XOP_RGATHER || cmd_q.op == XOP_RGATHER16;
   assign index_wait = gather_vv && !index_ready_q;
   assign index_elem = index_ready_q ? idx_q + 1'b1 : idx_q;
-  assign index_pos = GBIT_W'(index_elem) << (int'(b_w_q) + 3);
+  assign index_pos = GBIT_W'(index_elem) << (int'(dec_q.b_w) + 3);
   assign index_reg = index_pos[GBIT_W-1:8];
-  assign index_slot = 5'(index_pos[7:0] >> (int'(b_w_q) + 3));
-  assign index_word = lane_elem(b_buf_q, index_slot, b_w_q);
+  assign index_slot = 5'(index_pos[7:0] >> (int'(dec_q.b_w) + 3));
+  assign index_word = lane_elem(b_buf_q, index_slot, dec_q.b_w);
   assign index_cached = index_reg_ok_q && index_reg_q == index_reg;
   assign index_read = index_wait && !index_cached && !index_rd_q && idx_q < end_q;
 
@@ -272,7 +132,7 @@ module jv_vxlane
   logic              src_in_range;
   logic [GBIT_W-1:0] src_pos;
   logic              perm_write;
-  logic [  VL_W-1:0] perm_dst;
+  logic [GBIT_W-4:0] perm_dst;
   logic              advance;
   logic              src_read;
 
@@ -290,14 +150,14 @@ module jv_vxlane
   assign src_pos = GBIT_W'(src_index) << (int'(cmd_q.sew) + 3);
 
   always_comb begin
-    perm_dst = idx_q;
+    perm_dst = (GBIT_W - 3)'(idx_q);
     unique case (cmd_q.op)
       XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16: begin
         perm_write = active;
       end
       XOP_COMPRESS: begin
         perm_write = b_buf_q[idx_q[7:0]];
-        perm_dst   = dst_q;
+        perm_dst   = (GBIT_W - 3)'(dst_q);
       end
       XOP_IOTA: begin
         perm_write = active;
@@ -307,21 +167,21 @@ module jv_vxlane
   end
 
   assign advance  = state_q == ST_RUN && idx_q < end_q && !index_wait;
-  assign src_read = advance && class_q == CL_PERMUTE && perm_write && src_in_range;
+  assign src_read = advance && dec_q.cls == CL_PERMUTE && perm_write && src_in_range;
 
   // Stage 1
-  logic            p1_valid_q;
-  logic            p1_read_q;
-  logic [     4:0] p1_slot_q;
-  logic [VL_W-1:0] p1_dst_q;
-  logic [    63:0] p1_count_q;
-  logic [    63:0] p1_value;
+  logic              p1_valid_q;
+  logic              p1_read_q;
+  logic [       4:0] p1_slot_q;
+  logic [GBIT_W-4:0] p1_dst_q;
+  logic [      63:0] p1_count_q;
+  logic [      63:0] p1_value;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= advance && perm_write && (class_q == CL_PERMUTE || cmd_q.op == XOP_IOTA);
+      p1_valid_q <= advance && perm_write && (dec_q.cls == CL_PERMUTE || cmd_q.op == XOP_IOTA);
     end
   end
 
@@ -344,22 +204,32 @@ module jv_vxlane
 
   // Destination position of the stage 1 result. A result for another
   // register than the one collected writes that one out in the same cycle.
-  logic [  GBIT_W-1:0] dst_pos;
+  logic [  GBIT_W-4:0] dst_pos;
   logic [REGIDX_W-1:0] dst_reg;
-  logic [         7:0] dst_bit;
+  logic [         4:0] dst_byte;
   logic                flush;
 
-  assign dst_pos = GBIT_W'(p1_dst_q) << (int'(d_w_q) + 3);
-  assign dst_reg = dst_pos[GBIT_W-1:8];
-  assign dst_bit = dst_pos[7:0];
-  assign flush   = p1_valid_q && (o_be_q != '0) && (dst_reg != o_reg_q);
+  assign dst_pos = p1_dst_q << int'(dec_q.d_w);
+  assign dst_reg = dst_pos[GBIT_W-4:5];
+  assign dst_byte = dst_pos[4:0];
+  assign flush = p1_valid_q && (o_be_q != '0) && (dst_reg != o_reg_q);
 
   // Bits and bytes of the destination element inside the output register
-  logic [ VLEN-1:0] o_field;
+  // The result is repeated across the register and kept where the byte
+  // enables of its element are set, which needs no shifter.
   logic [VLENB-1:0] o_be_field;
+  logic [     63:0] p1_repeated;
 
-  assign o_field    = VLEN'(truncate('1, d_w_q)) << dst_bit;
-  assign o_be_field = VLENB'((64'd1 << (1 << int'(d_w_q))) - 1) << dst_bit[7:3];
+  assign o_be_field = VLENB'((64'd1 << (1 << int'(dec_q.d_w))) - 1) << dst_byte;
+
+  always_comb begin
+    case (dec_q.d_w)
+      EW_8:    p1_repeated = {8{p1_value[7:0]}};
+      EW_16:   p1_repeated = {4{p1_value[15:0]}};
+      EW_32:   p1_repeated = {2{p1_value[31:0]}};
+      default: p1_repeated = p1_value;
+    endcase
+  end
 
   // Mask-out step (vmsbf, vmsif, vmsof)
   logic mask_out;
@@ -382,29 +252,29 @@ module jv_vxlane
   logic [VREG_W-1:0] load_reg;
   ew_e               load_w;
 
-  assign load_total = a_regs_q + b_regs_q + CNT_W'(d_load_q);
+  assign load_total = dec_q.a_regs + dec_q.b_regs + CNT_W'(dec_q.d_load);
   assign load_more  = load_q < load_total;
 
   always_comb begin
-    if (load_q < a_regs_q) begin
+    if (load_q < dec_q.a_regs) begin
       load_reg = cmd_q.vs2 + VREG_W'(load_q);
-    end else if (load_q < a_regs_q + b_regs_q) begin
-      load_reg = cmd_q.vs1 + VREG_W'(load_q - a_regs_q);
+    end else if (load_q < dec_q.a_regs + dec_q.b_regs) begin
+      load_reg = cmd_q.vs1 + VREG_W'(load_q - dec_q.a_regs);
     end else begin
       load_reg = cmd_q.vd;
     end
 
-    if (load_slot_q < a_regs_q) begin
-      load_w = a_w_q;
-    end else if (load_slot_q < a_regs_q + b_regs_q) begin
-      load_w = b_w_q;
+    if (load_slot_q < dec_q.a_regs) begin
+      load_w = dec_q.a_w;
+    end else if (load_slot_q < dec_q.a_regs + dec_q.b_regs) begin
+      load_w = dec_q.b_w;
     end else begin
-      load_w = d_load_w_q;
+      load_w = dec_q.d_load_w;
     end
   end
 
   logic [VLEN-1:0] read_mem;
-  assign read_mem = lane_to_mem(vrf.rd_data, (state_q == ST_SLIDE) ? a_w_q : load_w);
+  assign read_mem = lane_to_mem(vrf.rd_data, (state_q == ST_SLIDE) ? dec_q.a_w : load_w);
 
   // ==========================================================================
   // Mask bits of one source register
@@ -510,21 +380,14 @@ module jv_vxlane
   logic [VL_W-1:0] run_start;
   logic            accept;
 
-  assign run_start = (class_q == CL_PERMUTE && cmd_q.op != XOP_COMPRESS) ? cmd_q.vstart : '0;
+  assign run_start = (dec_q.cls == CL_PERMUTE && cmd_q.op != XOP_COMPRESS) ? cmd_q.vstart : '0;
   assign accept    = (state_q == ST_IDLE) && ctrl.cmd_valid;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       state_q        <= ST_IDLE;
       cmd_q          <= '0;
-      class_q        <= CL_PERMUTE;
-      a_w_q          <= EW_8;
-      b_w_q          <= EW_8;
-      d_w_q          <= EW_8;
-      a_regs_q       <= '0;
-      b_regs_q       <= '0;
-      d_load_q       <= 1'b0;
-      d_load_w_q     <= EW_8;
+      dec_q          <= '0;
       idx_q          <= '0;
       end_q          <= '0;
       dst_q          <= '0;
@@ -546,7 +409,7 @@ module jv_vxlane
       o_be_q         <= '0;
       o_reg_q        <= '0;
     end else begin
-      slide_start_q  <= accept && cmd_class == CL_SLIDE;
+      slide_start_q  <= accept && cmd_dec.cls == CL_SLIDE;
       reduce_start_q <= 1'b0;
       load_valid_q   <= (state_q == ST_LOAD) && load_more;
       load_slot_q    <= load_q;
@@ -566,14 +429,7 @@ module jv_vxlane
         ST_IDLE: begin
           if (ctrl.cmd_valid) begin
             cmd_q          <= ctrl.cmd;
-            class_q        <= cmd_class;
-            a_w_q          <= cmd_a_w;
-            b_w_q          <= cmd_b_w;
-            d_w_q          <= cmd_d_w;
-            a_regs_q       <= cmd_a_regs;
-            b_regs_q       <= cmd_b_regs;
-            d_load_q       <= cmd_d_load;
-            d_load_w_q     <= cmd_d_load_w;
+            dec_q          <= cmd_dec;
             load_q         <= '0;
             o_be_q         <= '0;
             o_reg_q        <= '0;
@@ -583,7 +439,7 @@ module jv_vxlane
             index_reg_ok_q <= 1'b0;
             dst_q          <= '0;
             acc_q          <= '0;
-            state_q        <= (cmd_class == CL_SLIDE) ? ST_SLIDE : ST_LOAD;
+            state_q        <= (cmd_dec.cls == CL_SLIDE) ? ST_SLIDE : ST_LOAD;
           end
         end
 
@@ -594,7 +450,7 @@ module jv_vxlane
           end else begin
             idx_q <= run_start;
             end_q <= cmd_q.vl;
-            unique case (class_q)
+            unique case (dec_q.cls)
               CL_SCALAR: state_q <= ST_FLUSH;
               CL_REDUCE: begin
                 state_q        <= ST_REDUCE;
@@ -617,7 +473,7 @@ module jv_vxlane
           end else begin
             idx_q         <= idx_q + 1'b1;
             index_ready_q <= gather_vv && index_cached;
-            unique case (class_q)
+            unique case (dec_q.cls)
               CL_PERMUTE, CL_MASKSCAN: begin
                 if (cmd_q.op == XOP_COMPRESS && perm_write) begin
                   dst_q <= dst_q + 1'b1;
@@ -698,9 +554,9 @@ module jv_vxlane
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (load_valid_q) begin
-      if (load_slot_q < a_regs_q) begin
+      if (load_slot_q < dec_q.a_regs) begin
         src_q <= read_mem;
-      end else if (load_slot_q < a_regs_q + b_regs_q) begin
+      end else if (load_slot_q < dec_q.a_regs + dec_q.b_regs) begin
         b_buf_q <= read_mem;
       end else begin
         d_buf_q <= read_mem;
@@ -716,20 +572,22 @@ module jv_vxlane
     end
 
     if (state_q == ST_RUN && index_wait && index_cached) begin
-      b_elem_q <= truncate(index_word, b_w_q);
+      b_elem_q <= truncate(index_word, dec_q.b_w);
     end
 
     if (advance) begin
-      if (class_q == CL_MASKOUT && active) begin
+      if (dec_q.cls == CL_MASKOUT && active) begin
         d_buf_q[idx_q[7:0]] <= mask_out;
       end
       if (gather_vv && index_cached) begin
-        b_elem_q <= truncate(index_word, b_w_q);
+        b_elem_q <= truncate(index_word, dec_q.b_w);
       end
     end
 
     if (p1_valid_q) begin
-      o_buf_q <= (o_buf_q & ~o_field) | ((VLEN'(p1_value) << dst_bit) & o_field);
+      for (int b = 0; b < VLENB; b++) begin
+        if (o_be_field[b]) o_buf_q[8*b+:8] <= p1_repeated[8*(b%8)+:8];
+      end
     end
 
     if (state_q == ST_SLIDE && slide_valid) begin
@@ -749,20 +607,20 @@ module jv_vxlane
 
   // Element 0 of vd from a reduction or vmv.s.x
   assign scalar_write = (cmd_q.op == XOP_MV_SX) ? (cmd_q.vstart < cmd_q.vl)
-                      : (class_q == CL_REDUCE) && (cmd_q.vl != '0);
-  assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, d_w_q) : reduce_result;
-  assign scalar_field = VLEN'(truncate('1, d_w_q));
+                      : (dec_q.cls == CL_REDUCE) && (cmd_q.vl != '0);
+  assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, dec_q.d_w) : reduce_result;
+  assign scalar_field = VLEN'(truncate('1, dec_q.d_w));
 
   always_comb begin
     final_write = (o_be_q != '0);
     final_mem   = o_buf_q;
     final_be    = o_be_q;
     // A mask result with no active element is not written, as in Spike
-    if (class_q == CL_MASKOUT) begin
+    if (dec_q.cls == CL_MASKOUT) begin
       final_write = any_active_q;
       final_mem   = d_buf_q;
       final_be    = '1;
-    end else if (class_q == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
+    end else if (dec_q.cls == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
       final_write = scalar_write;
       final_mem   = (d_buf_q & ~scalar_field) | (VLEN'(scalar_value) & scalar_field);
       final_be    = '1;
@@ -775,7 +633,7 @@ module jv_vxlane
   logic [VLENB-1:0] write_be;
   logic [ VLEN-1:0] write_lane;
 
-  assign write_w    = (state_q == ST_SAVE) ? cmd_q.save_w : d_w_q;
+  assign write_w    = (state_q == ST_SAVE) ? cmd_q.save_w : dec_q.d_w;
   assign write_mem  = (state_q == ST_FLUSH) ? final_mem : o_buf_q;
   assign write_be   = (state_q == ST_FLUSH) ? final_be : o_be_q;
   assign write_lane = mem_to_lane(write_mem, write_w);
@@ -786,7 +644,7 @@ module jv_vxlane
     vrf.wr_en   = 1'b0;
     vrf.wr_reg  = cmd_q.vd + VREG_W'(o_reg_q);
     vrf.wr_data = write_lane;
-    vrf.wr_be   = be_to_lane(write_be, d_w_q);
+    vrf.wr_be   = be_to_lane(write_be, dec_q.d_w);
 
     unique case (state_q)
       ST_LOAD: begin
@@ -810,7 +668,7 @@ module jv_vxlane
       end
       ST_FLUSH: begin
         vrf.wr_en = final_write;
-        if (!(class_q == CL_PERMUTE || cmd_q.op == XOP_IOTA)) begin
+        if (!(dec_q.cls == CL_PERMUTE || cmd_q.op == XOP_IOTA)) begin
           vrf.wr_reg = cmd_q.vd;
         end
       end

@@ -200,11 +200,24 @@ module jv_vxlane_reduce
 
   assign remaining = rem_t'(vl_i) - rem_t'(REM_W'({reg_q, 5'd0}) >> int'(sew_i));
 
+  // Elements of the register below vl, by element index within it
+  logic [31:0] in_body;
+
+  always_comb begin
+    if (remaining <= 0) begin
+      in_body = '0;
+    end else if (remaining >= 32) begin
+      in_body = '1;
+    end else begin
+      in_body = (32'd1 << remaining[4:0]) - 1'b1;
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < N_LANES; l++) begin
       slot_active[l] = vm_i ? '1 : mask_slots_i[l];
       for (int k = 0; k < 8; k++) begin
-        if (rem_t'(4 * k + l) >= remaining) slot_active[l][k] = 1'b0;
+        if (!in_body[4*k+l]) slot_active[l][k] = 1'b0;
       end
     end
   end
