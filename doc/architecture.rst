@@ -486,12 +486,88 @@ in dispatch until the first has retired.
 The cross-lane unit (``jv_vxlane``) handles slides, ``vrgather``,
 ``vrgatherei16``, ``vcompress``, reductions, ``vmv.x.s`` and ``vmv.s.x``,
 ``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``, ``vmsof``, ``viota``,
-whole-register moves and the layout rearrangement. It loads its source groups
-into operand buffers in memory byte order and produces one element per cycle.
-Gather indices are read from the VRF one cycle ahead of each element. A
-reduction or ``vmv.s.x`` reads its old destination in the layout it holds and
-writes the whole register back in the new layout, so a destination that is
-also part of a source group needs no rearrangement of its own.
+whole-register moves and the layout rearrangement. It runs one instruction at
+a time through one VRF read and one VRF write port into the lanes. Each lane
+returns read data from a register one cycle after the read.
+
+Slides, whole-register moves and relayouts stream through a byte rotator
+(``jv_vxlane_slide``). Every cycle one source register is read, turned into
+memory byte order and rotated by the offset within its 32 bytes. A
+destination register takes its lower bytes from the rotated register read
+before and its upper bytes from the current one, and it is written in the
+next cycle with byte enables for the body, the mask and the offset. Source
+bytes at or past VLMAX read as zero, and the scalar of ``vslide1up`` and
+``vslide1down`` is put in at its element. Destination registers are written
+in ascending order, each after the sources it needs have been read, so a
+``vslidedown`` whose destination is its source is correct.
+
+Integer reductions (``jv_vxlane_reduce``) read vs1 and the old destination,
+then one source register per cycle. Each lane folds its 64-bit word into an
+accumulator of its own in SIMD at the destination width, with inactive and
+tail elements replaced by the identity of the operation. A widening sum
+extends both halves of the word and adds them to the accumulator through a
+carry-save row, so that a cycle holds one carry chain. After the last
+register the accumulators are folded, one step per cycle: lanes 2 and 3 onto
+lanes 0 and 1, lane 1 onto lane 0, then the upper half of the word onto the
+lower half down to the element width. Element 0 of vs1 starts the accumulator
+of lane 0. A reduction or ``vmv.s.x`` reads its old destination in the layout
+it holds and writes the whole register back in the new layout, so a
+destination that is also part of a source group needs no rearrangement of its
+own.
+
+Gathers and ``vcompress`` produce one element per cycle. The register that
+holds the source element is read in the element's cycle, and in the next
+cycle the element is taken from the read data and put into an output
+register, which is written to the VRF when a result for another destination
+register arrives and at the end. ``vrgather.vv`` and ``vrgatherei16`` keep
+one index register in the unit and take the index of the next element from
+it while the current element is read. Each new index register costs three
+cycles. The mask instructions (``vcpop``, ``vfirst``, ``vmsbf``, ``vmsif``,
+``vmsof``, ``viota``) load their source mask register and go through it one
+element per cycle.
+
+The table below gives the occupancy of the unit per instruction, from the
+cycle the command is taken to the cycle of its completion. R is the number of
+registers of the source group (1 for fractional LMUL), n the number of
+elements from ``vstart`` (0 for ``vcompress`` and the mask instructions) to
+vl, and k the number of index registers read.
+
+.. list-table:: Cross-lane unit occupancy
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Instruction
+     - Rate
+     - Cycles
+   * - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down`` (all
+       operand forms), ``vmv<nr>r.v``, relayout
+     - 1 register per cycle
+     - R + 6 (relayout with a save slot write: 8)
+   * - ``vredsum``, ``vredand``, ``vredor``, ``vredxor``, ``vredminu``,
+       ``vredmin``, ``vredmaxu``, ``vredmax``, ``vwredsumu``, ``vwredsum``
+     - 1 register per cycle
+     - R + 11 at a 64-bit destination, one more for each halving of the
+       destination width
+   * - ``vrgather.vx``, ``vrgather.vi``, ``vcompress.vm``
+     - 1 element per cycle
+     - n + 6 (``vcompress.vm``: n + 7)
+   * - ``vrgather.vv``, ``vrgatherei16.vv``
+     - 1 element per cycle
+     - n + 6 + 3 k
+   * - ``viota.m``, ``vmsbf.m``, ``vmsif.m``, ``vmsof.m``
+     - 1 element per cycle
+     - n + 7
+   * - ``vcpop.m``, ``vfirst.m``
+     - 1 element per cycle
+     - n + 6
+   * - ``vmv.x.s``, ``vmv.s.x``
+     - single element
+     - 5
+
+The sequencer adds its issue and completion cycles to these. Measured with
+them by ``make test`` (``vec_rate_seg_reduce_slide``, 2x2), a ``vredsum.vs``
+at LMUL 8 and SEW 16 takes 37.2 cycles and a ``vslidedown.vx`` at LMUL 8
+takes 15.4 cycles, each waiting for the one before.
 
 5.5 Vector load-store unit and TCM
 ----------------------------------
@@ -584,15 +660,19 @@ the arbiter.
    * - VRF write ports (``vlsu_ld``, write side of ``vxl``)
      - Lane
      - VRF flip-flops
-   * - VRF read ports (``vlsu_st``, ``vlsu_ix``, read side of ``vxl``)
+   * - VRF read ports (``vlsu_st``, ``vlsu_ix``)
      - None
      - The lane returns ``rd_data`` in the cycle of ``rd_reg``
+   * - VRF read port of the cross-lane unit (read side of ``vxl``)
+     - Lane
+     - ``rd_data`` register in each lane, loaded when ``rd_en`` is high,
+       one cycle after ``rd_reg``
 
 Two open points remain, and both lie in units outside the NI. First, a VRF
-read goes from the VLSU or the cross-lane unit into the lane and back within
-one cycle, so it crosses the lane boundary twice. The lane must register its
-read data, and the VLSU and the cross-lane unit must issue each read one
-cycle earlier. Second, ``rd_en`` of the VLSU read ports and ``wr_en`` of its
+read goes from the VLSU into the lane and back within one cycle, so it
+crosses the lane boundary twice. The lane must register its read data, and
+the VLSU must issue each read one cycle earlier, as the cross-lane unit
+already does. Second, ``rd_en`` of the VLSU read ports and ``wr_en`` of its
 write port are the sequencer's grants passed through the VLSU, so a path from
 the sequencer reaches the lane across two boundaries. The grants must come
 from flip-flops in the sequencer or the VLSU.

@@ -131,8 +131,8 @@ The figures below were measured by the make target named with each.
 | Move of four tiles, third partition's loss | at most 2% | no loss: 98 FIR blocks in the window with a move of 85 cycles, 98 without it | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 1,159, `vwredsum.vs` LMUL 4 SEW 16 615, `vslidedown.vx` and `vslideup.vx` LMUL 8 1,194 each, `vlm.v` 53, `vsm.v` 76; the first six missed | `make test` (`vec_rate_group`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 83; the first two missed | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -162,12 +162,12 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   instructions of each kind run back to back on one tile. Against limits of
   one element group per cycle plus 16 cycles per instruction and 30 per
   block, `vlseg2e16.v` at LMUL 4 from the TCM takes 2,068 cycles (limit
-  222), `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), `vredsum.vs` at
-  LMUL 8 and SEW 16 1,159 (222), `vwredsum.vs` at LMUL 4 and SEW 16 615
-  (190), `vslidedown.vx` and `vslideup.vx` at LMUL 8 1,194 each (222).
-  `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
-  load-store unit moves segment elements one at a time and the cross-lane
-  unit one element per cycle (below).
+  222) and `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), because the
+  load-store unit moves segment elements one at a time (below). The
+  reductions and slides are within their limits: `vredsum.vs` at LMUL 8
+  and SEW 16 185 (222), `vwredsum.vs` at LMUL 4 and SEW 16 145 (190),
+  `vslidedown.vx` at LMUL 8 122 and `vslideup.vx` 178 (222), and so are
+  `vlm.v` (57) and `vsm.v` (83) with their limit of 166.
 - `vec_seg_fault_store` seed 805 (2x2, Spike comparison): the same program
   passes its own checks as seed 804. Spike logs a segment store that traps
   part-way as an instruction with its memory writes and `vstart`, but the
@@ -180,11 +180,9 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 Features not complete:
 
-- The load-store unit moves segment and mask-layout elements one per cycle,
-  and the cross-lane unit produces one element per cycle. Measured by
-  `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the TCM moves
-  0.99 bytes per cycle, `vredsum.vs` at LMUL 8 takes 0.83 elements per cycle
-  and `vslidedown.vx` at LMUL 8 0.86 elements per cycle.
+- The load-store unit moves segment and mask-layout elements one per cycle.
+  Measured by `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the
+  TCM moves 0.99 bytes per cycle.
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
@@ -208,13 +206,17 @@ Targets and budgets missed or not measured:
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
   bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
-  slices, not run again), cross-lane unit 31,178 against 30,000, sequencer
+  slices, not run again), cross-lane unit 35,539 against 30,000, sequencer
   48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
   the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
   system port 106,498 against 40,000, partition controller 48,518 against
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
-  stride), the system port with its wait buffer.
+  stride), the system port with its wait buffer, and the cross-lane unit
+  with its register-rate reductions (four 64-bit lane accumulators with
+  their adders, 11,890 cells) and slides (a 256-bit byte rotator and the
+  previous source register, 7,157 cells). Its gathers now read their source
+  from the VRF instead of an eight-register buffer.
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
   the request estimates of its 16 instructions into `vmem.below_limit`, the
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
@@ -223,8 +225,9 @@ Targets and budgets missed or not measured:
   (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
   a path through five units. Its NI part is removed (request slices with a
   registered ready), but the tile was not run again on the present tree.
-  The VRF read ports still cross the lane boundary twice in one cycle, and
-  the sequencer's grants reach the lanes through the VLSU (Julier-VPU
+  The VLSU's VRF read ports still cross the lane boundary twice in one
+  cycle (the cross-lane port is registered in the lane), and the
+  sequencer's grants reach the lanes through the VLSU (Julier-VPU
   Architecture, section 5.7). The array level missed by 267 ps inside the
   system port on an older tree; the system port alone now meets setup
   (+20 ps), and the array level was not run again. The node classes meet
