@@ -494,9 +494,7 @@ module jv_vxlane
               CL_MASKOUT: begin
                 if (active) begin
                   any_active_q <= 1'b1;
-                  if (src_bit) begin
-                    found_q <= 1'b1;
-                  end
+                  found_q      <= found_q || src_bit;
                 end
               end
               default: begin
