@@ -564,10 +564,13 @@ vl, and k the number of index registers read.
      - single element
      - 5
 
-The sequencer adds its issue and completion cycles to these. Measured with
-them by ``make test`` (``vec_rate_seg_reduce_slide``, 2x2), a ``vredsum.vs``
-at LMUL 8 and SEW 16 takes 37.2 cycles and a ``vslidedown.vx`` at LMUL 8
-takes 15.4 cycles, each waiting for the one before.
+The sequencer adds one cycle between two cross-lane instructions. Measured
+by ``make test`` (``vec_rate_group``, 2x2), eight ``vredsum.vs`` at LMUL 8
+and SEW 16, each reading the result of the one before, take 185 cycles and
+eight such ``vslidedown.vx`` at LMUL 8 take 122 cycles, with a fence and two
+counter reads. In ``vec_rate_seg_reduce_slide`` a ``vredsum.vs`` takes 37.2
+cycles because its timed loop also holds the relayouts of both source groups
+from SEW 8, and a ``vslidedown.vx`` takes 15.4 cycles.
 
 5.5 Vector load-store unit and TCM
 ----------------------------------
