@@ -183,6 +183,11 @@ Features not complete:
 - The load-store unit moves segment and mask-layout elements one per cycle.
   Measured by `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the
   TCM moves 0.99 bytes per cycle.
+- A relayout occupies the cross-lane unit for seven cycles, because it
+  takes the slide path with its set-up cycle and its first read step. The
+  copy path it replaced took five. Source groups loaded at another width
+  pay this once per register, which is most of the 37.2 cycles per
+  `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 in the unit).
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
