@@ -187,7 +187,8 @@ Features not complete:
   takes the slide path with its set-up cycle and its first read step. The
   copy path it replaced took five. Source groups loaded at another width
   pay this once per register, which is most of the 37.2 cycles per
-  `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 in the unit).
+  `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 cycles in the unit by
+  the occupancy table, Julier-VPU Architecture, section 5.4).
 - An indexed load whose destination is the lowest part of a wider index
   group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
   and the load-store unit writes it without the merge of kept bytes that
