@@ -212,7 +212,7 @@ Targets and budgets missed or not measured:
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
   bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
-  slices, not run again), cross-lane unit 35,539 against 30,000, sequencer
+  slices, not run again), cross-lane unit 35,017 against 30,000, sequencer
   48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
   the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
   system port 106,498 against 40,000, partition controller 48,518 against
@@ -221,7 +221,7 @@ Targets and budgets missed or not measured:
   stride), the system port with its wait buffer, and the cross-lane unit
   with its register-rate reductions (four 64-bit lane accumulators with
   their adders, 11,890 cells) and slides (a 256-bit byte rotator and the
-  previous source register, 7,157 cells). Its gathers now read their source
+  previous source register, 7,124 cells). Its gathers now read their source
   from the VRF instead of an eight-register buffer.
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
   the request estimates of its 16 instructions into `vmem.below_limit`, the
