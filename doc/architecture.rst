@@ -502,6 +502,63 @@ TCM serves the VLSU and the scalar LSU with per-bank arbitration. Unit-stride
 accesses move 32 bytes per cycle from any element-aligned address. Strided and
 indexed accesses move up to four elements per cycle, fewer on bank conflicts.
 
+A unit-stride segment access that passed the core's range check moves as one
+stream of 32-byte chunks, like a unit-stride access. The stream is cut into
+windows of nf + 1 chunks, which hold exactly one register of every field. A
+load collects a window and then writes its field registers, one per cycle,
+while the next window is read. A store reads the field registers of a window,
+one per cycle, and writes the chunks of the window before while it reads the
+next one. Its first window is therefore read before any chunk is written, and
+its last window is written after all reads. Every other segment access moves
+one element per cycle, and a checked segment store first checks every field
+of a segment (a probe) before it writes the segment. The rate of each access
+as built is given in the table below. The TCM figures assume no bank conflict
+with the scalar port.
+
+.. list-table:: Load-store rates
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Access
+     - Rate
+   * - Unit-stride, whole-register and mask access with the range check passed
+     - 32 bytes per cycle, one aligned 32-byte chunk per cycle plus one chunk
+       when the base is not 32-byte aligned
+   * - Unit-stride segment load with the range check passed
+     - 32 bytes per cycle, one chunk and one field register write per cycle
+   * - Unit-stride segment store with the range check passed
+     - 32 bytes per cycle after the first window, nf + 1 cycles of reads
+       before the first chunk is written
+   * - Unit-stride access with one field and no range check
+     - up to four elements per cycle
+   * - Mask access with no range check
+     - one byte of mask bits per cycle
+   * - Strided and indexed access with one field
+     - up to four elements per cycle
+   * - Strided and indexed segment load, and unit-stride segment load with no
+       range check
+     - one element per cycle
+   * - Strided and indexed segment store, and unit-stride segment store with
+       no range check
+     - one element per cycle after a probe of every field of the segment, so
+       one element every two cycles
+
+A mask load that writes only some bits of a lane byte (``vl`` not a multiple
+of 32) reads the register first through the store data port, which adds one
+cycle to its last write. A remote unit-stride or segment access sends its
+chunks as aligned 64-byte requests, two chunks to a request.
+
+An indexed load whose destination shares registers with its index group
+(the lowest registers of a wider index group, or a narrower index group in
+the highest registers of the destination) finds those registers in the index
+layout, while the sequencer tags them with the data layout. Every write to
+such a register is therefore a whole register. The bytes the load keeps
+(inactive, tail, below ``vstart``) are read through the store data port and
+moved from the index layout to the data layout. A shared register that the
+load does not reach at all is rewritten in the same way before the load
+ends, so a trap, a full mask or a short ``vl`` also leave it consistent with
+its tag.
+
 Remote unit-stride accesses are split into aligned 64-byte requests. Remote
 strided and indexed accesses send one request per element and merge
 neighbours in one 64-byte word. At most 16 remote requests are outstanding per

@@ -623,7 +623,7 @@ module tb_vlsu;
     w       = 1 << log2_w;
     per_reg = 32 / w;
     if (c.mode inside {VM_UNIT, VM_STRIDED, VM_IDX_UNO, VM_IDX_ORD} && ($urandom % 3 == 0)) begin
-      c.nf = 3'($urandom % 4);
+      c.nf = 3'($urandom % 8);
     end
     emul = 8 / (c.nf + 1);
     emul = (emul >= 8) ? 8 : (emul >= 4) ? 4 : (emul >= 2) ? 2 : 1;

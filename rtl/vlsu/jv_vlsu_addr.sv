@@ -38,8 +38,14 @@ module jv_vlsu_addr
   logic      [            2:0] field_q;
   logic                        probe_q;
   logic                        probe_segments;
-  logic      [GROUP_IDX_W-1:0] chunk_q;
+  logic      [    CHUNK_W-1:0] chunk_q;
+  logic      [    CHUNK_W-1:0] n_chunks_q;
+  logic      [    CHUNK_W-1:0] n_pieces_q;
+  logic      [    CHUNK_W-1:0] first_piece_q;
   logic      [           63:0] seg_q;
+  logic      [           63:0] end_q;
+  logic      [            2:0] piece_q;
+  logic      [GROUP_IDX_W-1:0] window_q;
 
   // Each stage reads only some fields of the slot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -51,12 +57,16 @@ module jv_vlsu_addr
   logic                        step;
   logic                        start;
   logic                        finish;
+  logic                        streamed;
+  logic                        seg_stream;
   logic      [            2:0] group_log2;
 
   assign cmd           = cmds_i[slot_q];
   assign mask          = masks_i[slot_q];
   assign out_free      = out_ready;
   assign group_log2    = 3'd5 - 3'(cmd.elem_log2);
+  assign seg_stream    = seg_chunked(cmd);
+  assign streamed      = cmd.row || seg_stream;
 
   // The next command starts in the cycle the current one finishes
   assign start_ready_o = !busy_q || finish;
@@ -66,37 +76,53 @@ module jv_vlsu_addr
   // ==========================================================================
   // Unit-stride chunks
   // ==========================================================================
+  // A segment stream is cut into windows of nf + 1 pieces of 32 bytes, one
+  // register of every field. Its chunks count pieces and windows, and the
+  // chunk that completes a window carries the byte enables of its registers.
+  // A segment store reads a window before it writes it, so its writes trail
+  // its reads by one window of chunks.
   logic [            4:0] offset;
-  logic [GROUP_IDX_W-1:0] n_chunks;
+  logic [    CHUNK_W-1:0] fields;
+  logic [    CHUNK_W-1:0] lag;
   logic [           63:0] chunk_addr;
-  logic [           63:0] start_byte;
-  logic [           63:0] end_byte;
   logic                   chunk_phantom;
   logic                   chunk_group;
+  logic                   chunk_put;
   logic [GROUP_IDX_W-1:0] chunk_index;
   logic                   chunk_done;
+  logic                   window_end;
+  logic                   seg_store;
 
-  assign offset        = cmd.base[4:0];
-  assign n_chunks      = cmd.empty ? '0 : (cmd.glast - cmd.g0 + 1'b1 + GROUP_IDX_W'(offset != '0));
-  assign chunk_addr    = {cmd.base[63:5], 5'd0} + {55'd0, cmd.g0 + chunk_q, 5'd0};
-  assign start_byte    = cmd.base + (64'(cmd.vstart) << cmd.elem_log2);
-  assign end_byte      = cmd.base + (64'(cmd.evl) << cmd.elem_log2);
-  assign chunk_done    = (chunk_q == n_chunks);
+  assign offset = cmd.base[4:0];
+  assign fields = CHUNK_W'(cmd.nf) + 1'b1;
+  assign seg_store = seg_stream && cmd.store;
+  assign lag = seg_store ? fields : '0;
+  assign chunk_addr    = {cmd.base[63:5], 5'd0} +
+                         {{(59 - CHUNK_W) {1'b0}}, first_piece_q + chunk_q - lag, 5'd0};
+  assign chunk_done = (chunk_q == n_chunks_q);
+  assign window_end = (piece_q == cmd.nf);
+  assign chunk_put = (chunk_q >= fields) && (chunk_q < n_pieces_q + fields);
 
-  assign chunk_phantom = !((chunk_addr < end_byte) && (chunk_addr + 64'd32 > start_byte));
+  assign chunk_phantom = !((chunk_addr < end_q) && (chunk_addr + 64'd32 > seg_q));
 
   // A load chunk completes the register that started in the chunk before it,
   // unless the base is row aligned. A store chunk reads the register that
   // starts in it.
   always_comb begin
-    if (cmd.store) begin
-      chunk_index = cmd.g0 + chunk_q;
+    if (seg_store) begin
+      chunk_index = window_q;
+      chunk_group = (window_q <= cmd.glast);
+    end else if (seg_stream) begin
+      chunk_index = window_q;
+      chunk_group = (offset == '0) || (chunk_q != '0);
+    end else if (cmd.store) begin
+      chunk_index = GROUP_IDX_W'(cmd.g0 + chunk_q);
       chunk_group = (chunk_index <= cmd.glast);
     end else if (offset != '0) begin
-      chunk_index = cmd.g0 + chunk_q - 1'b1;
+      chunk_index = GROUP_IDX_W'(cmd.g0 + chunk_q - 1'b1);
       chunk_group = (chunk_q != '0);
     end else begin
-      chunk_index = cmd.g0 + chunk_q;
+      chunk_index = GROUP_IDX_W'(cmd.g0 + chunk_q);
       chunk_group = 1'b1;
     end
   end
@@ -268,15 +294,15 @@ module jv_vlsu_addr
   logic  emit;
   item_t item;
 
-  assign finish = busy_q && out_free && (stop_i[slot_q] || (cmd.row ? chunk_done : elem_done));
-  assign ix_req_o = busy_q && out_free && !cmd.row && !finish &&
+  assign finish = busy_q && out_free && (stop_i[slot_q] || (streamed ? chunk_done : elem_done));
+  assign ix_req_o = busy_q && out_free && !streamed && !finish &&
                     (grouped ? (any_active && cmd.indexed) : (!elem_skip && need_index));
 
   always_comb begin
     emit = 1'b0;
     step = 1'b0;
     if (busy_q && out_free && !finish) begin
-      if (cmd.row) begin
+      if (streamed) begin
         emit = 1'b1;
         step = 1'b1;
       end else if (grouped) begin
@@ -298,14 +324,20 @@ module jv_vlsu_addr
   always_comb begin
     item        = '0;
     item.slot   = slot_q;
-    item.kind   = finish ? IT_END : (cmd.row ? IT_CHUNK : IT_ELEM);
+    item.kind   = finish ? IT_END : (streamed ? IT_CHUNK : IT_ELEM);
     item.elem   = elem_q;
     item.remote = cmd.remote;
-    if (cmd.row) begin
-      item.addr    = chunk_addr;
-      item.vreg    = cmd.vd + VREG_W'(chunk_index);
-      item.group   = chunk_group;
-      item.first   = (chunk_q == '0);
+    if (streamed) begin
+      item.addr  = chunk_addr;
+      item.vreg  = cmd.vd + VREG_W'(chunk_index);
+      item.pos   = seg_stream ? 5'(piece_q) : '0;
+      item.group = chunk_group;
+      item.first = (chunk_q == '0);
+      if (seg_store) begin
+        item.vreg  = cmd.vd + VREG_W'(chunk_index) + VREG_W'({2'd0, piece_q} << cmd.regs_log2);
+        item.first = (chunk_q <= fields);
+        item.put   = chunk_put;
+      end
       item.phantom = chunk_phantom;
       item.be      = group_be;
     end else if (grouped) begin
@@ -356,11 +388,33 @@ module jv_vlsu_addr
 
   // Strided accesses walk from element zero, because the start address for
   // vstart would need a multiply by the stride
+  // Chunk stream of the starting command
+  slot_cmd_t       next_cmd;
+  logic      [3:0] next_fields;
+  logic      [4:0] next_regs;
+  logic      [4:0] next_pieces;
+  logic      [4:0] next_lag;
+  logic            next_seg;
+
+  assign next_cmd    = cmds_i[start_slot_i];
+  assign next_fields = {1'b0, next_cmd.nf} + 4'd1;
+  assign next_seg    = seg_chunked(next_cmd);
+  assign next_regs   = 5'(next_cmd.glast - next_cmd.g0) + 5'd1;
+  assign next_pieces = next_seg ? 5'(next_regs * 5'(next_fields)) : next_regs;
+  assign next_lag    = (next_seg && next_cmd.store) ? 5'(next_fields) : '0;
+
   always_ff @(posedge clk_i) begin
     if (start) begin
       slot_q <= start_slot_i;
       field_q <= '0;
       chunk_q <= '0;
+      piece_q <= '0;
+      window_q <= next_cmd.g0;
+      first_piece_q <= next_seg ? CHUNK_W'(next_cmd.g0 * next_fields) : CHUNK_W'(next_cmd.g0);
+      n_pieces_q <= next_pieces;
+      n_chunks_q    <= next_cmd.empty ? '0 :
+                       next_pieces + next_lag + CHUNK_W'(next_cmd.base[4:0] != '0);
+      end_q <= next_cmd.base + 64'((13'(next_cmd.evl) * 13'(next_fields)) << next_cmd.elem_log2);
       probe_q <= cmds_i[start_slot_i].store && cmds_i[start_slot_i].check &&
                  (cmds_i[start_slot_i].nf != '0);
       if (cmds_i[start_slot_i].strided) begin
@@ -373,8 +427,14 @@ module jv_vlsu_addr
                       << cmds_i[start_slot_i].elem_log2);
       end
     end else if (step) begin
-      if (cmd.row) begin
+      if (streamed) begin
         chunk_q <= chunk_q + 1'b1;
+        if (seg_store || (seg_stream && chunk_group)) begin
+          piece_q <= window_end ? '0 : piece_q + 1'b1;
+          if (window_end) begin
+            window_q <= window_q + 1'b1;
+          end
+        end
       end else if (grouped) begin
         if (any_active && rest != '0) begin
           elem_q <= {elem_q[VL_W-1:2], next_lane};

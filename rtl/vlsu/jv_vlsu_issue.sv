@@ -371,8 +371,38 @@ module jv_vlsu_issue
 
   assign c_multi   = (c_q.lanes & (c_q.lanes - 4'd1)) != '0;
 
-  assign group_mem = c_q.group ? lane_to_mem(sr_data_i, icmd.layout) : '0;
-  assign group_be  = c_q.group ? c_q.be : '0;
+  // Segment stores write whole pieces of a window packed from its fields
+  logic               seg_store;
+  logic [   VLEN-1:0] read_mem;
+  logic [   VLEN-1:0] seg_piece;
+  logic [GROUP_B-1:0] seg_piece_be;
+
+  assign seg_store = (c_q.kind == IT_CHUNK) && seg_chunked(icmd);
+  assign read_mem  = lane_to_mem(sr_data_i, icmd.layout);
+
+  jv_vlsu_seg_pack u_seg_pack (
+      .clk_i      (clk_i),
+      .step_i     (c_go && is_store && seg_store),
+      .read_i     (c_q.group),
+      .put_i      (c_q.put),
+      .piece_i    (c_q.pos[2:0]),
+      .nf_i       (icmd.nf),
+      .elem_log2_i(icmd.elem_log2),
+      .field_i    (read_mem),
+      .field_be_i (c_q.be),
+      .piece_o    (seg_piece),
+      .piece_be_o (seg_piece_be)
+  );
+
+  always_comb begin
+    if (seg_store) begin
+      group_mem = seg_piece;
+      group_be  = seg_piece_be;
+    end else begin
+      group_mem = c_q.group ? read_mem : '0;
+      group_be  = c_q.group ? c_q.be : '0;
+    end
+  end
   assign prev_be   = c_q.first ? '0 : prev_be_q;
 
   // Chunk byte i holds register byte i - offset, the bytes below the offset

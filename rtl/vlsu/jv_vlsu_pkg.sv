@@ -13,6 +13,7 @@ package jv_vlsu_pkg;
   localparam int unsigned SLOT_W = $clog2(N_SLOTS);
   localparam int unsigned GROUP_B = VLENB;
   localparam int unsigned GROUP_IDX_W = 4;
+  localparam int unsigned CHUNK_W = 5;
   localparam int unsigned WORD_B = 64;
   localparam int unsigned WORD_W = 8 * WORD_B;
   localparam int unsigned RET_DEPTH = 56;
@@ -20,6 +21,8 @@ package jv_vlsu_pkg;
   localparam int unsigned USE_W = 7;
   localparam int unsigned ESTIMATE_W = 12;
   localparam int unsigned UNSENT_W = ESTIMATE_W + SLOT_W;
+  localparam int unsigned SEG_PIECES = 8;
+  localparam int unsigned SEG_WINDOW_W = SEG_PIECES * VLEN;
 
   typedef logic [SLOT_W-1:0] slot_t;
 
@@ -75,6 +78,10 @@ package jv_vlsu_pkg;
   // A chunk is one 32-byte aligned block of a unit-stride stream. group is
   // set on a load chunk that completes register vreg and on a store chunk
   // that reads it. be then holds the byte enables of vreg in memory order.
+  //
+  // In a segment stream pos holds the piece of the window. A segment store
+  // chunk reads field pos of one window and writes the chunk that ends with
+  // piece pos of the window before, which put marks as present.
   typedef struct packed {
     slot_t              slot;
     item_kind_e         kind;
@@ -84,6 +91,7 @@ package jv_vlsu_pkg;
     logic [4:0]         pos;
     logic               group;
     logic               first;
+    logic               put;
     logic               phantom;
     logic               remote;
     logic               probe;
@@ -204,6 +212,76 @@ package jv_vlsu_pkg;
       end
     endcase
     return lane;
+  endfunction
+
+  // ==========================================================================
+  // Segment streams
+  // ==========================================================================
+  // A unit-stride segment access that passed the core's range check moves
+  // as a stream of 32-byte chunks, like a unit-stride access
+  // Only the mode fields of the command are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic seg_chunked(slot_cmd_t cmd);
+    return (cmd.nf != '0) && !cmd.indexed && !cmd.strided && !cmd.check;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Field register of a segment window in memory order. The window holds
+  // nf + 1 registers of segments in memory order, so element e of field f
+  // is its element e (nf + 1) + f.
+  function automatic logic [VLEN-1:0] seg_field(logic [SEG_WINDOW_W-1:0] window, logic [2:0] field,
+                                                logic [2:0] nf, logic [1:0] elem_log2);
+    logic [SEG_WINDOW_W-1:0] shifted;
+    logic [        VLEN-1:0] field_mem;
+    shifted   = window >> {6'(field) << elem_log2, 3'd0};
+    field_mem = '0;
+    for (int n = 1; n < 8; n++) begin
+      if (nf == 3'(n)) begin
+        unique case (elem_log2)
+          2'd0: for (int e = 0; e < 32; e++) field_mem[8*e+:8] = shifted[8*e*(n+1)+:8];
+          2'd1: for (int e = 0; e < 16; e++) field_mem[16*e+:16] = shifted[16*e*(n+1)+:16];
+          2'd2: for (int e = 0; e < 8; e++) field_mem[32*e+:32] = shifted[32*e*(n+1)+:32];
+          default: for (int e = 0; e < 4; e++) field_mem[64*e+:64] = shifted[64*e*(n+1)+:64];
+        endcase
+      end
+    end
+    return field_mem;
+  endfunction
+
+  // Field register placed in a segment window, the inverse of seg_field.
+  // Byte enables mark the bytes of the field.
+  function automatic logic [SEG_WINDOW_W-1:0] seg_place(
+      logic [VLEN-1:0] field_mem, logic [2:0] field, logic [2:0] nf, logic [1:0] elem_log2);
+    logic [SEG_WINDOW_W-1:0] spread;
+    spread = '0;
+    for (int n = 1; n < 8; n++) begin
+      if (nf == 3'(n)) begin
+        unique case (elem_log2)
+          2'd0: for (int e = 0; e < 32; e++) spread[8*e*(n+1)+:8] = field_mem[8*e+:8];
+          2'd1: for (int e = 0; e < 16; e++) spread[16*e*(n+1)+:16] = field_mem[16*e+:16];
+          2'd2: for (int e = 0; e < 8; e++) spread[32*e*(n+1)+:32] = field_mem[32*e+:32];
+          default: for (int e = 0; e < 4; e++) spread[64*e*(n+1)+:64] = field_mem[64*e+:64];
+        endcase
+      end
+    end
+    return spread << {6'(field) << elem_log2, 3'd0};
+  endfunction
+
+  function automatic logic [SEG_PIECES*GROUP_B-1:0] seg_place_be(
+      logic [GROUP_B-1:0] field_be, logic [2:0] field, logic [2:0] nf, logic [1:0] elem_log2);
+    logic [SEG_PIECES*GROUP_B-1:0] spread;
+    spread = '0;
+    for (int n = 1; n < 8; n++) begin
+      if (nf == 3'(n)) begin
+        unique case (elem_log2)
+          2'd0: for (int e = 0; e < 32; e++) spread[e*(n+1)] = field_be[e];
+          2'd1: for (int e = 0; e < 16; e++) spread[2*e*(n+1)+:2] = field_be[2*e+:2];
+          2'd2: for (int e = 0; e < 8; e++) spread[4*e*(n+1)+:4] = field_be[4*e+:4];
+          default: for (int e = 0; e < 4; e++) spread[8*e*(n+1)+:8] = field_be[8*e+:8];
+        endcase
+      end
+    end
+    return spread << (6'(field) << elem_log2);
   endfunction
 
   // Registers base .. base + 2^regs_log2 - 1, wrapping at 32

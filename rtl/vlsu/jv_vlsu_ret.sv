@@ -297,7 +297,7 @@ module jv_vlsu_ret
   // ==========================================================================
   // Late errors of checked loads
   // ==========================================================================
-  logic consume;
+  logic               consume;
 
   // An error on an element of a checked load that is consumed before the
   // check report becomes a precise fault. That element and every later one
@@ -388,6 +388,46 @@ module jv_vlsu_ret
   endfunction
 
   // ==========================================================================
+  // Segment windows
+  // ==========================================================================
+  // A window with no active element is dropped
+  logic               seg_entry;
+  logic               window_done;
+  logic               drain_valid;
+  logic               drain_fire;
+  logic               drain_free;
+  logic [  VID_W-1:0] drain_id;
+  logic [ VREG_W-1:0] drain_reg;
+  logic [   VLEN-1:0] drain_data;
+  logic [GROUP_B-1:0] drain_be;
+
+  assign seg_entry   = (entry.kind == IT_CHUNK) && seg_chunked(ecmd);
+  assign window_done = seg_entry && entry.group && (entry.pos[2:0] == ecmd.nf);
+
+  jv_vlsu_seg_unpack u_seg_unpack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .put_i       (consume && seg_entry && entry.group),
+      .piece_i     (entry.pos[2:0]),
+      .piece_data_i(group_mem),
+      .load_i      (consume && window_done && (entry.be != '0)),
+      .base_i      (entry.vreg),
+      .be_i        (entry.be),
+      .id_i        (ecmd.id),
+      .nf_i        (ecmd.nf),
+      .regs_log2_i (ecmd.regs_log2),
+      .elem_log2_i (ecmd.elem_log2),
+      .layout_i    (ecmd.layout),
+      .free_o      (drain_free),
+      .valid_o     (drain_valid),
+      .gnt_i       (drain_fire),
+      .id_o        (drain_id),
+      .reg_o       (drain_reg),
+      .data_o      (drain_data),
+      .be_o        (drain_be)
+  );
+
+  // ==========================================================================
   // Write-back
   // ==========================================================================
   // Elements of one register gather in the write buffer, which is written
@@ -408,10 +448,61 @@ module jv_vlsu_ret
   logic [   VLEN-1:0] old_q;
   logic               flush;
   logic               write_group;
+  logic               entry_fire;
+  logic [ VREG_W-1:0] entry_reg;
+  logic               sweep;
+  logic               mask_merge;
+  logic               keep_merge;
+  logic [   VLEN-1:0] kept;
+  logic [   VLEN-1:0] new_byte_bits;
+
+  // An indexed load may name as destination the lowest registers of a wider
+  // index group, or the highest of a narrower one within its destination.
+  // Such a register holds the index layout while the load reads it, so every
+  // write to it is whole, with the bytes it keeps read back and moved to the
+  // data layout. Shared registers the load never writes are rewritten the
+  // same way before its end, because the sequencer has retagged them.
+  localparam int unsigned DEST_REGS = 8;
+
+  logic [          3:0] shared_count;
+  logic [DEST_REGS-1:0] shared;
+  logic [DEST_REGS-1:0] shared_done_q;
+  logic [DEST_REGS-1:0] shared_left;
+  logic [DEST_REGS-1:0] shared_write;
+  logic [          2:0] sweep_index;
+  logic [          2:0] write_index;
+
+  always_comb begin
+    logic [1:0] narrow_log2;
+    narrow_log2 = ecmd.elem_log2 - ecmd.idx_log2;
+    shared_count = (ecmd.regs_log2 >= narrow_log2) ? (4'd1 << (ecmd.regs_log2 - narrow_log2)) : 4'd1;
+    for (int k = 0; k < DEST_REGS; k++) begin
+      logic [VREG_W-1:0] above;
+      above = ecmd.vd + VREG_W'(k) - ecmd.vs2;
+      if (!(ecmd.indexed && !ecmd.store && ecmd.nf == '0 && !ecmd.empty) ||
+          (ecmd.idx_log2 == ecmd.elem_log2) || (k >= (1 << ecmd.regs_log2))) begin
+        shared[k] = 1'b0;
+      end else if (ecmd.idx_log2 > ecmd.elem_log2) begin
+        shared[k] = (ecmd.vd == ecmd.vs2);
+      end else begin
+        shared[k] = ({1'b0, above} < 6'(shared_count));
+      end
+    end
+  end
+
+  assign shared_left = shared & ~shared_done_q;
+
+  always_comb begin
+    sweep_index = '0;
+    for (int k = DEST_REGS - 1; k >= 0; k--) begin
+      if (shared_left[k]) sweep_index = 3'(k);
+    end
+  end
 
   always_comb begin
     flush       = 1'b0;
     write_group = 1'b0;
+    sweep       = 1'b0;
     consume     = 1'b0;
     if (entry_valid) begin
       unique case (entry.kind)
@@ -423,16 +514,20 @@ module jv_vlsu_ret
           end
         end
         IT_CHUNK: begin
-          if (entry.group) begin
+          if (seg_entry) begin
+            consume = data_ok && (!window_done || drain_free);
+          end else if (entry.group) begin
             write_group = data_ok;
-            consume     = data_ok && lw_fire;
+            consume     = data_ok && entry_fire;
           end else begin
             consume = data_ok;
           end
         end
         default: begin
-          flush   = wbuf_valid_q;
-          consume = !wbuf_valid_q || lw_fire;
+          flush = wbuf_valid_q;
+          sweep = !wbuf_valid_q && (shared_left != '0);
+          consume = ((flush || sweep) ? entry_fire : 1'b1) && !drain_valid &&
+                    ((shared_left & ~shared_write) == '0);
         end
       endcase
     end
@@ -441,27 +536,77 @@ module jv_vlsu_ret
   // A mask-layout write that covers only some bits of its lane bytes reads
   // the register first and keeps its other bits, because the VRF has byte
   // enables only. The read uses the store data port, one cycle ahead.
-  assign new_data   = flush ? wbuf_data_q : mem_to_lane(group_mem, ecmd.layout);
-  assign new_bits   = flush ? wbuf_bits_q : mem_to_lane(bytes_to_bits(entry.be), EW_1);
-  assign new_be     = flush ? wbuf_be_q : be_to_lane(entry.be, ecmd.layout);
-  assign want_write = flush || write_group;
-  assign need_old   = (ecmd.layout == EW_1) && (new_bits != bytes_to_bits(new_be));
+  always_comb begin
+    if (flush) begin
+      new_data  = wbuf_data_q;
+      new_bits  = wbuf_bits_q;
+      new_be    = wbuf_be_q;
+      entry_reg = wbuf_reg_q;
+    end else if (sweep) begin
+      new_data  = '0;
+      new_bits  = '0;
+      new_be    = '0;
+      entry_reg = ecmd.vd + VREG_W'(sweep_index);
+    end else begin
+      new_data  = mem_to_lane(group_mem, ecmd.layout);
+      new_bits  = mem_to_lane(bytes_to_bits(entry.be), EW_1);
+      new_be    = be_to_lane(entry.be, ecmd.layout);
+      entry_reg = entry.vreg;
+    end
+  end
 
+  assign write_index   = 3'(entry_reg - ecmd.vd);
+  assign shared_write  = (entry_fire && (flush || sweep)) ? (DEST_REGS'(1) << write_index) : '0;
+  assign want_write    = flush || write_group || sweep;
+  assign mask_merge    = (ecmd.layout == EW_1) && (new_bits != bytes_to_bits(new_be));
+  assign keep_merge    = shared[write_index] && (new_be != '1);
+  assign need_old      = mask_merge || keep_merge;
+  assign new_byte_bits = bytes_to_bits(new_be);
+  assign kept          = mem_to_lane(lane_to_mem(old_q, ew_e'({1'b0, ecmd.idx_log2})), ecmd.layout);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      shared_done_q <= '0;
+    end else if (returned_o) begin
+      shared_done_q <= '0;
+    end else begin
+      shared_done_q <= shared_done_q | shared_write;
+    end
+  end
+
+  // The drain register of a segment window is older than every entry, so it
+  // takes the write port first
   assign old_req_o  = want_write && need_old && !old_valid_q;
-  assign old_reg_o  = lw_reg_o;
-  assign lw_req_o   = want_write && (!need_old || old_valid_q);
+  assign old_reg_o  = entry_reg;
+  assign lw_req_o   = drain_valid || (want_write && (!need_old || old_valid_q));
   assign lw_fire    = lw_req_o && lw_gnt_i;
-  assign lw_id_o    = ecmd.id;
-  assign lw_reg_o   = flush ? wbuf_reg_q : entry.vreg;
-  assign wr_data_o  = need_old ? ((new_data & new_bits) | (old_q & ~new_bits)) : new_data;
-  assign wr_be_o    = new_be;
+  assign entry_fire = lw_fire && !drain_valid;
+  assign drain_fire = lw_fire && drain_valid;
+  assign lw_id_o    = drain_valid ? drain_id : ecmd.id;
+  assign lw_reg_o   = drain_valid ? drain_reg : entry_reg;
+
+  always_comb begin
+    if (drain_valid) begin
+      wr_data_o = drain_data;
+      wr_be_o   = drain_be;
+    end else if (keep_merge) begin
+      wr_data_o = (new_data & new_byte_bits) | (kept & ~new_byte_bits);
+      wr_be_o   = '1;
+    end else if (mask_merge) begin
+      wr_data_o = (new_data & new_bits) | (old_q & ~new_bits);
+      wr_be_o   = new_be;
+    end else begin
+      wr_data_o = new_data;
+      wr_be_o   = new_be;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       old_valid_q <= 1'b0;
     end else if (old_req_o && old_gnt_i) begin
       old_valid_q <= 1'b1;
-    end else if (lw_fire) begin
+    end else if (entry_fire) begin
       old_valid_q <= 1'b0;
     end
   end
@@ -481,7 +626,7 @@ module jv_vlsu_ret
       wbuf_valid_q <= 1'b0;
       used_q       <= '0;
     end else begin
-      if (flush && lw_fire) begin
+      if (flush && entry_fire) begin
         wbuf_valid_q <= 1'b0;
       end else if (consume && entry.kind == IT_ELEM && !suppress) begin
         wbuf_valid_q <= 1'b1;
@@ -518,11 +663,10 @@ module jv_vlsu_ret
   logic [N_VREGS-1:0] chunk_rel;
   logic [N_VREGS-1:0] end_rel;
 
-  assign light     = ecmd.row && !ecmd.store && ecmd.remote;
-  assign chunk_rel = (light && write_group && lw_fire) ? (N_VREGS'(1) << entry.vreg) : '0;
-  assign end_rel   = (light && returned_o) ?
-                     reg_span(ecmd.vd, ecmd.regs_log2) & ~released_q : '0;
-  assign wr_rel_o  = chunk_rel | end_rel;
+  assign light      = ecmd.row && !ecmd.store && ecmd.remote;
+  assign chunk_rel  = (light && write_group && entry_fire) ? (N_VREGS'(1) << entry.vreg) : '0;
+  assign end_rel    = (light && returned_o) ? reg_span(ecmd.vd, ecmd.regs_log2) & ~released_q : '0;
+  assign wr_rel_o   = chunk_rel | end_rel;
   assign lw_light_o = light;
 
   always_ff @(posedge clk_i) begin
@@ -538,7 +682,7 @@ module jv_vlsu_ret
   assign returned_o = consume && (entry.kind == IT_END);
   assign returned_slot_o = entry.slot;
   assign busy_o          = (op_count != '0) || (tcm_data_count != '0) || (outst_count != '0) ||
-                           (ret_count != '0) || word_valid_q || wbuf_valid_q;
+                           (ret_count != '0) || word_valid_q || wbuf_valid_q || drain_valid;
 
   // Both queues are sized so that a push always finds room
   /* verilator lint_off UNUSEDSIGNAL */
