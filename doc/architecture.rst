@@ -543,10 +543,11 @@ with the scalar port.
      - one element per cycle after a probe of every field of the segment, so
        one element every two cycles
 
-A mask load that writes only some bits of a lane byte (``vl`` not a multiple
-of 32) reads the register first through the store data port, which adds one
-cycle to its last write. A remote unit-stride or segment access sends its
-chunks as aligned 64-byte requests, two chunks to a request.
+Eight back-to-back ``vlseg2e16.v`` at LMUL 4 from the TCM (64 element groups)
+take 150 cycles and eight ``vsseg2e16.v`` 161 cycles, measured by
+``vec_rate_group`` with ``make test``. A mask load that writes only some bits
+of a lane byte (``vl`` not a multiple of 32) reads the register first through
+the store data port, which adds one cycle to its last write.
 
 An indexed load whose destination shares registers with its index group
 (the lowest registers of a wider index group, or a narrower index group in
@@ -559,14 +560,16 @@ load does not reach at all is rewritten in the same way before the load
 ends, so a trap, a full mask or a short ``vl`` also leave it consistent with
 its tag.
 
-Remote unit-stride accesses are split into aligned 64-byte requests. Remote
+Remote unit-stride accesses, segment streams included, are split into
+aligned 64-byte requests of two chunks each. Remote
 strided and indexed accesses send one request per element and merge
 neighbours in one 64-byte word. At most 16 remote requests are outstanding per
 tile. They are one pool shared by loads and stores (the NI's 16 VLSU tags),
 taken by as many consecutive memory instructions as they come from. The unit
 holds 16 instructions, each from acceptance until its last response is
 written (loads) or its last request is sent (stores). Responses return in
-order and are written to the VRF in element order.
+order and are written to the VRF in element order, segment streams window by
+window.
 
 5.6 Network interface
 ---------------------

@@ -422,6 +422,14 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        masked and with tails), compared with Spike
      - exists
    * - top2x2
+     - ``vec_index_overlap``
+     - Indexed loads whose destination shares registers with the index group
+       (lowest registers of a wider index group, a narrower index group in
+       the highest destination registers, a fractional destination), masked,
+       with tails, with a shared register left unreached and fully masked,
+       compared with Spike
+     - exists
+   * - top2x2
      - ``top_vld_slverr``
      - A DRAM error on element 5 of a strided vector load and on a
        unit-stride load over the same line give the results of the

@@ -131,8 +131,8 @@ The figures below were measured by the make target named with each.
 | Move of four tiles, third partition's loss | at most 2% | no loss: 98 FIR blocks in the window with a move of 85 cycles, 98 without it | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 1,159, `vwredsum.vs` LMUL 4 SEW 16 615, `vslidedown.vx` and `vslideup.vx` LMUL 8 1,194 each, `vlm.v` 53, `vsm.v` 76; the first six missed | `make test` (`vec_rate_group`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 155.0 and 149.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 161, `vredsum.vs` LMUL 8 SEW 16 1,159, `vwredsum.vs` LMUL 4 SEW 16 615, `vslidedown.vx` and `vslideup.vx` LMUL 8 1,194 each, `vlm.v` 53, `vsm.v` 65; the reductions and slides missed | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -161,13 +161,12 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 - `vec_rate_group` (2x2, architecture rates, not a requirement): eight
   instructions of each kind run back to back on one tile. Against limits of
   one element group per cycle plus 16 cycles per instruction and 30 per
-  block, `vlseg2e16.v` at LMUL 4 from the TCM takes 2,068 cycles (limit
-  222), `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), `vredsum.vs` at
-  LMUL 8 and SEW 16 1,159 (222), `vwredsum.vs` at LMUL 4 and SEW 16 615
-  (190), `vslidedown.vx` and `vslideup.vx` at LMUL 8 1,194 each (222).
-  `vlm.v` (53) and `vsm.v` (76) are within their limit of 166. The
-  load-store unit moves segment elements one at a time and the cross-lane
-  unit one element per cycle (below).
+  block, `vredsum.vs` at LMUL 8 and SEW 16 takes 1,159 cycles (limit 222),
+  `vwredsum.vs` at LMUL 4 and SEW 16 615 (190), `vslidedown.vx` and
+  `vslideup.vx` at LMUL 8 1,194 each (222), because the cross-lane unit
+  produces one element per cycle (below). `vlseg2e16.v` (150) and
+  `vsseg2e16.v` (161) at LMUL 4 are within their limit of 222, `vlm.v` (53)
+  and `vsm.v` (65) within their limit of 166.
 - `vec_seg_fault_store` seed 805 (2x2, Spike comparison): the same program
   passes its own checks as seed 804. Spike logs a segment store that traps
   part-way as an instruction with its memory writes and `vstart`, but the
@@ -180,16 +179,22 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 Features not complete:
 
-- The load-store unit moves segment and mask-layout elements one per cycle,
-  and the cross-lane unit produces one element per cycle. Measured by
-  `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the TCM moves
-  0.99 bytes per cycle, `vredsum.vs` at LMUL 8 takes 0.83 elements per cycle
-  and `vslidedown.vx` at LMUL 8 0.86 elements per cycle.
-- An indexed load whose destination is the lowest part of a wider index
-  group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
-  and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. It very likely keeps wrong tail or masked
-  bytes. This follows from reading the design and is not tested.
+- The cross-lane unit produces one element per cycle. Measured by
+  `vec_rate_seg_reduce_slide`: `vredsum.vs` at LMUL 8 takes 0.83 elements
+  per cycle and `vslidedown.vx` at LMUL 8 0.86 elements per cycle.
+- Strided and indexed segment accesses, and unit-stride segment accesses
+  that did not pass the core's range check, still move one element per
+  cycle, and such segment stores one element every two cycles (a probe of
+  every field first). Reaching four elements per cycle needs the fault of
+  a group of four segments to be decided over all its fields before any
+  is reported, which the issue stage does not do. Unit-stride segment
+  accesses that passed the range check and mask accesses move one element
+  group per cycle (architecture section 5.5).
+- A unit-stride segment store reads its first window of nf + 1 field
+  registers before it writes its first chunk, so it takes nf + 1 cycles
+  more than its register count, and a store of one window (nf + 1
+  registers in all) twice its register count. The next store does not
+  overlap those cycles.
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
