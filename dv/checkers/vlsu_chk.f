@@ -1,2 +1,3 @@
 dv/checkers/jv_tcm_chk.sv
 dv/checkers/jv_vlsu_chk.sv
+dv/checkers/jv_vlsu_seg_chk.sv
