@@ -386,8 +386,6 @@ module jv_vlsu_addr
       .count_o     (out_count)
   );
 
-  // Strided accesses walk from element zero, because the start address for
-  // vstart would need a multiply by the stride
   // Chunk stream of the starting command
   slot_cmd_t       next_cmd;
   logic      [3:0] next_fields;
@@ -403,6 +401,8 @@ module jv_vlsu_addr
   assign next_pieces = next_seg ? 5'(next_regs * 5'(next_fields)) : next_regs;
   assign next_lag    = (next_seg && next_cmd.store) ? 5'(next_fields) : '0;
 
+  // Strided accesses walk from element zero, because the start address for
+  // vstart would need a multiply by the stride
   always_ff @(posedge clk_i) begin
     if (start) begin
       slot_q <= start_slot_i;

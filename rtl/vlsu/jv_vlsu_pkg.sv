@@ -218,8 +218,8 @@ package jv_vlsu_pkg;
   // Segment streams
   // ==========================================================================
   // A unit-stride segment access that passed the core's range check moves
-  // as a stream of 32-byte chunks, like a unit-stride access
-  // Only the mode fields of the command are read
+  // as a stream of 32-byte chunks, like a unit-stride access. Only the mode
+  // fields of the command are read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic seg_chunked(slot_cmd_t cmd);
     return (cmd.nf != '0) && !cmd.indexed && !cmd.strided && !cmd.check;
