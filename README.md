@@ -219,7 +219,10 @@ Targets and budgets missed or not measured:
   system port 106,498 against 40,000, partition controller 48,518 against
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
-  stride), the system port with its wait buffer.
+  stride), the system port with its wait buffer. The segment windows added
+  since (`jv_vlsu_seg_pack` and `jv_vlsu_seg_unpack`, about 8,800
+  flip-flops of window data with their multiplexers) are not in the VLSU
+  figure, and the whole VLSU was not synthesized again.
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
   the request estimates of its 16 instructions into `vmem.below_limit`, the
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
