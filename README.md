@@ -220,9 +220,19 @@ Targets and budgets missed or not measured:
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
   stride), the system port with its wait buffer. The segment windows added
-  since (`jv_vlsu_seg_pack` and `jv_vlsu_seg_unpack`, about 8,800
-  flip-flops of window data with their multiplexers) are not in the VLSU
-  figure, and the whole VLSU was not synthesized again.
+  since are not in the VLSU figure, and the whole VLSU was not synthesized
+  again. Synthesized alone (`syn/run_flow.sh synth` with the module as top
+  and `rtl/jv_array_4x4.f`), `jv_vlsu_seg_pack` has 50,873 cells (4,608
+  flip-flops) and `jv_vlsu_seg_unpack` 54,636 (4,152), and
+  `jv_vlsu_addr` grew from 37,605 to 39,619 cells.
+- Setup of the segment windows, each synthesized alone as above, slow
+  corner, with the flow's input and output delays of 1,000 ps:
+  `jv_vlsu_seg_unpack` meets 400 MHz
+  with 366 ps to spare, `jv_vlsu_seg_pack` misses by 202 ps from `piece_i`
+  to `piece_be_o`, a path whose ends are registers of `jv_vlsu_issue` in
+  the design, where it was not timed. `jv_vlsu_addr` misses by 452 ps from
+  its command input to `ix_req_o` (586 ps to `ix_reg_o` before the segment
+  streams).
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
   the request estimates of its 16 instructions into `vmem.below_limit`, the
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
