@@ -171,29 +171,29 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 - `vec_rate_group` (2x2, architecture rates, not a requirement): eight
   instructions of each kind run back to back on one tile. Against limits of
   one element group per cycle plus 16 cycles per instruction and 30 per
-  block, `vlseg2e16.v` at LMUL 4 from the TCM takes 2,068 cycles (limit
-  222) and `vsseg2e16.v` at LMUL 4 to the TCM 2,961 (222), because the
-  load-store unit moves segment elements one at a time (below). The
-  reductions and slides are within their limits: `vredsum.vs` at LMUL 8
-  and SEW 16 185 (222), `vwredsum.vs` at LMUL 4 and SEW 16 145 (190),
-  `vslidedown.vx` at LMUL 8 122 and `vslideup.vx` 178 (222), and so are
-  `vlm.v` (57) and `vsm.v` (83) with their limit of 166.
+RATE_GROUP_PLACEHOLDER
 
 Features not complete:
 
-- The load-store unit moves segment and mask-layout elements one per cycle.
-  Measured by `vec_rate_seg_reduce_slide`: `vlseg2e16.v` at LMUL 4 from the
-  TCM moves 0.99 bytes per cycle.
 - A relayout occupies the cross-lane unit for seven cycles, because it
   takes the slide path with its set-up cycle and its first read step. The
   copy path it replaced took five. Source groups loaded at another width
   pay this once per register, which is most of the 37.2 cycles per
   `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 cycles in the unit by
   the occupancy table, Julier-VPU Architecture, section 5.4).
-- An indexed load whose destination is the lowest part of a wider index
-  group (for example `vluxei32.v v4, (a1), v4` at SEW 16, LMUL 1) is legal,
-  and the load-store unit writes it without the merge of kept bytes that
-  the arithmetic forms now have. `vec_index_low_dest` fails on it (above).
+- Strided and indexed segment accesses, and unit-stride segment accesses
+  that did not pass the core's range check, still move one element per
+  cycle, and such segment stores one element every two cycles (a probe of
+  every field first). Reaching four elements per cycle needs the fault of
+  a group of four segments to be decided over all its fields before any
+  is reported, which the issue stage does not do. Unit-stride segment
+  accesses that passed the range check and mask accesses move one element
+  group per cycle (architecture section 5.5).
+- A unit-stride segment store reads its first window of nf + 1 field
+  registers before it writes its first chunk, so it takes nf + 1 cycles
+  more than its register count, and a store of one window (nf + 1
+  registers in all) twice its register count. The next store does not
+  overlap those cycles.
 - `below_limit` counts an upper bound of the requests, not their exact
   number. A TCM store with two partial groups in one row waits on its own
   read-modify-write hold.
@@ -224,6 +224,20 @@ Targets and budgets missed or not measured:
   their adders, 11,890 cells) and slides (a 256-bit byte rotator and the
   previous source register, 7,124 cells). Its gathers now read their source
   from the VRF instead of an eight-register buffer.
+  stride), the system port with its wait buffer. The segment windows added
+  since are not in the VLSU figure, and the whole VLSU was not synthesized
+  again. Synthesized alone (`syn/run_flow.sh synth` with the module as top
+  and `rtl/jv_array_4x4.f`), `jv_vlsu_seg_pack` has 50,873 cells (4,608
+  flip-flops) and `jv_vlsu_seg_unpack` 54,636 (4,152), and
+  `jv_vlsu_addr` grew from 37,605 to 39,619 cells.
+- Setup of the segment windows, each synthesized alone as above, slow
+  corner, with the flow's input and output delays of 1,000 ps:
+  `jv_vlsu_seg_unpack` meets 400 MHz
+  with 366 ps to spare, `jv_vlsu_seg_pack` misses by 202 ps from `piece_i`
+  to `piece_be_o`, a path whose ends are registers of `jv_vlsu_issue` in
+  the design, where it was not timed. `jv_vlsu_addr` misses by 452 ps from
+  its command input to `ix_req_o` (586 ps to `ix_reg_o` before the segment
+  streams).
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
   the request estimates of its 16 instructions into `vmem.below_limit`, the
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
