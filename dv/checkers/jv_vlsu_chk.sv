@@ -6,6 +6,8 @@ module jv_vlsu_chk
   import jv_vec_pkg::*;
   import jv_vlsu_pkg::N_SLOTS;
   import jv_vlsu_pkg::SLOT_W;
+  import jv_vlsu_pkg::ESTIMATE_W;
+  import jv_vlsu_pkg::UNSENT_W;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -64,7 +66,17 @@ module jv_vlsu_chk
 
     // Check report
     input logic check_valid,
-    input logic fault_held
+    input logic fault_held,
+
+    // Remote request throttle
+    input logic                                below_limit,
+    input logic [UNSENT_W-1:0]                 unsent,
+    input logic [         1:0]                 drop,
+    input logic [ N_SLOTS-1:0][ESTIMATE_W-1:0] remain,
+    input logic [ N_SLOTS-1:0]                 slot_valid,
+    input logic [ N_SLOTS-1:0]                 slot_issued,
+    input logic                                retire,
+    input logic [  SLOT_W-1:0]                 retire_slot
 );
 
   default clocking cb @(posedge clk_i);
@@ -255,6 +267,32 @@ module jv_vlsu_chk
   a_idle_empty :
   assert property (idle |-> outst_q == '0 && tcm_q == '0 && ids_q == '0);
 
+  // ==========================================================================
+  // Remote request throttle
+  // ==========================================================================
+  logic [UNSENT_W-1:0] remain_all;
+  logic [UNSENT_W-1:0] remain_unissued;
+
+  always_comb begin
+    remain_all      = '0;
+    remain_unissued = '0;
+    for (int s = 0; s < N_SLOTS; s++) begin
+      remain_all = remain_all + UNSENT_W'(remain[s]);
+      if (slot_valid[s] && !slot_issued[s]) begin
+        remain_unissued = remain_unissued + UNSENT_W'(remain[s]);
+      end
+    end
+  end
+
+  a_unsent_count :
+  assert property (unsent == remain_all + UNSENT_W'(drop));
+
+  a_below_limit_bound :
+  assert property (below_limit |-> remain_unissued < UNSENT_W'(REMOTE_UNSENT));
+
+  a_retire_issued :
+  assert property (retire |-> slot_issued[retire_slot]);
+
   c_full_outst :
   cover property (outst_q == (PTR_W + 1)'(DEPTH));
 
@@ -309,5 +347,13 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .alloc          (vmem.cmd_valid && vmem.cmd_ready),
     .alloc_slot     (alloc_ptr_q),
     .check_valid    (check_valid),
-    .fault_held     (held_q)
+    .fault_held     (held_q),
+    .below_limit    (vmem.below_limit),
+    .unsent         (unsent_q),
+    .drop           (drop_q),
+    .remain         (remain_q),
+    .slot_valid     (valid_q),
+    .slot_issued    (issued_q),
+    .retire         (retire),
+    .retire_slot    (head_ptr_q)
 );

@@ -36,8 +36,6 @@ module jv_vlsu
   logic      [           1:0] elem_log2;
   logic      [           2:0] group_log2;
   logic      [      VL_W-1:0] evl;
-  logic      [          63:0] start_byte;
-  logic      [          63:0] end_byte;
   logic      [ESTIMATE_W-1:0] estimate;
 
   assign cmd = vmem.cmd;
@@ -98,15 +96,20 @@ module jv_vlsu
   // words and drops one per request sent. Every other access starts at one
   // per element and drops one per item issued, a group of up to four
   // elements, TCM items included, so the count is an upper bound until the
-  // command has issued.
-  assign start_byte = cmd.base + (64'(cmd.vstart) << elem_log2);
-  assign end_byte   = cmd.base + (64'(evl) << elem_log2) - 64'd1;
+  // command has issued. The words of a unit-stride access are counted from
+  // its offset in the first word and its length, so that no full-width
+  // address add lies on the path to the throttle.
+  logic [     5:0] start_offset;
+  logic [VL_W+2:0] span_bytes;
+
+  assign start_offset = cmd.base[5:0] + 6'(cmd.vstart << elem_log2);
+  assign span_bytes   = (VL_W + 3)'(evl - cmd.vstart) << elem_log2;
 
   always_comb begin
     if (decoded.empty || (decoded.row && !decoded.remote)) begin
       estimate = '0;
     end else if (decoded.row) begin
-      estimate = ESTIMATE_W'(end_byte[31:6] - start_byte[31:6]) + 1'b1;
+      estimate = ESTIMATE_W'(((VL_W + 4)'(start_offset) + (VL_W + 4)'(span_bytes) + (VL_W + 4)'(63)) >> 6);
     end else begin
       estimate = ESTIMATE_W'(13'(evl - cmd.vstart) * 13'({1'b0, decoded.nf} + 4'd1));
     end
@@ -139,7 +142,12 @@ module jv_vlsu
   logic                                    consumed;
   slot_t                                   consumed_slot;
 
-  assign vmem.cmd_ready = !valid_q[alloc_ptr_q];
+  logic      [N_SLOTS-1:0]                 release_q;
+  logic                                    release_any;
+  slot_t                                   release_slot;
+
+  // A slot is taken again only once its remainder has left the throttle count
+  assign vmem.cmd_ready = !valid_q[alloc_ptr_q] && !release_q[alloc_ptr_q];
   assign accept = vmem.cmd_valid && vmem.cmd_ready;
   assign retire         = valid_q[head_ptr_q] &&
                           (slots_q[head_ptr_q].store ? issued_q[head_ptr_q] : returned_q[head_ptr_q]);
@@ -180,8 +188,10 @@ module jv_vlsu
       for (int s = 0; s < N_SLOTS; s++) begin
         if (issued[s]) begin
           issued_q[s] <= 1'b1;
-          remain_q[s] <= '0;
         end
+      end
+      if (release_any) begin
+        remain_q[release_slot] <= '0;
       end
       if (returned) begin
         returned_q[returned_slot] <= 1'b1;
@@ -201,17 +211,15 @@ module jv_vlsu
   assign vmem.done_id    = slots_q[head_ptr_q].id;
 
   // ==========================================================================
-  // Order and throttle state
+  // Order and idle state
   // ==========================================================================
-  logic [UNSENT_W-1:0] unsent;
-  logic                addr_busy;
-  logic                issue_busy;
-  logic                ret_busy;
+  logic addr_busy;
+  logic issue_busy;
+  logic ret_busy;
 
   always_comb begin
     vmem.ld_unsent = 1'b0;
     vmem.st_unsent = 1'b0;
-    unsent         = '0;
     for (int s = 0; s < N_SLOTS; s++) begin
       if (valid_q[s] && !issued_q[s]) begin
         if (slots_q[s].store) begin
@@ -219,13 +227,71 @@ module jv_vlsu
         end else begin
           vmem.ld_unsent = 1'b1;
         end
-        unsent = unsent + UNSENT_W'(remain_q[s]);
       end
     end
   end
 
-  assign vmem.below_limit = (unsent < UNSENT_W'(REMOTE_UNSENT));
-  assign vmem.idle        = (valid_q == '0) && !addr_busy && !issue_busy && !ret_busy;
+  assign vmem.idle = (valid_q == '0) && !addr_busy && !issue_busy && !ret_busy;
+
+  // ==========================================================================
+  // Remote request throttle
+  // ==========================================================================
+  // unsent_q is the sum of remain_q over all slots. An estimate is added in
+  // the cycle of its command, and drops and the remainders of issued commands
+  // leave it a cycle late, so the count never falls below the remainders of
+  // the commands not yet issued. Commands can issue out of slot order and
+  // several in one cycle, so issued slots wait in release_q and leave the
+  // count one per cycle.
+  logic [  UNSENT_W-1:0] unsent_q;
+  logic                  below_limit_q;
+  logic [           1:0] drop_q;
+  logic                  drop_sent;
+  logic                  drop_consumed;
+  logic [  UNSENT_W-1:0] unsent_base;
+  logic [ESTIMATE_W-1:0] added;
+  logic [ESTIMATE_W-1:0] room;
+
+  // A drop in the slot being released is already part of its remainder
+  assign drop_sent     = sent && slots_q[sent_slot].row && (remain_q[sent_slot] != '0) &&
+                         !(release_any && release_slot == sent_slot);
+  assign drop_consumed = consumed && !slots_q[consumed_slot].row &&
+                         (remain_q[consumed_slot] != '0) &&
+                         !(release_any && release_slot == consumed_slot);
+
+  always_comb begin
+    release_any  = (release_q != '0);
+    release_slot = '0;
+    for (int s = N_SLOTS - 1; s >= 0; s--) begin
+      if (release_q[s]) release_slot = slot_t'(s);
+    end
+  end
+
+  assign unsent_base = unsent_q - UNSENT_W'(drop_q) -
+                       (release_any ? UNSENT_W'(remain_q[release_slot]) : '0);
+  assign added       = accept ? estimate : '0;
+  assign room        = ESTIMATE_W'(REMOTE_UNSENT) - ESTIMATE_W'(unsent_base);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      unsent_q      <= '0;
+      below_limit_q <= 1'b1;
+      drop_q        <= '0;
+      release_q     <= '0;
+    end else begin
+      unsent_q      <= unsent_base + UNSENT_W'(added);
+      below_limit_q <= (unsent_base < UNSENT_W'(REMOTE_UNSENT)) && (added < room);
+      drop_q        <= 2'(drop_sent) + 2'(drop_consumed);
+      for (int s = 0; s < N_SLOTS; s++) begin
+        if (issued[s]) begin
+          release_q[s] <= 1'b1;
+        end else if (release_any && release_slot == slot_t'(s)) begin
+          release_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign vmem.below_limit = below_limit_q;
 
   // ==========================================================================
   // Address generation
@@ -554,8 +620,7 @@ module jv_vlsu
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{vrf_ld.rd_data, cmd.pc, cmd.idx_regs, cmd.vl[VL_W-1],
-                           start_byte[63:32], start_byte[5:0], end_byte[63:32], end_byte[5:0]};
+  assign unused_inputs = ^{vrf_ld.rd_data, cmd.pc, cmd.idx_regs, cmd.vl[VL_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -170,8 +170,9 @@ Features not complete:
   the arithmetic forms now have. It very likely keeps wrong tail or masked
   bytes. This follows from reading the design and is not tested.
 - `below_limit` counts an upper bound of the requests, not their exact
-  number. A TCM store with two partial groups in one row waits on its own
-  read-modify-write hold.
+  number, and a sent request or the rest of an issued instruction leaves the
+  count one cycle late. A TCM store with two partial groups in one row waits
+  on its own read-modify-write hold.
 - The bank accepts link flits during reset and relies on every sender of its
   node being reset with it. A checker assertion flags a flit after the first
   reset cycle. Its credit output is not masked with reset, and the checker
@@ -194,8 +195,9 @@ Targets and budgets missed or not measured:
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
   stride), the system port with its wait buffer.
-- Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
-  the request estimates of its 16 instructions into `vmem.below_limit`, the
+- Setup at 400 MHz after synthesis: the VLSU missed by 924 ps on the sum of
+  the request estimates of its 16 instructions into `vmem.below_limit`
+  (now a count in flip-flops, not synthesized since), the
   core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
   fetch control to the instruction cache valid bits), the sequencer by
   30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
