@@ -581,21 +581,43 @@ the arbiter.
      - NI
      - Output queue of each reorder buffer drives ``rsp_valid`` and the
        response fields, ``rsp_ready`` ends in its counters
-   * - VRF write ports (``vlsu_ld``, write side of ``vxl``)
+   * - VRF write port of the VLSU (``vlsu_ld``)
+     - Both
+     - Write register in the VLSU, loaded with the sequencer's grant, and the
+       VRF flip-flops
+   * - VRF write side of ``vxl``
      - Lane
      - VRF flip-flops
-   * - VRF read ports (``vlsu_st``, ``vlsu_ix``, read side of ``vxl``)
+   * - VRF read ports of the VLSU (``vlsu_st``, ``vlsu_ix``)
+     - Both
+     - ``rd_en`` and ``rd_reg`` from flip-flops in the VLSU, ``rd_data``
+       from a read register in the lane
+   * - VRF read side of ``vxl``
      - None
      - The lane returns ``rd_data`` in the cycle of ``rd_reg``
 
-Two open points remain, and both lie in units outside the NI. First, a VRF
-read goes from the VLSU or the cross-lane unit into the lane and back within
-one cycle, so it crosses the lane boundary twice. The lane must register its
-read data, and the VLSU and the cross-lane unit must issue each read one
-cycle earlier. Second, ``rd_en`` of the VLSU read ports and ``wr_en`` of its
-write port are the sequencer's grants passed through the VLSU, so a path from
-the sequencer reaches the lane across two boundaries. The grants must come
-from flip-flops in the sequencer or the VLSU.
+The lane loads the read register of a VLSU port with the register named by
+``rd_reg`` in every cycle in which ``rd_en`` is asserted, so the data arrives
+one cycle after the read. A store-data read is named two cycles before its
+data is used and is read by the lane in the cycle of its grant. An item that
+needs store data therefore spends one cycle in a read stage between the
+check and issue stages of the VLSU, and finds its data at the lane outputs
+in its first cycle of issue. Items that need no store data skip the read
+stage unless an older item waits in it. Index registers are read into two
+entries in the VLSU, one cycle after the sequencer grants the read, and
+address generation takes its indices from these entries. While one entry
+is in use, the next register of the index group is read into the other. A
+load write leaves the VLSU from its write register one cycle after its
+grant, and the register releases of unit-stride loads (``wr_rel``) are
+delayed with it.
+
+Two open points remain. A read of ``vxl`` still goes from the cross-lane
+unit into the lane and back within one cycle. The load write and index
+grants (``lw_gnt``, ``ix_gnt``) are formed by the sequencer in the cycle in
+which the VLSU names the register, so a path starts and ends in the VLSU and
+crosses the sequencer boundary twice. Both grants must come from a register
+in the sequencer, as the store-data grant does, with each write and index
+read named one cycle ahead.
 
 6 Shared-Memory Bank
 ====================

@@ -737,7 +737,9 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        ``vlsu_group_rate``
      - The load-store unit with the TCM and an NI model: random commands with
        backpressure, error responses, 16 remote requests outstanding, a
-       stream of FIR loads, mask loads with tails, load errors before and
+       stream of FIR loads and one of aligned unit-stride stores (one
+       register per cycle and one cycle per instruction end), mask loads
+       with tails, load errors before and
        after the check report, strided and indexed groups of four elements
        per cycle
      - exists

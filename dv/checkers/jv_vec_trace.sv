@@ -362,6 +362,10 @@ module jv_vec_trace
     xl_busy = 1'b0;
   endfunction
 
+  logic              lw_granted_q;
+  logic [ VID_W-1:0] lw_id_q;
+  logic [VREG_W-1:0] lw_reg_q;
+
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -426,10 +430,10 @@ module jv_vec_trace
         end
       end
 
-      // Load data writes
+      // Load data writes, a cycle after their grant
       if (vlsu_ld.wr_en) begin
-        id = int'(vmem.lw_id);
-        if (!vmem.lw_gnt || vmem.lw_reg != vlsu_ld.wr_reg) begin
+        id = int'(lw_id_q);
+        if (!lw_granted_q || lw_reg_q != vlsu_ld.wr_reg) begin
           $error("jv_vec_trace: load write to v%0d without its grant", vlsu_ld.wr_reg);
         end
         apply_write(id, vlsu_ld.wr_reg, vlsu_ld.wr_data, byte_mask(vlsu_ld.wr_be),
@@ -523,6 +527,9 @@ module jv_vec_trace
 
       drain_records();
     end
+    lw_granted_q = rst_ni && vmem.lw_req && vmem.lw_gnt;
+    lw_id_q      = vmem.lw_id;
+    lw_reg_q     = vmem.lw_reg;
   end
   /* verilator lint_on BLKSEQ */
 

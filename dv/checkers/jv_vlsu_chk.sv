@@ -228,16 +228,21 @@ module jv_vlsu_chk
   // Grants
   // ==========================================================================
   a_lw_granted :
-  assert property (ld_wr_en |-> lw_req && lw_gnt);
+  assert property (ld_wr_en |-> $past(lw_req && lw_gnt));
 
-  a_sr_granted :
-  assert property (st_rd_en |-> sr_req && sr_gnt);
+  // The lanes read every named store register, and an index register only
+  // in the cycle after its grant
+  a_sr_named :
+  assert property (st_rd_en |-> $past(sr_req));
 
   a_ix_granted :
-  assert property (ix_rd_en |-> ix_req && ix_gnt);
+  assert property (ix_rd_en |-> $past(ix_req && ix_gnt));
+
+  a_ix_read :
+  assert property (ix_req && ix_gnt |=> ix_rd_en);
 
   a_lw_used :
-  assert property (lw_req && lw_gnt |-> ld_wr_en);
+  assert property (lw_req && lw_gnt |=> ld_wr_en);
 
   // ==========================================================================
   // Faults, completion and idle

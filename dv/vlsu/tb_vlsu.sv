@@ -118,18 +118,30 @@ module tb_vlsu;
   assign vmem.lw_gnt    = vmem.lw_req && grant_lw;
   assign vmem.sr_gnt    = vmem.sr_req && grant_sr;
   assign vmem.ix_gnt    = vmem.ix_req && grant_ix;
-  assign vrf_st.rd_data = vrf[vrf_st.rd_reg];
-  assign vrf_ix.rd_data = vrf[vrf_ix.rd_reg];
+  // The lanes register their store data and index reads
+  always @(posedge clk) begin
+    if (vrf_st.rd_en) vrf_st.rd_data <= vrf[vrf_st.rd_reg];
+    if (vrf_ix.rd_en) vrf_ix.rd_data <= vrf[vrf_ix.rd_reg];
+  end
+
   assign vrf_ld.rd_data = '0;
+
+  // A load write reaches the VRF in the cycle after its grant
+  bit                  lw_granted_q;
+  logic [ VID_W-1:0]   lw_id_q;
+  logic [VREG_W-1:0]   lw_reg_q;
 
   always @(posedge clk) begin
     if (rst_n && vrf_ld.wr_en) begin
       for (int b = 0; b < VLENB; b++) begin
         if (vrf_ld.wr_be[b]) vrf[vrf_ld.wr_reg][8*b+:8] <= vrf_ld.wr_data[8*b+:8];
       end
-      if (!(vmem.lw_req && vmem.lw_gnt)) fail("load write without its grant");
+      if (!lw_granted_q || lw_reg_q != vrf_ld.wr_reg) fail("load write without its grant");
     end
     if (rst_n && (vrf_st.wr_en || vrf_ix.wr_en)) fail("write on a read-only VRF port");
+    lw_granted_q <= rst_n && vmem.lw_req && vmem.lw_gnt;
+    lw_id_q      <= vmem.lw_id;
+    lw_reg_q     <= vmem.lw_reg;
   end
 
   // ==========================================================================
@@ -520,7 +532,7 @@ module tb_vlsu;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (vrf_ld.wr_en && untracked_id[vmem.lw_id] && owed[vrf_ld.wr_reg] == 0) begin
+      if (vrf_ld.wr_en && untracked_id[lw_id_q] && owed[vrf_ld.wr_reg] == 0) begin
         fail($sformatf("write of v%0d after its release", vrf_ld.wr_reg));
       end
       for (int r = 0; r < N_VREGS; r++) begin
@@ -1047,6 +1059,8 @@ module tb_vlsu;
   task automatic run_tcm_stream();
     localparam int unsigned LOADS = 32;
     localparam int unsigned CYCLES_PER_LOAD = 8;
+    localparam int unsigned STORE_GROUPS = 4;
+    localparam int unsigned STORE_OVERHEAD = 24;
     vmem_cmd_t c;
     int        start;
     int        elapsed;
@@ -1088,6 +1102,44 @@ module tb_vlsu;
     for (int r = 0; r < N_VREGS; r++) begin
       if (vrf[r] !== model_vrf[r]) fail($sformatf("v%0d differs from the model", r));
     end
+
+    // Aligned unit-stride stores write whole TCM rows. Each register takes
+    // one cycle and the end of each instruction one more.
+    done_count = 0;
+    fork
+      begin
+        for (int k = 0; k < LOADS; k++) begin
+          c           = '0;
+          c.id        = VID_W'((LOADS + k) % SB_DEPTH);
+          c.store     = 1'b1;
+          c.mode      = VM_UNIT;
+          c.eew       = EW_16;
+          c.sew       = EW_16;
+          c.data_regs = 4'd4;
+          c.vl        = VL_W'(64);
+          c.vm        = 1'b1;
+          c.vd        = (k % 2 == 0) ? VREG_W'(4) : VREG_W'(8);
+          c.base      = 64'(TCM_BASE) + 64'h4000 + 64'(128 * k);
+          c.range_ok  = 1'b1;
+          void'(model(c));
+          send_back_to_back(c);
+        end
+        @(negedge clk);
+        vmem.cmd_valid = 1'b0;
+      end
+      begin
+        @(posedge clk iff (vmem.cmd_valid && vmem.cmd_ready));
+        start = cycle;
+      end
+    join
+    wait_complete(LOADS, "TCM store stream");
+    elapsed = cycle - start;
+    $display("TCM unit-stride stores, %0d x 128 bytes aligned: %0d cycles", LOADS, elapsed);
+    if (elapsed > int'(LOADS * (STORE_GROUPS + 1) + STORE_OVERHEAD)) begin
+      fail($sformatf("%0d cycles for %0d stores, limit %0d", elapsed, LOADS,
+                     LOADS * (STORE_GROUPS + 1) + STORE_OVERHEAD));
+    end
+    compare_memory();
   endtask
 
   // Mask loads whose length is not a multiple of four bytes. The bits past

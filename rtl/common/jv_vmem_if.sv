@@ -10,7 +10,8 @@ interface jv_vmem_if;
   jv_vec_pkg::vmem_cmd_t          cmd;
 
   // Register access grants. The unit names the instruction and the register
-  // it wants to touch; it uses its VRF port in the cycle the grant is high.
+  // it wants to touch. The lanes read store data in the cycle the grant is
+  // high, and take a granted index read or load write one cycle later.
   // Load data write. lw_light marks a unit-stride load that the sequencer
   // no longer tracks, whose writes need no hazard check.
   logic                           lw_req;

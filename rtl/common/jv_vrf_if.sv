@@ -8,8 +8,9 @@ interface jv_vrf_if #(
 
   localparam int unsigned BE_W = DATA_W / 8;
 
-  // Read, data valid in the same cycle as rd_reg. Data is in lane order:
-  // bits 64 l + 63 to 64 l hold the word of lane l.
+  // Read. The load-store unit ports return the data in the cycle after
+  // rd_en and rd_reg, the cross-lane port in the same cycle. Data is in lane
+  // order: bits 64 l + 63 to 64 l hold the word of lane l.
   logic                            rd_en;
   logic [jv_vec_pkg::VREG_W-1:0]   rd_reg;
   logic [DATA_W-1:0]               rd_data;

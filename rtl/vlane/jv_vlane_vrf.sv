@@ -38,11 +38,21 @@ module jv_vlane_vrf
   assign a_data_o        = regs_q[a_reg_i];
   assign b_data_o        = regs_q[b_reg_i];
   assign c_data_o        = regs_q[c_reg_i];
-  assign vlsu_st.rd_data = regs_q[vlsu_st.rd_reg];
-  assign vlsu_ix.rd_data = regs_q[vlsu_ix.rd_reg];
   assign vxl.rd_data     = regs_q[vxl.rd_reg];
   assign vlsu_ld.rd_data = '0;
   assign v0_o            = regs_q[0];
+
+  // Store data and index reads of the load-store unit, registered
+  logic [LANE_W-1:0] st_data_q;
+  logic [LANE_W-1:0] ix_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (vlsu_st.rd_en) st_data_q <= regs_q[vlsu_st.rd_reg];
+    if (vlsu_ix.rd_en) ix_data_q <= regs_q[vlsu_ix.rd_reg];
+  end
+
+  assign vlsu_st.rd_data = st_data_q;
+  assign vlsu_ix.rd_data = ix_data_q;
 
   // ==========================================================================
   // Writes

@@ -268,8 +268,8 @@ module jv_vlsu
 
   assign unsent_base = unsent_q - UNSENT_W'(drop_q) -
                        (release_any ? UNSENT_W'(remain_q[release_slot]) : '0);
-  assign added       = accept ? estimate : '0;
-  assign room        = ESTIMATE_W'(REMOTE_UNSENT) - ESTIMATE_W'(unsent_base);
+  assign added = accept ? estimate : '0;
+  assign room = ESTIMATE_W'(REMOTE_UNSENT) - ESTIMATE_W'(unsent_base);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -301,7 +301,10 @@ module jv_vlsu
   item_t item;
   logic [N_SLOTS-1:0] stop;
   logic ix_req;
-  logic sr_req;
+  logic [VID_W-1:0] ix_id;
+  logic [VREG_W-1:0] ix_reg;
+  logic ix_gnt;
+  logic [VLEN-1:0] ix_data;
   logic sr_want;
   logic sr_gnt;
   logic [VID_W-1:0] sr_id;
@@ -320,20 +323,108 @@ module jv_vlsu
       .masks_i      (masks_q),
       .stop_i       (stop),
       .ix_req_o     (ix_req),
-      .ix_id_o      (vmem.ix_id),
-      .ix_reg_o     (vmem.ix_reg),
-      .ix_gnt_i     (vmem.ix_gnt),
-      .ix_data_i    (vrf_ix.rd_data),
+      .ix_id_o      (ix_id),
+      .ix_reg_o     (ix_reg),
+      .ix_gnt_i     (ix_gnt),
+      .ix_data_i    (ix_data),
       .item_valid_o (item_valid),
       .item_ready_i (item_ready),
       .item_o       (item)
   );
 
   // Idle must not depend on gen_ready, which follows the TCM and NI ready
-  assign addr_busy     = (ungen_q != '0) || gen_busy || item_valid;
-  assign vmem.ix_req   = ix_req;
-  assign vrf_ix.rd_en  = ix_req && vmem.ix_gnt;
-  assign vrf_ix.rd_reg = vmem.ix_reg;
+  assign addr_busy = (ungen_q != '0) || gen_busy || item_valid;
+
+  // ==========================================================================
+  // Index registers
+  // ==========================================================================
+  // The lanes register their index read, so index registers are read into
+  // two entries here and address generation is granted from them. The
+  // register after the one in use is read ahead. The sequencer grants an
+  // index read for the cycle it is asked, and a register free of older
+  // writes stays free, so the read may follow its grant by a cycle. The
+  // entries are cleared when a command starts, and a read still on its way
+  // carries the id of its command.
+  localparam int unsigned IX_ENTRIES = 2;
+
+  logic [IX_ENTRIES-1:0]             ixe_valid_q;
+  logic [IX_ENTRIES-1:0][ VID_W-1:0] ixe_id_q;
+  logic [IX_ENTRIES-1:0][VREG_W-1:0] ixe_reg_q;
+  logic [IX_ENTRIES-1:0][  VLEN-1:0] ixe_data_q;
+  logic                              ixe_last_q;
+  logic                              ix_rd_q;
+  logic [     VID_W-1:0]             ix_rd_id_q;
+  logic [    VREG_W-1:0]             ix_rd_reg_q;
+  logic                              ix_fill_q;
+  logic [     VID_W-1:0]             ix_fill_id_q;
+  logic [    VREG_W-1:0]             ix_fill_reg_q;
+  logic [IX_ENTRIES-1:0]             ixe_hit;
+  logic [    VREG_W-1:0]             ix_ahead_reg;
+  logic                              ix_demand;
+  logic                              ix_ahead;
+  logic                              ix_victim;
+
+  // Held in an entry or on its way to one
+  function automatic logic ix_known(logic [VID_W-1:0] id, logic [VREG_W-1:0] register);
+    logic known;
+    known = (ix_rd_q && ix_rd_id_q == id && ix_rd_reg_q == register) ||
+            (ix_fill_q && ix_fill_id_q == id && ix_fill_reg_q == register);
+    for (int e = 0; e < IX_ENTRIES; e++) begin
+      known |= ixe_valid_q[e] && ixe_id_q[e] == id && ixe_reg_q[e] == register;
+    end
+    return known;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < IX_ENTRIES; e++) begin
+      ixe_hit[e] = ixe_valid_q[e] && ixe_id_q[e] == ix_id && ixe_reg_q[e] == ix_reg;
+    end
+  end
+
+  assign ix_gnt        = ix_req && (ixe_hit != '0);
+  assign ix_data       = ixe_hit[1] ? ixe_data_q[1] : ixe_data_q[0];
+  assign ix_ahead_reg  = ix_reg + 1'b1;
+  assign ix_demand     = ix_req && !ix_known(ix_id, ix_reg);
+  assign ix_ahead      = ix_gnt && !ix_known(ix_id, ix_ahead_reg);
+  assign ix_victim     = ixe_hit[1] ? 1'b0 : (ixe_hit[0] ? 1'b1 : !ixe_last_q);
+
+  assign vmem.ix_req   = ix_demand || ix_ahead;
+  assign vmem.ix_id    = ix_id;
+  assign vmem.ix_reg   = ix_demand ? ix_reg : ix_ahead_reg;
+  assign vrf_ix.rd_en  = ix_rd_q;
+  assign vrf_ix.rd_reg = ix_rd_reg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ixe_valid_q <= '0;
+      ixe_last_q  <= 1'b0;
+      ix_rd_q     <= 1'b0;
+      ix_fill_q   <= 1'b0;
+    end else begin
+      ix_rd_q   <= vmem.ix_req && vmem.ix_gnt;
+      ix_fill_q <= ix_rd_q;
+      if (ix_gnt) begin
+        ixe_last_q <= ixe_hit[1];
+      end
+      if (gen_start) begin
+        ixe_valid_q <= '0;
+      end else if (ix_fill_q) begin
+        ixe_valid_q[ix_victim] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ix_rd_id_q    <= vmem.ix_id;
+    ix_rd_reg_q   <= vmem.ix_reg;
+    ix_fill_id_q  <= ix_rd_id_q;
+    ix_fill_reg_q <= ix_rd_reg_q;
+    if (ix_fill_q) begin
+      ixe_id_q[ix_victim]   <= ix_fill_id_q;
+      ixe_reg_q[ix_victim]  <= ix_fill_reg_q;
+      ixe_data_q[ix_victim] <= vrf_ix.rd_data;
+    end
+  end
 
   // ==========================================================================
   // Checks and issue
@@ -379,7 +470,6 @@ module jv_vlsu
       .chk_addr_o      (check_addr),
       .chk_cause_o     (check_cause),
       .chk_slot_o      (check_slot),
-      .sr_req_o        (sr_req),
       .sr_want_o       (sr_want),
       .sr_id_o         (sr_id),
       .sr_reg_o        (sr_reg),
@@ -524,29 +614,38 @@ module jv_vlsu
   // The return stage borrows the store data port to merge mask bits and
   // goes first, because it may hold the oldest instruction. The sequencer
   // grants from a register, so each read is named a cycle ahead and granted
-  // in the cycle it is made. A merge read is not named again in the cycle it
-  // is granted, so that the store read behind it loses no cycle.
+  // in the next. The lanes read every named register and register the data,
+  // so a granted read is at rd_data one cycle after its grant. A merge read
+  // is not named again while it is granted or its data returns, so that the
+  // store read behind it loses no cycle.
   logic              old_named_q;
+  logic              old_granted_q;
+  logic              st_rd_q;
   logic [VREG_W-1:0] named_reg_q;
   logic              old_next;
 
-  assign old_next      = old_req && !(old_named_q && vmem.sr_gnt);
+  assign old_next      = old_req && !(old_named_q && vmem.sr_gnt) && !old_granted_q;
   assign vmem.sr_req   = old_req || sr_want;
   assign vmem.sr_id    = old_next ? vmem.lw_id : sr_id;
   assign vmem.sr_reg   = old_next ? old_reg : sr_reg;
   assign sr_gnt        = vmem.sr_gnt && !old_named_q;
-  assign vrf_st.rd_en  = vmem.sr_gnt && (old_named_q ? old_req : sr_req);
+  assign vrf_st.rd_en  = st_rd_q;
   assign vrf_st.rd_reg = named_reg_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      old_named_q <= 1'b0;
-      named_reg_q <= '0;
+      old_named_q   <= 1'b0;
+      old_granted_q <= 1'b0;
+      st_rd_q       <= 1'b0;
+      named_reg_q   <= '0;
     end else begin
-      old_named_q <= old_next;
-      named_reg_q <= vmem.sr_reg;
+      old_named_q   <= old_next;
+      old_granted_q <= old_named_q && vmem.sr_gnt;
+      st_rd_q       <= vmem.sr_req;
+      named_reg_q   <= vmem.sr_reg;
     end
   end
+
   assign mem.req_addr = PADDR_W'(mem_addr);
   assign tcm.req_size = SZ_32;
   assign tcm_accept   = tcm.req_valid && tcm.req_ready;
@@ -554,7 +653,10 @@ module jv_vlsu
   // ==========================================================================
   // Responses and write-back
   // ==========================================================================
-  logic lw_req;
+  logic               lw_req;
+  logic [   VLEN-1:0] lw_data;
+  logic [GROUP_B-1:0] lw_be;
+  logic [N_VREGS-1:0] lw_rel;
 
   jv_vlsu_ret u_ret (
       .clk_i           (clk_i),
@@ -582,15 +684,15 @@ module jv_vlsu
       .lw_id_o         (vmem.lw_id),
       .lw_reg_o        (vmem.lw_reg),
       .lw_gnt_i        (vmem.lw_gnt),
-      .wr_data_o       (vrf_ld.wr_data),
-      .wr_be_o         (vrf_ld.wr_be),
+      .wr_data_o       (lw_data),
+      .wr_be_o         (lw_be),
       .old_req_o       (old_req),
       .old_reg_o       (old_reg),
-      .old_gnt_i       (vmem.sr_gnt && old_named_q),
+      .old_gnt_i       (old_granted_q),
       .old_data_i      (vrf_st.rd_data),
       .returned_o      (returned),
       .returned_slot_o (returned_slot),
-      .wr_rel_o        (vmem.wr_rel),
+      .wr_rel_o        (lw_rel),
       .lw_light_o      (vmem.lw_light),
       .reported_i      (reported_q),
       .late_valid_o    (late_valid),
@@ -603,8 +705,41 @@ module jv_vlsu
   );
 
   assign vmem.lw_req = lw_req;
-  assign vrf_ld.wr_en = lw_req && vmem.lw_gnt;
-  assign vrf_ld.wr_reg = vmem.lw_reg;
+
+  // The granted write reaches the lanes from registers, a cycle after its
+  // grant. Releases of unit-stride loads wait with it, so that no consumer
+  // reads a register before its write. A grant releases only the registers
+  // below the one granted, and done comes no earlier than the last write,
+  // so neither needs a delay.
+  logic               ld_wr_q;
+  logic [ VREG_W-1:0] ld_reg_q;
+  logic [   VLEN-1:0] ld_data_q;
+  logic [GROUP_B-1:0] ld_be_q;
+  logic [N_VREGS-1:0] ld_rel_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ld_wr_q  <= 1'b0;
+      ld_rel_q <= '0;
+    end else begin
+      ld_wr_q  <= lw_req && vmem.lw_gnt;
+      ld_rel_q <= lw_rel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lw_req && vmem.lw_gnt) begin
+      ld_reg_q  <= vmem.lw_reg;
+      ld_data_q <= lw_data;
+      ld_be_q   <= lw_be;
+    end
+  end
+
+  assign vrf_ld.wr_en   = ld_wr_q;
+  assign vrf_ld.wr_reg  = ld_reg_q;
+  assign vrf_ld.wr_data = ld_data_q;
+  assign vrf_ld.wr_be   = ld_be_q;
+  assign vmem.wr_rel    = ld_rel_q;
 
   // The load port only writes and the store and index ports only read
   assign vrf_ld.rd_en = 1'b0;

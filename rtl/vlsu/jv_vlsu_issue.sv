@@ -36,7 +36,6 @@ module jv_vlsu_issue
     output logic  [     4:0] chk_cause_o,
     output slot_t            chk_slot_o,
 
-    output logic              sr_req_o,
     output logic              sr_want_o,
     output logic [ VID_W-1:0] sr_id_o,
     output logic [VREG_W-1:0] sr_reg_o,
@@ -245,13 +244,21 @@ module jv_vlsu_issue
   logic      a_pass;
   logic      a_report_pass;
 
+  logic      p_need_sr;
+  logic      to_read;
+  logic      r_valid_q;
+  logic      r_free;
+
   assign acmd = cmds_i[p_q.slot];
   assign c_free = !c_valid_q || c_go;
   assign a_drop = p_valid_q && (p_q.kind != IT_END) && fault_q[p_q.slot];
   assign a_fault = p_valid_q && !a_drop && (p_q.kind == IT_ELEM) && acmd.check &&
                    (p_misaligned_q || p_denied_q);
   assign a_probe = p_valid_q && !a_drop && !a_fault && p_q.probe && (p_q.kind == IT_ELEM);
-  assign a_pass = p_valid_q && !a_drop && !a_fault && !a_probe && c_free;
+  assign p_need_sr = p_valid_q && acmd.store &&
+                     (p_q.kind == IT_ELEM || (p_q.kind == IT_CHUNK && p_q.group));
+  assign to_read = p_need_sr || r_valid_q;
+  assign a_pass = p_valid_q && !a_drop && !a_fault && !a_probe && (to_read ? r_free : c_free);
   assign a_report_pass = a_pass && (p_q.kind == IT_END) && acmd.check && !fault_q[p_q.slot];
   assign p_take = a_drop || a_fault || a_probe || a_pass;
 
@@ -288,24 +295,88 @@ module jv_vlsu_issue
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-    end else if (a_pass) begin
-      c_valid_q <= 1'b1;
-    end else if (c_go) begin
-      c_valid_q <= 1'b0;
+  // ==========================================================================
+  // Store data read
+  // ==========================================================================
+  // The lanes register the store data, so an item that reads it waits one
+  // cycle in the read stage, where its grant arrives, and finds the data
+  // at the lane outputs in its first cycle in the issue stage. Every other
+  // item passes the read stage only to stay behind one that is waiting.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cmd_t rcmd;
+  item_t     r_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      r_sr_q;
+  logic      r_go;
+  logic      r_named;
+  logic      c_load;
+  logic      c_fresh_q;
+  item_t     c_next;
+
+  assign rcmd    = cmds_i[r_q.slot];
+  assign r_go    = r_valid_q && (!r_sr_q || sr_gnt_i) && c_free;
+  assign r_free  = !r_valid_q || r_go;
+  assign c_load  = r_go || (a_pass && !to_read);
+  assign r_named = r_valid_q && r_sr_q && !r_go;
+
+  always_comb begin
+    c_next = p_q;
+    if (p_q.kind == IT_ELEM) begin
+      c_next.remote = !p_in_tcm_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_pass) begin
-      c_q <= p_q;
-      if (p_q.kind == IT_ELEM) begin
-        c_q.remote <= !p_in_tcm_q;
-      end
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_sr_q    <= 1'b0;
+    end else if (a_pass && to_read) begin
+      r_valid_q <= 1'b1;
+      r_sr_q    <= p_need_sr;
+    end else if (r_go) begin
+      r_valid_q <= 1'b0;
+      r_sr_q    <= 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (a_pass && to_read) begin
+      r_q <= c_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_fresh_q <= 1'b0;
+    end else begin
+      if (c_load) begin
+        c_valid_q <= 1'b1;
+      end else if (c_go) begin
+        c_valid_q <= 1'b0;
+      end
+      c_fresh_q <= r_go && r_sr_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_q <= r_go ? r_q : c_next;
+    end
+  end
+
+  // The lane outputs change with the next read, so the data of an item that
+  // waits in the issue stage is kept here
+  logic [VLEN-1:0] sr_held_q;
+  logic [VLEN-1:0] sr_data;
+
+  always_ff @(posedge clk_i) begin
+    if (c_fresh_q) begin
+      sr_held_q <= sr_data_i;
+    end
+  end
+
+  assign sr_data = c_fresh_q ? sr_data_i : sr_held_q;
 
   // ==========================================================================
   // Store data
@@ -339,7 +410,7 @@ module jv_vlsu_issue
   always_comb begin
     mask_value = '0;
     for (int t = 0; t < 8; t++) begin
-      mask_value[t] = sr_data_i[64*(t%4)+2*c_q.pos+(t/4)];
+      mask_value[t] = sr_data[64*(t%4)+2*c_q.pos+(t/4)];
     end
   end
 
@@ -351,7 +422,7 @@ module jv_vlsu_issue
     for (int k = 0; k < 4; k++) begin
       logic [63:0] shifted;
       logic [63:0] value;
-      shifted = sr_data_i[64*k+:64] >> {lane_byte, 3'd0};
+      shifted = sr_data[64*k+:64] >> {lane_byte, 3'd0};
       for (int b = 0; b < 8; b++) begin
         value[8*b+:8] = elem_bytes[b] ? shifted[8*b+:8] : 8'd0;
       end
@@ -371,7 +442,7 @@ module jv_vlsu_issue
 
   assign c_multi   = (c_q.lanes & (c_q.lanes - 4'd1)) != '0;
 
-  assign group_mem = c_q.group ? lane_to_mem(sr_data_i, icmd.layout) : '0;
+  assign group_mem = c_q.group ? lane_to_mem(sr_data, icmd.layout) : '0;
   assign group_be  = c_q.group ? c_q.be : '0;
   assign prev_be   = c_q.first ? '0 : prev_be_q;
 
@@ -394,7 +465,6 @@ module jv_vlsu_issue
   logic              c_end;
   logic              c_remote;
   logic              c_tcm;
-  logic              need_sr;
   logic              need_ret;
   logic              res_ok;
   logic [WORD_W-1:0] item_wdata;
@@ -405,21 +475,14 @@ module jv_vlsu_issue
   assign quiet = c_q.phantom || (is_store && (is_chunk ? (chunk_mask == '0) : 1'b0));
   assign c_remote = c_valid_q && !c_end && c_q.remote && !quiet;
   assign c_tcm = c_valid_q && !c_end && !c_q.remote && !quiet;
-  assign need_sr = c_valid_q && is_store && (c_q.kind == IT_ELEM || (is_chunk && c_q.group));
   assign need_ret = c_valid_q && !is_store;
-  assign res_ok   = (!need_sr || sr_gnt_i) && (!need_ret || ret_ready_i) &&
-                    (!(c_tcm && !is_store) || tcm_credit_i);
+  assign res_ok = (!need_ret || ret_ready_i) && (!(c_tcm && !is_store) || tcm_credit_i);
 
   // The sequencer grants from a register, so the read of the item that will
-  // sit here in the next cycle is named now
-  logic p_need_sr;
-
-  assign p_need_sr = p_valid_q && acmd.store &&
-                     (p_q.kind == IT_ELEM || (p_q.kind == IT_CHUNK && p_q.group));
-  assign sr_req_o = need_sr;
-  assign sr_want_o = need_sr || p_need_sr;
-  assign sr_id_o = a_pass ? acmd.id : icmd.id;
-  assign sr_reg_o = a_pass ? p_q.vreg : c_q.vreg;
+  // sit in the read stage in the next cycle is named now
+  assign sr_want_o = r_sr_q || p_need_sr;
+  assign sr_id_o = r_named ? rcmd.id : acmd.id;
+  assign sr_reg_o = r_named ? r_q.vreg : p_q.vreg;
 
   always_comb begin
     if (is_chunk) begin
@@ -498,14 +561,19 @@ module jv_vlsu_issue
     end
   end
 
-  // A command has issued once its end has passed and no port register
-  // holds one of its requests, so that the unsent flags clear only when
-  // every request is out
+  // A command has issued once its end has left the check stage and neither
+  // a later stage nor a port register holds one of its requests, so that
+  // the unsent flags clear only when every request is out. The end itself
+  // still passes the issue stage for the return queue, but a store is not
+  // held for it.
   logic [N_SLOTS-1:0] end_pend_q;
 
   always_comb begin
     for (int s = 0; s < N_SLOTS; s++) begin
-      issued_o[s] = end_pend_q[s] && !(g_valid_q && g_slot_q == slot_t'(s)) &&
+      issued_o[s] = end_pend_q[s] &&
+                    !(r_valid_q && r_q.kind != IT_END && r_q.slot == slot_t'(s)) &&
+                    !(c_valid_q && c_q.kind != IT_END && c_q.slot == slot_t'(s)) &&
+                    !(g_valid_q && g_slot_q == slot_t'(s)) &&
                     !(m_valid_q && !m_send && m_slot_q == slot_t'(s)) &&
                     !(t_valid_q && !t_accept && t_slot_q == slot_t'(s));
     end
@@ -516,7 +584,7 @@ module jv_vlsu_issue
       end_pend_q <= '0;
     end else begin
       for (int s = 0; s < N_SLOTS; s++) begin
-        if (c_go && c_end && c_q.slot == slot_t'(s)) begin
+        if (a_pass && p_q.kind == IT_END && p_q.slot == slot_t'(s)) begin
           end_pend_q[s] <= 1'b1;
         end else if (issued_o[s]) begin
           end_pend_q[s] <= 1'b0;
@@ -655,7 +723,7 @@ module jv_vlsu_issue
   assign sent_slot_o = m_slot_q;
   assign consumed_o = c_go && (c_q.kind == IT_ELEM);
   assign consumed_slot_o = c_q.slot;
-  assign busy_o          = p_valid_q || c_valid_q || t_valid_q || g_valid_q || m_valid_q ||
+  assign busy_o          = p_valid_q || r_valid_q || c_valid_q || t_valid_q || g_valid_q || m_valid_q ||
                            (end_pend_q != '0);
 
 endmodule

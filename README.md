@@ -204,9 +204,10 @@ Targets and budgets missed or not measured:
   (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
   a path through five units. Its NI part is removed (request slices with a
   registered ready), but the tile was not run again on the present tree.
-  The VRF read ports still cross the lane boundary twice in one cycle, and
-  the sequencer's grants reach the lanes through the VLSU (Julier-VPU
-  Architecture, section 5.7). The array level missed by 267 ps inside the
+  The read side of the cross-lane VRF port still crosses the lane boundary
+  twice in one cycle, and the sequencer forms the load write and index
+  grants in the cycle in which the VLSU names the register, so those paths
+  cross the sequencer boundary twice (Julier-VPU Architecture, section 5.7). The array level missed by 267 ps inside the
   system port on an older tree; the system port alone now meets setup
   (+20 ps), and the array level was not run again. The node classes meet
   setup (+85, +292 and +252 ps), but the bank macros' enables are formed at
