@@ -169,6 +169,15 @@ Features not complete:
   and the load-store unit writes it without the merge of kept bytes that
   the arithmetic forms now have. It very likely keeps wrong tail or masked
   bytes. This follows from reading the design and is not tested.
+- Index registers reach address generation through two entries in the
+  load-store unit, read one cycle after their grant. The first index
+  register of each instruction waits three cycles, which `vlsu_group_rate`
+  measures as 37 cycles for its indexed load (34 before, limit 40). Later
+  registers are read ahead while the one before is in use, which hides the
+  read only if a register lasts at least three items. With 64-bit indices
+  and four elements per item it lasts one, so such an access is expected to
+  move a group every three cycles. This last case follows from reading the
+  design and is not measured.
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
