@@ -67,6 +67,8 @@ module tb_vlane;
   item_t                    pending       [      $];
   item_t                    read_item;
   bit                       reading;
+  item_t                    check_item;
+  bit                       checking;
   int unsigned              n_items;
   int unsigned              n_errors;
   int unsigned              n_sat_items;
@@ -272,6 +274,7 @@ module tb_vlane;
   function automatic bit dest_busy(logic [VREG_W-1:0] d);
     foreach (pending[i]) if (pending[i].uop.d_reg == d) return 1'b1;
     if (reading && read_item.uop.d_reg == d) return 1'b1;
+    if (checking && check_item.uop.d_reg == d) return 1'b1;
     if (staged_valid && staged.uop.d_reg == d) return 1'b1;
     return 1'b0;
   endfunction
@@ -288,8 +291,8 @@ module tb_vlane;
   // Every write-back must come LATENCY cycles after its issue, in issue
   // order, with the item's id. A SEW 64 multiply takes two passes and writes
   // one cycle later, and no micro-op may be taken between its issue and its
-  // write. The destination is read back in the next cycle through the
-  // vlsu_st port.
+  // write. The destination is read back through the vlsu_st port, whose
+  // data the lane registers.
   longint unsigned issue_cycle[$];
 
   function automatic int unsigned latency_of(lane_uop_t u);
@@ -303,28 +306,34 @@ module tb_vlane;
     if (rst_ni && arith.valid && arith.ready) issue_cycle.push_back(cycle);
   end
 
-  // The destination of a write-back is addressed on the read port at once
-  // and sampled at the next edge, when the lane's write has landed
+  // The destination of a write-back is addressed on the read port in the
+  // next cycle, when the lane's write has landed. The lane reads it at the
+  // end of that cycle and the data is checked at the edge after.
   always @(posedge clk) begin
-    if (reading) begin
-      if (vlsu_st.rd_data !== read_item.expect_word) begin
-        op_errors[read_item.uop.op.name()]++;
+    if (checking) begin
+      if (vlsu_st.rd_data !== check_item.expect_word) begin
+        op_errors[check_item.uop.op.name()]++;
         error($sformatf(
               "%s sew %s vxrm %0d a %h b %h scalar %h old %h: got %h, expected %h",
-              read_item.uop.op.name(),
-              read_item.uop.sew.name(),
-              read_item.uop.vxrm,
-              read_item.a_word,
-              read_item.b_word,
-              read_item.uop.scalar,
-              shadow[read_item.uop.d_reg],
+              check_item.uop.op.name(),
+              check_item.uop.sew.name(),
+              check_item.uop.vxrm,
+              check_item.a_word,
+              check_item.b_word,
+              check_item.uop.scalar,
+              shadow[check_item.uop.d_reg],
               vlsu_st.rd_data,
-              read_item.expect_word
+              check_item.expect_word
               ));
       end
-      shadow[read_item.uop.d_reg] = vlsu_st.rd_data;
-      reading                     = 1'b0;
-      vlsu_st.rd_en               = 1'b0;
+      shadow[check_item.uop.d_reg] = vlsu_st.rd_data;
+      checking                     = 1'b0;
+    end
+    if (reading) begin
+      check_item    = read_item;
+      checking      = 1'b1;
+      reading       = 1'b0;
+      vlsu_st.rd_en <= 1'b0;
     end
     if (rst_ni && arith.wb_valid) begin
       if (pending.size() == 0) begin
@@ -378,10 +387,10 @@ module tb_vlane;
                 ));
         end
         if (it.expect_sat) n_sat_items++;
-        read_item      = it;
-        reading        = 1'b1;
-        vlsu_st.rd_en  = 1'b1;
-        vlsu_st.rd_reg = it.uop.d_reg;
+        read_item = it;
+        reading   = 1'b1;
+        vlsu_st.rd_en  <= 1'b1;
+        vlsu_st.rd_reg <= it.uop.d_reg;
       end
     end
   end
@@ -636,11 +645,12 @@ module tb_vlane;
     next_dest     = 0;
     staged_valid  = 1'b0;
     reading       = 1'b0;
+    checking      = 1'b0;
     arith.valid   = 1'b0;
     arith.uop     = '0;
     idle_ports();
-    vlsu_st.rd_en = 1'b0;
-    vlsu_st.rd_reg = '0;
+    vlsu_st.rd_en  <= 1'b0;
+    vlsu_st.rd_reg <= '0;
     rst_ni = 1'b0;
     repeat (8) @(posedge clk);
     rst_ni = 1'b1;
