@@ -734,14 +734,14 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
    * - vlsu
      - ``vlsu_random``, ``vlsu_bus_err``, ``vlsu_outstanding``,
        ``vlsu_tcm_stream``, ``vlsu_mask_tail``, ``vlsu_late_err``,
-       ``vlsu_group_rate``
+       ``vlsu_group_rate``, ``vlsu_index_rate``
      - The load-store unit with the TCM and an NI model: random commands with
        backpressure, error responses, 16 remote requests outstanding, a
        stream of FIR loads and one of aligned unit-stride stores (one
        register per cycle and one cycle per instruction end), mask loads
        with tails, load errors before and
        after the check report, strided and indexed groups of four elements
-       per cycle
+       per cycle, also with 64-bit indices
      - exists
    * - partctrl
      - ``partctrl_move`` and the other unit tests of the Julier-VPU

@@ -1230,6 +1230,68 @@ module tb_vlsu;
     if (firsts < 10 || laters < 10) fail("each outcome must occur at least ten times");
   endtask
 
+  // Indexed accesses with 64-bit indices, one group of four 32-bit elements
+  // in a 32-byte block per index register, must also move a group per cycle
+  task automatic run_index_rate();
+    localparam int unsigned OVERHEAD = 24;
+    vmem_cmd_t c;
+    vmem_cmd_t commands[4];
+    report_t   expected[4];
+    int        start;
+    int        elapsed;
+    int        limit;
+    grant_pct = 100;
+    ready_pct = 100;
+
+    // Indices 0, 8, 4, 12, 32, 40, 36, 44, ... at EEW 64 in v16 to v23
+    for (int i = 0; i < 32; i++) begin
+      int index;
+      index = 32 * (i / 4) + 4 * ((i % 4 == 1) ? 2 : (i % 4 == 2) ? 1 : (i % 4));
+      for (int b = 0; b < 8; b++) begin
+        vrf[16+i/4][8*lane_byte(i, 8, b)+:8]       = 8'(64'(index) >> (8 * b));
+        model_vrf[16+i/4][8*lane_byte(i, 8, b)+:8] = 8'(64'(index) >> (8 * b));
+      end
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      c           = '0;
+      c.id        = VID_W'(k);
+      c.vm        = 1'b1;
+      c.range_ok  = 1'b0;
+      c.vd        = VREG_W'(8);
+      c.mode      = VM_IDX_UNO;
+      c.store     = (k == 1);
+      c.sew       = EW_32;
+      c.eew       = EW_64;
+      c.data_regs = 4'd4;
+      c.idx_regs  = 4'd8;
+      c.vs2       = VREG_W'(16);
+      c.vl        = VL_W'(32);
+      c.base      = 64'(TCM_BASE) + 64'h5000;
+      limit       = c.vl / 4 + OVERHEAD;
+      commands[0] = c;
+      expected[0] = model(c);
+      done_count  = 0;
+      reports.delete();
+      fork
+        send(c);
+        begin
+          @(posedge clk iff (vmem.cmd_valid && vmem.cmd_ready));
+          start = cycle;
+        end
+      join
+      wait_complete(1, $sformatf("index rate command %0d", k));
+      elapsed = cycle - start;
+      $display("index rate: store %0d, %0d elements in %0d cycles", c.store, c.vl, elapsed);
+      if (elapsed > limit) begin
+        fail($sformatf("command %0d took %0d cycles, limit %0d", k, elapsed, limit));
+      end
+      compare_reports(commands, expected, 1, k);
+      compare_registers(commands, 1, k);
+    end
+    compare_memory();
+  endtask
+
   // One checked command at a time, timed from acceptance to completion.
   // Strided and indexed accesses with four elements in a 32-byte block and
   // one group in each row must move a group per cycle, and a remote strided
@@ -1447,6 +1509,9 @@ module tb_vlsu;
       end
       "vlsu_group_rate": begin
         run_group_rate();
+      end
+      "vlsu_index_rate": begin
+        run_index_rate();
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));

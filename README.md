@@ -156,6 +156,15 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
+- `vlsu_index_rate` (load-store unit bench, rate target): an indexed load
+  and an indexed store of 32 elements of 32 bits with 64-bit indices, four
+  elements in each 32-byte block, so each index register serves one item.
+  They take 36 and 34 cycles against the limit of 32 (one group per cycle
+  and 24 cycles of overhead), where they took 22 and 16 before the index
+  entries. The register after the one in use is read ahead, but its data
+  arrives two cycles later. Reading two registers ahead, with the lane data
+  passed to address generation in the cycle it arrives, would keep a group
+  per cycle.
 
 Features not complete:
 
@@ -174,10 +183,8 @@ Features not complete:
   register of each instruction waits three cycles, which `vlsu_group_rate`
   measures as 37 cycles for its indexed load (34 before, limit 40). Later
   registers are read ahead while the one before is in use, which hides the
-  read only if a register lasts at least three items. With 64-bit indices
-  and four elements per item it lasts one, so such an access is expected to
-  move a group every three cycles. This last case follows from reading the
-  design and is not measured.
+  read only if a register lasts at least three items (see
+  `vlsu_index_rate` above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
