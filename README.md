@@ -205,17 +205,22 @@ Targets and budgets missed or not measured:
   section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
   bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
   slices, not run again), cross-lane unit 31,178 against 30,000, sequencer
-  48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
-  the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
+  48,924 against 30,000, lane 81,856 against 40,000, VLSU 175,587 and with
+  the TCM control 195,126 against 40,000, sync unit 26,967 against 20,000,
   system port 106,498 against 40,000, partition controller 48,518 against
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
   stride), the system port with its wait buffer.
-- Setup at 400 MHz after synthesis: the VLSU missed by 924 ps on the sum of
-  the request estimates of its 16 instructions into `vmem.below_limit`
-  (now a count in flip-flops, not synthesized since), the
-  core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
-  fetch control to the instruction cache valid bits), the sequencer by
+- Setup at 400 MHz after synthesis: the VLSU misses by 1,570 ps
+  (`syn/run_flow.sh synth build/syn/vlsu jv_vlsu rtl/jv_array_4x4.f`) from
+  the command select of its address generation (`u_addr/slot_q`) through
+  the index entry compare and the index address add to `u_addr/seg_q`. The
+  index data used to enter from the lanes on this path, where a unit run
+  did not time it. The earlier miss of 924 ps on the sum of request
+  estimates into `vmem.below_limit` is gone with the count in flip-flops.
+  The core misses by 99 ps (input `vdisp.vstore_unsent` through the LSU
+  stall and fetch control to the instruction cache valid bits), the
+  sequencer by
   30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
   (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
   a path through five units. Its NI part is removed (request slices with a
