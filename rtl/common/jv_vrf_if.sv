@@ -8,8 +8,8 @@ interface jv_vrf_if #(
 
   localparam int unsigned BE_W = DATA_W / 8;
 
-  // Read, data valid in the same cycle as rd_reg, or in the next cycle on
-  // the cross-lane port (vxl), whose data the lane registers. Data is in lane
+  // Read. Every read port returns the data in the cycle after rd_en and
+  // rd_reg, from a register in the lane. Data is in lane
   // order: bits 64 l + 63 to 64 l hold the word of lane l.
   logic                            rd_en;
   logic [jv_vec_pkg::VREG_W-1:0]   rd_reg;
