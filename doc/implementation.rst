@@ -243,25 +243,25 @@ measured by ``/usr/bin/time -v``, where they were recorded.
      - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
      - older tree
    * - ``jv_vxlane``
-     - 30,323
+     - 35,017
      - 30,000
-     - 3,683
+     - 2,549
      - 0
-     - +342
+     - +272
      - not recorded
-     - ``vrf.wr_data[100]`` (``idx_q[3]``)
-     - ``syn/run_flow.sh synth build/flow jv_vxlane rtl/vlane/vlane.f``
-     - older tree
+     - ``u_reduce/acc_q[85]`` (``vrf.rd_data[95]``)
+     - ``syn/run_flow.sh synth build/syn/vxlane_final jv_vxlane rtl/vlane/vlane.f``
+     - ``a42df00``
    * - ``jv_vlsu``
-     - 172,437
+     - 175,587
      - 40,000 with ``jv_tcm``
-     - 17,610
+     - 18,904
      - 0
-     - -924
-     - not recorded
-     - ``vmem.below_limit`` (``remain_q[13]``)
-     - ``syn/run_flow.sh synth build/syn/flow jv_vlsu rtl/jv_array_4x4.f``
-     - ``d2377c3``
+     - -1,570
+     - 25 min, 1.5 GB
+     - ``u_addr/seg_q[6]`` (``u_addr/slot_q[0]``)
+     - ``syn/run_flow.sh synth build/syn/vlsu jv_vlsu rtl/jv_array_4x4.f``
+     - ``ec65d27``
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -283,15 +283,15 @@ measured by ``/usr/bin/time -v``, where they were recorded.
      - ``syn/run_flow.sh synth build/syn/mesh_stop jv_mesh_stop rtl/router/router.f "HAS_SYS 1"``
      - ``db39871``
    * - ``jv_smem_bank``
-     - 58,650
+     - 45,435
      - 20,000
-     - 7,583
+     - 7,042
      - 16
-     - +301
+     - +318
      - not recorded
-     - Macro ``u_array/g_depth[0].g_col[0].u_sram`` (``req_in.valid``)
-     - ``syn/run_flow.sh synth build/h_reconfig/flow jv_smem_bank rtl/smem/smem.f``
-     - older tree
+     - ``rsp_out.valid`` (``rst_ni``)
+     - ``syn/run_flow.sh synth build/syn/bank jv_smem_bank rtl/jv_array_4x4.f``
+     - ``08f91e1``
    * - ``jv_part_ctrl``
      - 48,242
      - 20,000
