@@ -24,7 +24,7 @@ done
 
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
-models=$(ls "$cells"/*RVT*.v 2> /dev/null)
+models=$(ls "$cells"/*RVT*.v 2> /dev/null | grep -v _SEQ_)
 [[ -n $models ]] || fail "no cell models in $cells"
 seq_model=$(ls "$cells"/*SEQ_RVT*.v | head -1)
 
@@ -48,8 +48,7 @@ yosys -q -l "$build/flatten.log" -p "
 python3 "$root/syn/gls_bench.py" "$top" "$build/flat.v" "$seq_model" "$build" "$cycles" \
   || exit 1
 
-# The cell models time nothing, and the asynchronous set-reset flip-flop
-# draws one "sorry" per path that Icarus leaves out
+# The flip-flop model comes from gls_macros.v in place of the platform's
 iverilog -g2012 -o "$build/gls.vvp" -s gls_tb \
   $models "$cells/empty.v" "$root/syn/gls_macros.v" \
   "$build/netlist.v" "$build/gls_tb.v" > "$build/compile.log" 2>&1 \
@@ -59,21 +58,19 @@ rm -f "$build"/unknown*.txt "$build"/lost*.txt
 vvp -n "$build/gls.vvp" > "$build/sim.log" 2>&1
 status=$?
 
-# Unknown and lost flip-flops by register, bit index and cell suffix dropped
+# Reset flip-flops unknown after reset or later, by register
 for list in unknown lost; do
   [[ -s $build/$list.txt ]] || continue
-  awk 'NR == FNR { name[$1] = $3; next }
+  awk 'NR == FNR { name[$1] = $2; next }
        { register = name[$1]; sub(/\$_[A-Z0-9_]+_$/, "", register);
-         sub(/\[[0-9]+\]$/, "", register); sub(/^\\/, "", register); bits[register]++ }
-       END { for (register in bits) printf "%6d %s\n", bits[register], register }' \
-    "$build/flops.txt" "$build/$list.txt" | sort -k1,1nr -k2 > "$build/${list}_registers.txt"
-  echo "$list flip-flops by register ($build/${list}_registers.txt):"
+         sub(/\[[0-9]+\]$/, "", register); sub(/^\\/, "", register);
+         bits[register]++; if (!(register in first) || $2 < first[register]) first[register] = $2 }
+       END { for (register in bits) printf "%6d %3d %s\n", bits[register], first[register], register }' \
+    "$build/flops.txt" "$build/$list.txt" | sort -k1,1nr -k3 > "$build/${list}_registers.txt"
+  echo "$list reset flip-flops by register, bits and first idle cycle ($build/${list}_registers.txt):"
   head -20 "$build/${list}_registers.txt"
 done
-awk 'NR == FNR { name[$1] = $3; next }
-     /^gls |\$finish called/ { next }
-     { for (i = 1; i <= NF; i++) if ($i in name) $i = name[$i]; print }' \
-  "$build/flops.txt" "$build/sim.log"
+grep -v '^gls \|\$finish called' "$build/sim.log"
 result=$(grep "^gls $top: \(PASS\|FAIL\)" "$build/sim.log")
 [[ -n $result ]] || fail "simulation ended without a result (status $status), see $build/sim.log"
 echo "$result"

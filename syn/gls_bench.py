@@ -6,31 +6,30 @@
 import re
 import sys
 
-# Port values at reset (Julier-VPU Interface, section 9.1). A unit that
-# drives none of the listed ports is checked on its flip-flops alone.
+# Ports with a value in reset beyond the handshake rule below (Julier-VPU
+# Interface, section 9.1). Every valid, ready and credit output is low in
+# reset (Julier-VPU Interface, section 9.1, Julier-VPU Architecture,
+# section 10, and the unit datasheets).
 IN_RESET = {
     "jv_part_ctrl": {"tile_pwr_req_o": 0},
-    "jv_sys_port": {
-        "s_axil_awready": 0,
-        "s_axil_wready": 0,
-        "s_axil_arready": 0,
-        "s_axil_bvalid": 0,
-        "s_axil_rvalid": 0,
-        "m_axi_awvalid": 0,
-        "m_axi_wvalid": 0,
-        "m_axi_arvalid": 0,
-        "m_axi_rready": 0,
-        "m_axi_bready": 0,
-        "irq_o": 0,
-    },
+    "jv_sys_port": {"irq_o": 0},
 }
 OUT_OF_RESET = {
     "jv_sys_port": {"m_axi_rready": 1, "m_axi_bready": 1},
 }
+HANDSHAKE = re.compile(r"(valid|ready|credit)(_o)?$")
+
+# Yosys keeps the internal cell type at the end of a flip-flop's name. A
+# reset that takes priority over the enable (SDFF, SDFFE) marks a register
+# that the RTL resets. SDFFCE applies its value only while enabled, so it
+# comes from a load of a constant (q <= sel ? '0 : d) and not from reset.
+RESET_TYPE = re.compile(r"\$_(SDFFE?_[NP]{2}[01][NP]?|DFFE?_[NP]{2}[01][NP]?|DFFSRE?_[NP]{3,4})_$")
+FREE_TYPE = re.compile(r"\$_(DFF_[NP]|DFFE_[NP]{2}|SDFFCE_[NP]{2}[01][NP])_$")
 
 CLOCKS = ("clk_i", "clk")
 RESETS = ("rst_ni",)
 IDLE_CYCLES = 16
+TRIALS = 32
 
 top, flat_path, seq_path, out_dir, reset_cycles = sys.argv[1:6]
 reset_cycles = int(reset_cycles)
@@ -75,7 +74,13 @@ for line in open(flat_path):
         if inst and inst.group(2) in storage:
             indent, cell, name = inst.groups()
             name = name.strip()
-            flops.append((name, cell))
+            if RESET_TYPE.search(name):
+                kind = "reset"
+            elif FREE_TYPE.search(name):
+                kind = "free"
+            else:
+                kind = "unnamed"
+            flops.append((name, cell, kind))
             line = f"{indent}{cell} gls_ff_{len(flops) - 1} (\n"
     lines.append(line)
 
@@ -85,6 +90,9 @@ if not ports:
     fail(f"module {top} not found in {flat_path}")
 if not flops:
     fail("no flip-flop in the netlist")
+others = sorted({cell for _, cell, _ in flops} - {"DFFHQx4_ASAP7_75t_R"})
+if others:
+    fail(f"no settable model for {', '.join(others)}")
 names = [name for _, name, _ in ports]
 clock = next((name for name in CLOCKS if name in names), None)
 reset = next((name for name in RESETS if name in names), None)
@@ -96,12 +104,15 @@ for table in (IN_RESET, OUT_OF_RESET):
     for port in table.get(top, {}):
         if port not in names:
             fail(f"port {port} not in the netlist")
+kinds = {kind: sum(1 for flop in flops if flop[2] == kind) for kind in ("reset", "free", "unnamed")}
+if kinds["reset"] == 0:
+    fail("no flip-flop with a reset in the netlist")
 
 with open(f"{out_dir}/netlist.v", "w") as netlist:
     netlist.writelines(lines)
 with open(f"{out_dir}/flops.txt", "w") as listing:
-    for index, (name, cell) in enumerate(flops):
-        listing.write(f"gls_ff_{index} {cell} {name}\n")
+    for index, (name, cell, kind) in enumerate(flops):
+        listing.write(f"gls_ff_{index} {name} {kind}\n")
 
 
 def escaped(name):
@@ -111,7 +122,6 @@ def escaped(name):
 # ============================================================================
 # Testbench
 # ============================================================================
-count = len(flops)
 signals = {}
 declarations = []
 for index, (direction, name, width) in enumerate(ports):
@@ -124,24 +134,43 @@ for index, (direction, name, width) in enumerate(ports):
 connections = [f"      .{escaped(clock)}(clk)", f"      .{escaped(reset)}(rst_n)"]
 connections += [f"      .{escaped(name)}({signal})" for name, signal in signals.items()]
 
-taps = [f"  assign flop_q[{index}] = dut.gls_ff_{index}.{storage[cell]};"
-        for index, (_, cell) in enumerate(flops)]
+# Ports defined at reset
+in_reset = {name: 0 for direction, name, width in ports
+            if direction == "output" and HANDSHAKE.search(name)}
+in_reset.update(IN_RESET.get(top, {}))
+out_of_reset = OUT_OF_RESET.get(top, {})
+
+count = len(flops)
+typed = "".join("1" if flop[2] == "reset" else "0" for flop in reversed(flops))
+taps = []
+for index, (_, cell, _) in enumerate(flops):
+    pin = storage[cell]
+    taps += [f"  assign flop_q[{index}] = dut.gls_ff_{index}.{pin};",
+             f"  assign flop_d[{index}] = dut.gls_ff_{index}.D;"]
+loads = [f"    dut.gls_ff_{index}.Q = trial_q[{index}];" for index in range(count)]
+clears = [f"    dut.gls_ff_{index}.Q = 1'bx;" for index in range(count)]
 
 
-def port_checks(task, table, phase):
+def port_task(task, values, known_only):
     text = [f"  task {task};", "    begin"]
-    for name, value in table.get(top, {}).items():
+    for name in sorted(values):
         signal = signals[name]
-        text += [f"      if ({signal} !== {value}) begin",
+        value = values[name]
+        bad = f"^{signal} === 1'bx" if known_only and name not in out_of_reset else f"{signal} !== {value}"
+        text += [f"      if ({bad}) begin",
                  "        port_errors = port_errors + 1;",
-                 f'        $display("{name} is %b {phase}, expected {value}", {signal});',
+                 f"        if (!shown_{signal}) begin",
+                 f'          $display("{name.lstrip(chr(92))} is %b in cycle %0d of {task[6:]}", {signal}, cycle);',
+                 f"          shown_{signal} = 1'b1;",
+                 "        end",
                  "      end"]
     return text + ["    end", "  endtask"]
 
 
-inputs = [signal for signal in signals.values() if signal.startswith("in_")]
-in_reset_count = len(IN_RESET.get(top, {}))
-out_count = len(OUT_OF_RESET.get(top, {}))
+idle_values = dict(in_reset)
+idle_values.update(out_of_reset)
+inputs = [(signal, width) for (direction, name, width) in ports
+          for signal in [signals.get(name)] if signal and direction == "input"]
 nl = "\n"
 
 text = f"""// ============================================================================
@@ -152,17 +181,31 @@ text = f"""// ==================================================================
 module gls_tb;
 
   localparam integer FLOPS = {count};
+  localparam integer TRIALS = {TRIALS};
 
   reg clk;
   reg rst_n;
   integer cycle;
   integer index;
+  integer trial;
   integer port_errors;
+  integer reset_count;
   integer unknown;
-  integer listing;
   integer lost;
-  reg [FLOPS-1:0] known;
+  integer free_unknown;
+  integer free_end;
+  integer typed_free;
+  integer untyped_fixed;
+  integer listing;
+{nl.join(f"  reg shown_{signals[name]} = 1'b0;" for name in sorted(set(in_reset) | set(out_of_reset)))}
+  reg [FLOPS-1:0] typed = {count}'b{typed};
+  reg [FLOPS-1:0] is_reset;
+  reg [FLOPS-1:0] first_d;
+  reg [FLOPS-1:0] moved;
+  reg [FLOPS-1:0] trial_q;
+  reg [FLOPS-1:0] gone;
   wire [FLOPS-1:0] flop_q;
+  wire [FLOPS-1:0] flop_d;
 
 {nl.join(declarations)}
 
@@ -172,70 +215,146 @@ module gls_tb;
 
 {nl.join(taps)}
 
-  // Every unknown flip-flop goes to the listing
-  task check_flops;
+  function known;
+    input value;
+    known = value === 1'b0 || value === 1'b1;
+  endfunction
+
+  task load_state;
+    begin
+{nl.join(loads)}
+    end
+  endtask
+
+  task clear_state;
+    begin
+{nl.join(clears)}
+    end
+  endtask
+
+  // Reset flip-flops: a reset type in the name, and a next state in reset
+  // that no random state or input has moved. A register loaded with a
+  // constant under a data condition can carry a reset type as well.
+  task classify;
+    begin
+      moved = 0;
+      for (trial = 0; trial < TRIALS; trial = trial + 1) begin
+        for (index = 0; index < FLOPS; index = index + 32) begin
+          trial_q[index+:32] = $random;
+        end
+{nl.join(f"        {signal} = {{{', '.join(['$random'] * ((width + 31) // 32))}}};" for signal, width in inputs)}
+        load_state;
+        #0.01;
+        for (index = 0; index < FLOPS; index = index + 1) begin
+          if (trial == 0) begin
+            first_d[index] = flop_d[index];
+          end else if (known(flop_d[index]) && known(first_d[index])
+                       && flop_d[index] !== first_d[index]) begin
+            moved[index] = 1'b1;
+          end
+        end
+      end
+      is_reset = typed & ~moved;
+      reset_count = 0;
+      typed_free = 0;
+      untyped_fixed = 0;
+      listing = $fopen("{out_dir}/classes.txt", "w");
+      for (index = 0; index < FLOPS; index = index + 1) begin
+        reset_count = reset_count + is_reset[index];
+        typed_free = typed_free + (typed[index] && !is_reset[index]);
+        untyped_fixed = untyped_fixed + (!typed[index] && !moved[index] && known(first_d[index]));
+        $fdisplay(listing, "%0d %0d", index, is_reset[index]);
+      end
+      $fclose(listing);
+    end
+  endtask
+
+  // Reset flip-flops unknown at the end of reset
+  task check_reset;
     begin
       unknown = 0;
+      free_unknown = 0;
       listing = $fopen("{out_dir}/unknown.txt", "w");
       for (index = 0; index < FLOPS; index = index + 1) begin
-        known[index] = flop_q[index] === 1'b0 || flop_q[index] === 1'b1;
-        if (!known[index]) begin
+        gone[index] = !known(flop_q[index]);
+        if (gone[index] && is_reset[index]) begin
           unknown = unknown + 1;
-          $fdisplay(listing, "gls_ff_%0d", index);
+          $fdisplay(listing, "gls_ff_%0d 0", index);
         end
+        free_unknown = free_unknown + (gone[index] && !is_reset[index]);
       end
       $fclose(listing);
     end
   endtask
 
-  // Known flip-flops that an unknown one has reached since
-  task check_lost;
+  // Reset flip-flops that turn unknown while idle, with the cycle
+  task check_idle;
     begin
-      lost = 0;
-      listing = $fopen("{out_dir}/lost.txt", "w");
       for (index = 0; index < FLOPS; index = index + 1) begin
-        if (known[index] && flop_q[index] !== 1'b0 && flop_q[index] !== 1'b1) begin
+        if (is_reset[index] && !gone[index] && !known(flop_q[index])) begin
+          gone[index] = 1'b1;
           lost = lost + 1;
-          $fdisplay(listing, "gls_ff_%0d", index);
+          $fdisplay(listing, "gls_ff_%0d %0d", index, cycle + 1);
         end
       end
-      $fclose(listing);
     end
   endtask
 
-{nl.join(port_checks("check_in_reset", IN_RESET, "in reset"))}
+  task count_free;
+    begin
+      free_end = 0;
+      for (index = 0; index < FLOPS; index = index + 1) begin
+        free_end = free_end + (!is_reset[index] && !known(flop_q[index]));
+      end
+    end
+  endtask
 
-{nl.join(port_checks("check_out_of_reset", OUT_OF_RESET, "out of reset"))}
+{nl.join(port_task("check_in_reset", in_reset, False))}
 
-  initial clk = 1'b0;
-  always #1.25 clk = ~clk;
+{nl.join(port_task("check_idle_ports", idle_values, True))}
 
-  // Inputs idle at zero, changed on the falling edge only
+  // Random states and inputs for the classification, cleared before the
+  // first clock edge so that every flip-flop still starts unknown
   initial begin
-    port_errors = 0;
+    clk = 1'b0;
     rst_n = 1'b0;
-{nl.join(f"    {signal} = 0;" for signal in inputs)}
+    port_errors = 0;
+    lost = 0;
+    classify;
+    clear_state;
+{nl.join(f"    {signal} = 0;" for signal, _ in inputs)}
+    #0.01;
 
+    // Inputs idle at zero, changed on the falling edge only
+    fork
+      forever #1.25 clk = ~clk;
+    join_none
     for (cycle = 0; cycle < {reset_cycles}; cycle = cycle + 1) begin
       @(negedge clk);
       check_in_reset;
     end
-    check_flops;
+    check_reset;
 
     rst_n = 1'b1;
+    listing = $fopen("{out_dir}/lost.txt", "w");
     for (cycle = 0; cycle < {IDLE_CYCLES}; cycle = cycle + 1) begin
       @(negedge clk);
-      check_out_of_reset;
+      check_idle;
+      check_idle_ports;
     end
-    check_lost;
+    $fclose(listing);
+    count_free;
 
-    $display("flip-flops: {count}, unknown after {reset_cycles} reset cycles: %0d", unknown);
-    $display("known after reset, unknown {IDLE_CYCLES} idle cycles later: %0d", lost);
-    $display("port checks: {in_reset_count} in reset, {out_count} out of reset, %0d errors", port_errors);
+    $display("reset flip-flops: %0d, unknown after {reset_cycles} reset cycles: %0d, unknown later in {IDLE_CYCLES} idle cycles: %0d",
+             reset_count, unknown, lost);
+    $display("flip-flops without reset: %0d (%0d with a reset type in the name), unknown after reset: %0d, after the idle cycles: %0d",
+             FLOPS - reset_count, typed_free, free_unknown, free_end);
+    $display("without a reset type, next state fixed in reset: %0d", untyped_fixed);
+    $display("ports defined at reset: {len(in_reset)}, errors: %0d", port_errors);
     if (unknown + lost + port_errors == 0) begin
-      $display("gls {top}: PASS, every flip-flop known after {reset_cycles} reset cycles");
+      $display("gls {top}: PASS, every reset flip-flop and defined port known in reset and {IDLE_CYCLES} idle cycles");
     end else begin
-      $display("gls {top}: FAIL, %0d of {count} flip-flops unknown after {reset_cycles} reset cycles, %0d lost later, %0d port errors",
+      $display("gls {top}: FAIL, %0d reset flip-flops unknown after reset, %0d later, %0d port errors",
                unknown, lost, port_errors);
     end
     $finish;
@@ -246,4 +365,5 @@ endmodule
 
 with open(f"{out_dir}/gls_tb.v", "w") as bench:
     bench.write(text)
-print(f"gls {top}: {count} flip-flops, {len(ports)} ports")
+print(f"gls {top}: {count} flip-flops ({kinds['reset']} with a reset type in the name, {kinds['free']} without, "
+      f"{kinds['unnamed']} without a type), {len(ports)} ports, {len(in_reset)} defined at reset")

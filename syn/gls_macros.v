@@ -1,6 +1,22 @@
 // ============================================================================
-// gls_macros.v : ASAP7 fakeram models for gate-level simulation
+// gls_macros.v : ASAP7 flip-flop and fakeram models for gate-level simulation
 // ============================================================================
+
+// Same function as the platform model, whose state sits in a primitive that
+// a testbench cannot set. Q is a variable so the reset check can load random
+// states and put every flip-flop back to unknown.
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+
+  always @(posedge CLK) begin
+    Q <= D;
+  end
+
+endmodule
+
 // One port without a write mask. Contents and the read word start unknown,
 // and an unknown enable or write enable makes them unknown again.
 
