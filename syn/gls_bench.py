@@ -17,12 +17,16 @@ IN_RESET = {
 OUT_OF_RESET = {
     "jv_sys_port": {"m_axi_rready": 1, "m_axi_bready": 1},
 }
-HANDSHAKE = re.compile(r"(valid|ready|credit)(_o)?$")
+HANDSHAKE = re.compile(r"(^|\.)((req|rsp)_)?(valid|ready|credit)(_o)?$|^(m_axi|s_axil)_[a-z]+(valid|ready)$")
 
 # Yosys keeps the internal cell type at the end of a flip-flop's name. A
-# reset that takes priority over the enable (SDFF, SDFFE) marks a register
-# that the RTL resets. SDFFCE applies its value only while enabled, so it
-# comes from a load of a constant (q <= sel ? '0 : d) and not from reset.
+# reset on an active-low signal that takes priority over the enable (SDFF,
+# SDFFE with PN) comes from rst_ni and must fix the next state in reset.
+# SDFFE and SDFF with an active-high reset also come from a load of a
+# constant under a data condition, so they count as reset only when random
+# states and inputs leave their next state fixed in reset. SDFFCE applies
+# its value only while enabled and is not a reset.
+REQUIRED_TYPE = re.compile(r"\$_(SDFFE?_[NP]N[01][NP]?|DFFE?_[NP]N[01][NP]?)_$")
 RESET_TYPE = re.compile(r"\$_(SDFFE?_[NP]{2}[01][NP]?|DFFE?_[NP]{2}[01][NP]?|DFFSRE?_[NP]{3,4})_$")
 FREE_TYPE = re.compile(r"\$_(DFF_[NP]|DFFE_[NP]{2}|SDFFCE_[NP]{2}[01][NP])_$")
 
@@ -74,7 +78,9 @@ for line in open(flat_path):
         if inst and inst.group(2) in storage:
             indent, cell, name = inst.groups()
             name = name.strip()
-            if RESET_TYPE.search(name):
+            if REQUIRED_TYPE.search(name):
+                kind = "required"
+            elif RESET_TYPE.search(name):
                 kind = "reset"
             elif FREE_TYPE.search(name):
                 kind = "free"
@@ -104,8 +110,8 @@ for table in (IN_RESET, OUT_OF_RESET):
     for port in table.get(top, {}):
         if port not in names:
             fail(f"port {port} not in the netlist")
-kinds = {kind: sum(1 for flop in flops if flop[2] == kind) for kind in ("reset", "free", "unnamed")}
-if kinds["reset"] == 0:
+kinds = {kind: sum(1 for flop in flops if flop[2] == kind) for kind in ("required", "reset", "free", "unnamed")}
+if kinds["required"] == 0:
     fail("no flip-flop with a reset in the netlist")
 
 with open(f"{out_dir}/netlist.v", "w") as netlist:
@@ -141,7 +147,8 @@ in_reset.update(IN_RESET.get(top, {}))
 out_of_reset = OUT_OF_RESET.get(top, {})
 
 count = len(flops)
-typed = "".join("1" if flop[2] == "reset" else "0" for flop in reversed(flops))
+typed = "".join("1" if flop[2] in ("required", "reset") else "0" for flop in reversed(flops))
+required = "".join("1" if flop[2] == "required" else "0" for flop in reversed(flops))
 taps = []
 for index, (_, cell, _) in enumerate(flops):
     pin = storage[cell]
@@ -195,10 +202,12 @@ module gls_tb;
   integer free_unknown;
   integer free_end;
   integer typed_free;
+  integer unfixed;
   integer untyped_fixed;
   integer listing;
 {nl.join(f"  reg shown_{signals[name]} = 1'b0;" for name in sorted(set(in_reset) | set(out_of_reset)))}
   reg [FLOPS-1:0] typed = {count}'b{typed};
+  reg [FLOPS-1:0] required = {count}'b{required};
   reg [FLOPS-1:0] is_reset;
   reg [FLOPS-1:0] first_d;
   reg [FLOPS-1:0] moved;
@@ -232,9 +241,7 @@ module gls_tb;
     end
   endtask
 
-  // Reset flip-flops: a reset type in the name, and a next state in reset
-  // that no random state or input has moved. A register loaded with a
-  // constant under a data condition can carry a reset type as well.
+  // Next state of every flip-flop in reset under random states and inputs
   task classify;
     begin
       moved = 0;
@@ -254,9 +261,10 @@ module gls_tb;
           end
         end
       end
-      is_reset = typed & ~moved;
+      is_reset = required | (typed & ~moved);
       reset_count = 0;
       typed_free = 0;
+      unfixed = 0;
       untyped_fixed = 0;
       listing = $fopen("{out_dir}/classes.txt", "w");
       for (index = 0; index < FLOPS; index = index + 1) begin
@@ -264,6 +272,10 @@ module gls_tb;
         typed_free = typed_free + (typed[index] && !is_reset[index]);
         untyped_fixed = untyped_fixed + (!typed[index] && !moved[index] && known(first_d[index]));
         $fdisplay(listing, "%0d %0d", index, is_reset[index]);
+        if (required[index] && moved[index]) begin
+          unfixed = unfixed + 1;
+          $display("gls_ff_%0d has a reset type, but its next state in reset is not fixed", index);
+        end
       end
       $fclose(listing);
     end
@@ -345,17 +357,17 @@ module gls_tb;
     $fclose(listing);
     count_free;
 
-    $display("reset flip-flops: %0d, unknown after {reset_cycles} reset cycles: %0d, unknown later in {IDLE_CYCLES} idle cycles: %0d",
-             reset_count, unknown, lost);
+    $display("reset flip-flops: %0d, next state not fixed in reset: %0d, unknown after {reset_cycles} reset cycles: %0d, unknown later in {IDLE_CYCLES} idle cycles: %0d",
+             reset_count, unfixed, unknown, lost);
     $display("flip-flops without reset: %0d (%0d with a reset type in the name), unknown after reset: %0d, after the idle cycles: %0d",
              FLOPS - reset_count, typed_free, free_unknown, free_end);
     $display("without a reset type, next state fixed in reset: %0d", untyped_fixed);
     $display("ports defined at reset: {len(in_reset)}, errors: %0d", port_errors);
-    if (unknown + lost + port_errors == 0) begin
+    if (unfixed + unknown + lost + port_errors == 0) begin
       $display("gls {top}: PASS, every reset flip-flop and defined port known in reset and {IDLE_CYCLES} idle cycles");
     end else begin
-      $display("gls {top}: FAIL, %0d reset flip-flops unknown after reset, %0d later, %0d port errors",
-               unknown, lost, port_errors);
+      $display("gls {top}: FAIL, %0d reset flip-flops not fixed in reset, %0d unknown after reset, %0d later, %0d port errors",
+               unfixed, unknown, lost, port_errors);
     end
     $finish;
   end
@@ -365,5 +377,6 @@ endmodule
 
 with open(f"{out_dir}/gls_tb.v", "w") as bench:
     bench.write(text)
-print(f"gls {top}: {count} flip-flops ({kinds['reset']} with a reset type in the name, {kinds['free']} without, "
+print(f"gls {top}: {count} flip-flops ({kinds['required']} with an active-low reset type in the name, "
+      f"{kinds['reset']} with an active-high one, {kinds['free']} without, "
       f"{kinds['unnamed']} without a type), {len(ports)} ports, {len(in_reset)} defined at reset")
