@@ -1397,31 +1397,71 @@ on the present tree.
 5 Gate-Level Reset Check
 ========================
 
-``make gls`` simulates the synthesized netlist of one unit in Icarus Verilog
-with the ASAP7 cell models of the platform (the RVT files of
-``verilog/stdcell`` and ``empty.v``) and the fakeram models of
-``syn/gls_macros.v``, whose contents start unknown. ``syn/gls.sh`` flattens
-the netlist with Yosys, and ``syn/gls_bench.py`` writes a testbench that
-connects every port. Every flip-flop starts unknown and every input is held
-at zero. ``rst_ni`` is held low for two rising edges with the clock running,
-which is the shortest reset that ``jv_rst_sync`` gives a unit, and the unit
-then runs 16 idle cycles.
+``make gls`` simulates the synthesized netlist of one unit in Icarus Verilog.
+The combinational cells are the RVT models of the platform
+(``verilog/stdcell`` and ``empty.v``). The flip-flop (``DFFHQx4_ASAP7_75t_R``,
+the only storage cell in these netlists) and the fakeram macros are modelled
+in ``syn/gls_macros.v``, because the platform's flip-flop keeps its state in
+a primitive that a testbench cannot set. A netlist with any other storage
+cell fails the check. ``syn/gls.sh`` flattens the netlist with Yosys, and
+``syn/gls_bench.py`` writes a testbench that connects every port.
+
+5.1 Reset and Unreset Flip-Flops
+--------------------------------
+
+The house style resets control state and leaves datapath storage (flit
+buffers, FIFO storage, payload and data registers) without a reset. The check
+therefore treats the two kinds of flip-flop differently, and it sorts them
+before the reset is applied. Yosys keeps the internal cell type at the end of
+each flip-flop name, for example ``issued_q[1]$_SDFFE_PN0P_`` with a
+synchronous reset and ``$_DFFE_PP_`` without. The testbench then loads 32
+random states into every flip-flop and random values on every input, with
+``rst_ni`` low, and records which next states change. The table below gives
+the rule for each kind of name.
+
+.. list-table:: Flip-flop kinds
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Type in the name
+     - Treated as
+   * - ``SDFF`` or ``SDFFE`` with an active-low reset (``PN``)
+     - Reset. The next state must not change in any trial, or the check
+       fails, because this type comes from ``rst_ni``.
+   * - ``SDFF`` or ``SDFFE`` with an active-high reset (``PP``)
+     - Reset if the next state stays fixed in every trial. Yosys gives this
+       type also to a register loaded with a constant under a data condition,
+       such as the hold registers of the sync unit's link input.
+   * - ``SDFFCE``, ``DFF``, ``DFFE``, or no type
+     - Without reset. ``SDFFCE`` applies its value only while enabled, so it
+       comes from a load of a constant such as ``out_payload_q`` of
+       ``jv_sys_rsp_tx``, not from reset.
+
+After the trials every flip-flop is set back to unknown and every input to
+zero. ``rst_ni`` is then held low for two rising edges with the clock
+running, which is the shortest reset that ``jv_rst_sync`` gives a unit, and
+the unit runs 16 idle cycles with its inputs at zero.
+
+5.2 Pass Criteria
+-----------------
 
 The check passes only if all of the following hold:
 
-* Every flip-flop output is 0 or 1 at the end of reset.
-* No flip-flop that is known at the end of reset is unknown after the 16 idle
-  cycles.
-* The ports that the interface specification defines at reset (Julier-VPU
-  Interface, section 9.1) hold their values in every reset cycle after the
-  first edge. These are ``tile_pwr_req_o`` of ``jv_part_ctrl`` and the AXI
-  handshakes and ``irq_o`` of ``jv_sys_port``. ``m_axi_rready`` and
-  ``m_axi_bready`` must also be high in every idle cycle.
+* Every reset flip-flop is 0 or 1 at the end of reset and in each of the 16
+  idle cycles.
+* Every valid, ready and credit output is low in each reset cycle after the
+  first edge (Julier-VPU Interface, section 9.1, and Julier-VPU
+  Architecture, section 10). So are ``tile_pwr_req_o`` of ``jv_part_ctrl``
+  and ``irq_o`` of ``jv_sys_port``.
+* The same ports are known in every idle cycle, and ``m_axi_rready`` and
+  ``m_axi_bready`` of ``jv_sys_port`` are high.
 
-A missing tool, netlist or port, a netlist without flip-flops and a
-simulation that ends without its result line fail the check. The flip-flops
-that are unknown at the end of reset, and those that are unknown again after
-the idle cycles, are listed by register in ``unknown_registers.txt`` and
+A flip-flop without reset may stay unknown. It fails the check only through
+a reset flip-flop or a port that it makes unknown. A missing tool, netlist or
+port, a netlist without an active-low reset type and a simulation that ends
+without its result line also fail the check. The reset flip-flops that are
+unknown at the end of reset, and those that turn unknown later, are listed by
+register with the first idle cycle in ``unknown_registers.txt`` and
 ``lost_registers.txt`` of the build folder. The check runs outside CI and
 reads the netlist of a run of section 3, for example:
 
@@ -1430,92 +1470,155 @@ reads the netlist of a run of section 3, for example:
    make gls TOP=jv_part_ctrl \
      NETLIST=build/syn/part_ctrl/jv_part_ctrl/results/asap7/jv_part_ctrl/jv/1_2_yosys.v
 
+5.3 Results
+-----------
+
 The table below gives the result for each netlist of section 3 on tree
 ``db39871``, each run with the command above and its own ``TOP`` and
-``NETLIST``.
+``NETLIST``. The unreset flip-flops that are still unknown after the idle
+cycles are shown for reference and do not fail the check.
 
 .. list-table:: Gate-level reset check
    :header-rows: 1
-   :widths: 18 12 16 16 24 14
+   :widths: 16 10 10 12 12 12 12 16
 
    * - Unit
      - Flip-flops
-     - Unknown at the end of reset
-     - Unknown again after 16 cycles
+     - With reset
+     - Without reset, unknown at the end
+     - Reset, unknown after reset
+     - Reset, unknown while idle
      - Ports checked
      - Result
    * - ``jv_part_ctrl``
      - 6,840
+     - 6,804
+     - 0 of 36
      - 0
      - 0
-     - ``tile_pwr_req_o`` low
+     - 3
      - Pass
    * - ``jv_sync``
      - 3,094
-     - 1,779
+     - 1,311
+     - 1,779 of 1,783
      - 0
-     - none defined
-     - Fail
+     - 0
+     - 4
+     - Pass
    * - ``jv_router``
      - 5,600
-     - 5,375
+     - 215
+     - 5,375 of 5,385
      - 0
-     - none defined
-     - Fail
+     - 0
+     - 10
+     - Pass
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
      - 8,183
-     - 7,680
+     - 178
+     - 7,680 of 8,005
      - 0
-     - none defined
-     - Fail
+     - 0
+     - 14
+     - Pass
    * - ``jv_tcm``
      - 888
-     - 867
+     - 21
+     - 867 of 867
      - 0
-     - none defined
-     - Fail
+     - 0
+     - 4
+     - Pass
    * - ``jv_ni``
      - 7,738
-     - 6,970
-     - 164
-     - none defined
+     - 759
+     - 6,971 of 6,979
+     - 1
+     - 162
+     - 8, four unknown while idle
      - Fail
    * - ``jv_sys_port``
      - 15,731
-     - 13,317
+     - 2,381
+     - 13,291 of 13,350
+     - 0
      - 33
-     - 11 in reset, 2 after it
+     - 17
      - Fail
 
-Only the partition controller passes. In the other units the unknown
-flip-flops belong to registers without a reset in the RTL: the flit buffers
-and output payloads of the router and the stop, the pipeline registers of the
-TCM (``s1_q``, ``s2_q``, ``v1_q``, ``v2_q`` and the two row registers), the
-FIFO storage and payload registers of the NI, the link fields, pending entries
-and bypass data of the sync unit, and the request buffers, wait buffer
-entries, read data and DMA data stages of the system port. The house style
-resets control state only, so the check as stated cannot pass on these units
-unless every such register gets a reset. Of these registers, only those of the
-sync unit's link input (``u_rx``) and the ``b_`` and ``hb_`` fields of
-``u_exec`` were read in the RTL, and each of them is loaded together with a
-valid bit that is reset. The others were not examined one by one.
+No flip-flop with an active-low reset type had a next state that changed in
+reset. The 130 bits of ``hold_q`` and ``first_data_q`` in the sync unit's
+link input, and none in the other units, have an active-high reset type but
+a next state that changes in reset. They were read in ``jv_sync_rx.sv``,
+where they have no reset.
 
-In the NI, 164 flip-flops that are known at the end of reset are unknown
-again after the idle cycles. They are the count and read pointer of the VC 1
-response FIFO, the staging valid bits and the credits of the response path
-(``u_rsp``), and the counters, head pointers, fail flags and word valid bits
-of the three reorder buffers. In the RTL the response FIFO is popped only
-while it holds a flit, whatever its storage holds, and the buffers see no
-response while it is empty. The unknown value therefore comes either from the
-way the synthesized gates combine the unreset FIFO storage with its valid
-bits, which a simulator evaluates more pessimistically than hardware, or from
-a register without reset that was not found. It was not traced further.
+5.4 Planted Fault
+-----------------
 
-In the system port the 11 ports hold their reset values and both AXI ready
-outputs are high after reset. The 33 flip-flops that are unknown again after
-the idle cycles are the read data and the error bit of the DMA register
-response (``u_dma_regs``, ``dma_reg.rsp_rdata`` and ``dma_reg.rsp_err``). Its
-valid bit stays known. This was not traced further either.
+To show that the check can fail, a copy of the ``jv_tcm`` netlist was edited
+outside the repository. The D input of ``busy_read_q[0]$_SDFF_PN0_`` was
+connected to the output of ``s1_q[0]``, a pipeline bit without reset, so the
+register loses its reset and loads unreset data. ``make gls TOP=jv_tcm`` on
+that copy fails: the flip-flop's next state changes in reset, it is unknown
+at the end of reset, ``busy_write_q`` turns unknown in the first idle cycle,
+and both ``req_ready`` outputs are unknown while idle (32 port errors).
+
+5.5 Network Interface
+---------------------
+
+In ``jv_ni`` one reset flip-flop, bit 2 of the count of the VC 1 response
+FIFO (``u_rsp.g_vc[1].u_fifo.count_o[2]``), is still unknown at the end of
+reset. In the gate netlist its next state is
+``AO21(~q, NAND2(m, r), t)``, where ``m`` is an OR of the two lower count
+bits and three nets of the push and pop logic, two of which depend on the
+FIFO storage of VC 1. In reset ``r`` is high and ``t`` is low, so the next
+state is 0 only if ``m`` is high, and Icarus evaluates ``m`` as unknown
+because the FIFO storage is unknown. This is simulator pessimism and not a hazard. With the cell
+functions of the Liberty files and every flip-flop output and input left
+free, ``sat`` in Yosys proves that the next state is 0 whenever ``rst_ni`` is
+low, and that ``m`` is high when ``rst_ni`` is low and the bit is 0. The RTL
+(``jv_fifo.sv``) resets the count and pops only while the count is not zero.
+
+The bit then makes ``fifo_valid`` of VC 1 unknown. The 162 reset flip-flops
+that turn unknown in the first idle cycle and the unknown ``rsp_valid`` and
+``rsp_in.credit`` outputs all follow from it. They are the other count bits
+and the read pointer of the VC 1 FIFO, the credit and a staging valid bit of
+``u_rsp``, and the counters, pointers, fail flags, word valid bits and read
+state of the three reorder buffers. Setting only
+this bit to 0 at the end of reset, in a copy of the generated testbench,
+leaves no reset flip-flop unknown while idle and no port error. The check
+still fails on ``jv_ni`` because it has no way to tell pessimism from a fault.
+
+5.6 System Port
+---------------
+
+In ``jv_sys_port`` the 33 reset flip-flops that turn unknown in the first
+idle cycle are the read data and error bit of the DMA register response
+(``u_dma_regs``, ``rsp_rdata_q`` and ``rsp_err_q``). This is RTL behaviour,
+not pessimism. Lines 193 and 194 of ``jv_sys_dma_regs.sv`` load both
+registers in every cycle after reset, whether or not a request is valid:
+
+.. code-block:: systemverilog
+
+   rsp_err_q   <= acc_err;
+   rsp_rdata_q <= (acc_write || acc_err) ? '0 : rdata;
+
+``acc_err`` and ``rdata`` decode ``dma_reg.req_addr``, which is
+``acc_addr_q`` of ``jv_sys_regs`` and has no reset, so in silicon the two
+registers hold a value set by the power-up state after the first idle cycle.
+``rsp_valid_q`` stays known, and ``jv_sys_regs`` selects the response by the
+address of the access (lines 202 to 206 and 285 to 286). Whether every
+reader qualifies the two fields with ``rsp_valid`` was not examined. The
+proposed fix loads the fields only with a valid request, so they stay zero
+while idle:
+
+.. code-block:: systemverilog
+
+   rsp_err_q   <= acc_valid && acc_err;
+   rsp_rdata_q <= (!acc_valid || acc_write || acc_err) ? '0 : rdata;
+
+The RTL has not been changed.
 
 6 Not Run
 =========

@@ -70,7 +70,10 @@ for list in unknown lost; do
   echo "$list reset flip-flops by register, bits and first idle cycle ($build/${list}_registers.txt):"
   head -20 "$build/${list}_registers.txt"
 done
-grep -v '^gls \|\$finish called' "$build/sim.log"
+awk 'NR == FNR { name[$1] = $2; next }
+     /^gls |\$finish called/ { next }
+     { for (i = 1; i <= NF; i++) if ($i in name) $i = name[$i]; print }' \
+  "$build/flops.txt" "$build/sim.log"
 result=$(grep "^gls $top: \(PASS\|FAIL\)" "$build/sim.log")
 [[ -n $result ]] || fail "simulation ended without a result (status $status), see $build/sim.log"
 echo "$result"

@@ -71,7 +71,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
 | `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
-| `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown and must be known after reset |
+| `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown, and reset flip-flops and the ports defined at reset must be known in reset and 16 idle cycles |
 
 The test command is `make test`. Each testbench is verilated once and shared
 by all its tests. The longest bench builds start first, and a bench's tests
@@ -294,15 +294,16 @@ Verification gaps:
   section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
   `jv_router`, `jv_mesh_stop`, `jv_tcm`, `jv_ni` and `jv_sys_port` from tree
   db39871. It was not run on the core, VLSU, sequencer, lane, cross-lane
-  unit, bank or the array levels. Only `jv_part_ctrl` passes. The others
-  fail because registers without a reset (flit buffers, FIFO storage,
-  payload and data registers) are still unknown after two reset cycles, for
-  example 1,779 of 3,094 flip-flops in the sync unit. In the NI 164
-  flip-flops of the response path and the reorder buffers, and in the system
-  port the 33 bits of the DMA register read response, are unknown again
-  after 16 idle cycles. Whether that is simulation pessimism or a register
-  without reset was not traced. The ports defined at reset
-  (`tile_pwr_req_o`, the AXI handshakes and `irq_o`) hold their values.
+  unit, bank or the array levels. It requires reset flip-flops and the ports
+  defined at reset to be known in reset and 16 idle cycles, and lets
+  flip-flops without reset stay unknown. Five units pass. `jv_ni` fails
+  because Icarus leaves bit 2 of the VC 1 response FIFO count unknown in
+  reset, and 162 reset flip-flops and four outputs follow it while idle. A
+  Yosys `sat` proof on the netlist shows the bit is 0 in reset, so this is
+  simulator pessimism. `jv_sys_port` fails because `rsp_rdata_q` and
+  `rsp_err_q` of `jv_sys_dma_regs.sv` (lines 193 and 194) load data decoded
+  from the unreset `acc_addr_q` in every idle cycle. The RTL fix, loading
+  them only with a valid request, is not applied.
 - 30 mutant rows are in the table. Two survivors (one in the stop, one in
   the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
   other row is listed as a survivor. Rows 26 and 33 left the table when
