@@ -1427,7 +1427,8 @@ the rule for each kind of name.
      - Treated as
    * - ``SDFF`` or ``SDFFE`` with an active-low reset (``PN``)
      - Reset. The next state must not change in any trial, or the check
-       fails, because this type comes from ``rst_ni``.
+       fails, because this type comes from ``rst_ni``. Asynchronous reset
+       types are treated the same, and none occurs in these netlists.
    * - ``SDFF`` or ``SDFFE`` with an active-high reset (``PP``)
      - Reset if the next state stays fixed in every trial. Yosys gives this
        type also to a register loaded with a constant under a data condition,
@@ -1559,8 +1560,8 @@ where they have no reset.
 To show that the check can fail, a copy of the ``jv_tcm`` netlist was edited
 outside the repository. The D input of ``busy_read_q[0]$_SDFF_PN0_`` was
 connected to the output of ``s1_q[0]``, a pipeline bit without reset, so the
-register loses its reset and loads unreset data. ``make gls TOP=jv_tcm`` on
-that copy fails: the flip-flop's next state changes in reset, it is unknown
+register loses its reset and loads unreset data. ``make gls TOP=jv_tcm`` with
+``NETLIST`` naming that copy fails: the flip-flop's next state changes in reset, it is unknown
 at the end of reset, ``busy_write_q`` turns unknown in the first idle cycle,
 and both ``req_ready`` outputs are unknown while idle (32 port errors).
 
@@ -1575,10 +1576,22 @@ bits and three nets of the push and pop logic, two of which depend on the
 FIFO storage of VC 1. In reset ``r`` is high and ``t`` is low, so the next
 state is 0 only if ``m`` is high, and Icarus evaluates ``m`` as unknown
 because the FIFO storage is unknown. This is simulator pessimism and not a hazard. With the cell
-functions of the Liberty files and every flip-flop output and input left
-free, ``sat`` in Yosys proves that the next state is 0 whenever ``rst_ni`` is
-low, and that ``m`` is high when ``rst_ni`` is low and the bit is 0. The RTL
-(``jv_fifo.sv``) resets the count and pops only while the count is not zero.
+functions of the Liberty files and every flip-flop output, macro output and
+input left free, ``sat`` in Yosys proves that the next state is 0 whenever
+``rst_ni`` is low, and that ``m`` is high when ``rst_ni`` is low and the bit
+is 0. The proof was run by hand on ``flat.v`` of the build folder and is not
+part of ``make gls``. Its commands, after ``read_liberty -ignore_miss_func``
+of the AO, INVBUF, OA and SIMPLE libraries, a blackbox for the flip-flop and
+``read_verilog flat.v; hierarchy -top jv_ni; flatten``, were:
+
+.. code-block:: text
+
+   sat -ignore_unknown_cells -set rst_ni 0 -prove \u_rsp._01374_ 0
+   sat -ignore_unknown_cells -set rst_ni 0 -set \u_rsp.fifo_count[5] 0 \
+       -prove \u_rsp._05748_ 1
+
+The RTL (``jv_fifo.sv``) resets the count and pops only while the count is
+not zero.
 
 The bit then makes ``fifo_valid`` of VC 1 unknown. The 162 reset flip-flops
 that turn unknown in the first idle cycle and the unknown ``rsp_valid`` and

@@ -6,10 +6,9 @@
 import re
 import sys
 
-# Ports with a value in reset beyond the handshake rule below (Julier-VPU
-# Interface, section 9.1). Every valid, ready and credit output is low in
-# reset (Julier-VPU Interface, section 9.1, Julier-VPU Architecture,
-# section 10, and the unit datasheets).
+# Every valid, ready and credit output is low in reset (Julier-VPU
+# Interface, section 9.1, Julier-VPU Architecture, section 10, and the unit
+# datasheets). The tables add the other ports defined at reset.
 IN_RESET = {
     "jv_part_ctrl": {"tile_pwr_req_o": 0},
     "jv_sys_port": {"irq_o": 0},
@@ -112,7 +111,7 @@ for table in (IN_RESET, OUT_OF_RESET):
             fail(f"port {port} not in the netlist")
 kinds = {kind: sum(1 for flop in flops if flop[2] == kind) for kind in ("required", "reset", "free", "unnamed")}
 if kinds["required"] == 0:
-    fail("no flip-flop with a reset in the netlist")
+    fail("no flip-flop with an active-low reset type in the netlist")
 
 with open(f"{out_dir}/netlist.v", "w") as netlist:
     netlist.writelines(lines)
