@@ -1554,6 +1554,14 @@ link input, and none in the other units, have an active-high reset type but
 a next state that changes in reset. They were read in ``jv_sync_rx.sv``,
 where they have no reset.
 
+A few flip-flops without a reset type had the same known next state in all
+32 trials: 20 in ``jv_part_ctrl``, 4 in ``jv_sync``, 10 in ``jv_router``, 28
+in ``jv_mesh_stop``, none in ``jv_tcm``, 10 in ``jv_ni`` and 33 in
+``jv_sys_port``. They are not required to be known. When they were, two FIFO
+storage bits of the stop were unknown at the end of reset, which shows that
+32 trials can leave a bit without reset looking fixed. The flip-flops of
+this group were not examined one by one.
+
 5.4 Planted Fault
 -----------------
 
