@@ -749,6 +749,8 @@ module jv_core
   logic        vdisp_fire_q;
   logic        vload_sent_q;
   logic        vstore_sent_q;
+  logic        vload_unsent_q;
+  logic        vstore_unsent_q;
   logic        vec_idle;
   logic        vload_unsent;
   logic        vstore_unsent;
@@ -758,9 +760,7 @@ module jv_core
 
   // The vector unit may raise its status flags a cycle after it accepts an
   // instruction, so the dispatch cycle itself counts as busy and unsent.
-  assign vec_idle      = vdisp.idle && !vdisp_fire_q;
-  assign vload_unsent  = vdisp.vload_unsent || vload_sent_q;
-  assign vstore_unsent = vdisp.vstore_unsent || vstore_sent_q;
+  assign vec_idle = vdisp.idle && !vdisp_fire_q;
 
   // Interrupts wait for dispatched vector work to finish. A dispatch shown
   // to the vector unit is not withdrawn, so it counts as started.
@@ -773,12 +773,19 @@ module jv_core
   assign w_go        = w_valid_q && !w_stop && !w_irq && !w_irq_wait && !w_exception;
   assign w_mem       = (w_ctrl_q.mem != MEM_NONE);
 
-  // Scalar order behind vector memory instructions
-  assign m_order_hold = vstore_unsent || (w_valid_q && w_ctrl_q.vstore);
-  assign w_order_hold = w_mem && (w_region_q != RGN_TREG) &&
-                        ((w_region_q == RGN_TCM &&
-                          (w_ctrl_q.mem == MEM_LOAD || w_ctrl_q.mem == MEM_LR)) ? 1'b0 :
-                         (vload_unsent || vstore_unsent));
+  // Scalar order behind vector memory instructions. W samples the unsent
+  // flags before they hold the LSU, to keep the vector unit off the stall
+  // path into fetch. The sent bits cover the cycle after a dispatch until
+  // the sampled flag arrives, and a falling flag holds W one cycle longer.
+  // A TCM load in M takes the store flag as it comes, so that it does not
+  // lose a cycle after every vector store, and the LSU applies it last.
+  assign vload_unsent  = vload_unsent_q || vload_sent_q;
+  assign vstore_unsent = vstore_unsent_q || vstore_sent_q;
+  assign m_order_hold  = vdisp.vstore_unsent || vstore_sent_q || (w_valid_q && w_ctrl_q.vstore);
+  assign w_order_hold  = w_mem && (w_region_q != RGN_TREG) &&
+                         ((w_region_q == RGN_TCM &&
+                           (w_ctrl_q.mem == MEM_LOAD || w_ctrl_q.mem == MEM_LR)) ? 1'b0 :
+                          (vload_unsent || vstore_unsent));
 
   // Only unit-stride forms carry a range result, the rest wait for the VLSU
   assign w_vrange_ok = w_range_ok_q && w_ctrl_q.vrange;
@@ -803,11 +810,13 @@ module jv_core
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      w_vsent_q     <= 1'b0;
-      w_vshown_q    <= 1'b0;
-      vdisp_fire_q  <= 1'b0;
-      vload_sent_q  <= 1'b0;
-      vstore_sent_q <= 1'b0;
+      w_vsent_q       <= 1'b0;
+      w_vshown_q      <= 1'b0;
+      vdisp_fire_q    <= 1'b0;
+      vload_sent_q    <= 1'b0;
+      vstore_sent_q   <= 1'b0;
+      vload_unsent_q  <= 1'b0;
+      vstore_unsent_q <= 1'b0;
     end else begin
       if (w_free || w_vfault) begin
         w_vsent_q <= 1'b0;
@@ -819,9 +828,11 @@ module jv_core
       end else if (vdisp.valid) begin
         w_vshown_q <= 1'b1;
       end
-      vdisp_fire_q  <= vdisp_fire;
-      vload_sent_q  <= vdisp_fire && w_ctrl_q.vmem && !w_ctrl_q.vstore;
-      vstore_sent_q <= vdisp_fire && w_ctrl_q.vstore;
+      vdisp_fire_q    <= vdisp_fire;
+      vload_sent_q    <= vdisp_fire && w_ctrl_q.vmem && !w_ctrl_q.vstore;
+      vstore_sent_q   <= vdisp_fire && w_ctrl_q.vstore;
+      vload_unsent_q  <= vdisp.vload_unsent;
+      vstore_unsent_q <= vdisp.vstore_unsent;
     end
   end
 

@@ -275,7 +275,12 @@ module jv_core_lsu
     end
   end
 
-  assign m_stall_o = m_tcm_need && !m_tcm_fire;
+  // The order hold arrives late from the vector unit, so it enters the stall
+  // in its last gate. The rest is m_tcm_need && !m_tcm_fire.
+  logic m_tcm_slot;
+
+  assign m_tcm_slot = (tq_count_q < 3'(TQ_DEPTH)) && tcm.req_ready && !w_tcm_want;
+  assign m_stall_o  = m_tcm_need && (m_hold_i || !m_tcm_slot);
 
   // ==========================================================================
   // Remote port
