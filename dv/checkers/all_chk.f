@@ -7,6 +7,7 @@ dv/checkers/jv_fifo_chk.sv
 -f dv/checkers/sysport_chk.f
 -f dv/checkers/partctrl_chk.f
 dv/checkers/jv_vec_chk.sv
+dv/checkers/jv_vseq_opq_chk.sv
 dv/checkers/jv_sync_chk.sv
 dv/checkers/jv_vlane_chk.sv
 dv/checkers/jv_vec_trace.sv

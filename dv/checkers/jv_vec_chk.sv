@@ -42,16 +42,25 @@ module jv_vec_chk
     input logic [SB_DEPTH-1:0] entry_valid,
     input logic [SB_DEPTH-1:0] retire,
 
-    // Operand FIFO heads against the selected entries
-    input logic        arith_sel_valid,
-    input logic        arith_ops_valid,
-    input logic [31:0] arith_head_key,
-    input logic [31:0] arith_sel_key,
-    input logic        mem_sel_valid,
-    input logic        mem_ops_valid,
-    input logic [ 9:0] mem_head_key,
-    input logic [ 9:0] mem_sel_key
+    // Operand queue heads against the scoreboard entries
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0]                              sb_held,
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0]                              sb_issued,
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0][jv_vseq_pkg::SB_ENTRIES-1:0] sb_older,
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0]                              sb_arith,
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0]                              sb_mem,
+    input logic [jv_vseq_pkg::SB_ENTRIES-1:0][                  VID_W-1:0] sb_owner,
+    input logic                                                            arith_ops_valid,
+    input logic [                  VID_W-1:0]                              arith_head_id,
+    input logic [                       31:0]                              arith_head_key,
+    input logic [                       31:0]                              arith_sel_key,
+    input logic                                                            mem_ops_valid,
+    input logic [                  VID_W-1:0]                              mem_head_id,
+    input logic [                        9:0]                              mem_head_key,
+    input logic [                        9:0]                              mem_sel_key
 );
+
+  localparam int unsigned SB_ENTRIES = jv_vseq_pkg::SB_ENTRIES;
+  localparam int unsigned ENTRY_W = jv_vseq_pkg::ENTRY_W;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -179,11 +188,44 @@ module jv_vec_chk
     assert property (retire[e] |=> !entry_valid[e]);
   end
 
-  // The oldest unissued entry of each group owns the head of its FIFO
+  // ==========================================================================
+  // Operand queue heads
+  // ==========================================================================
+  // The sequencer issues from the head of each queue, which must be the
+  // oldest held and unissued entry of its group
+  logic [SB_ENTRIES-1:0] arith_pend;
+  logic [SB_ENTRIES-1:0] mem_pend;
+  logic [SB_ENTRIES-1:0] arith_oldest;
+  logic [SB_ENTRIES-1:0] mem_oldest;
+  logic [   ENTRY_W-1:0] arith_head_entry;
+  logic [   ENTRY_W-1:0] mem_head_entry;
+
+  assign arith_pend       = sb_held & ~sb_issued & sb_arith;
+  assign mem_pend         = sb_held & ~sb_issued & sb_mem;
+  assign arith_head_entry = ENTRY_W'(arith_head_id);
+  assign mem_head_entry   = ENTRY_W'(mem_head_id);
+
+  always_comb begin
+    for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
+      logic [SB_ENTRIES-1:0] ahead;
+      for (int unsigned k = 0; k < SB_ENTRIES; k++) ahead[k] = sb_older[k][e];
+      arith_oldest[e] = arith_pend[e] && ((ahead & arith_pend) == '0);
+      mem_oldest[e]   = mem_pend[e] && ((ahead & mem_pend) == '0);
+    end
+  end
+
+  a_arith_ops_any :
+  assert property (arith_ops_valid == (arith_pend != '0));
   a_arith_ops_head :
-  assert property (arith_sel_valid |-> arith_ops_valid && (arith_head_key == arith_sel_key));
+  assert property (arith_ops_valid |-> arith_oldest[arith_head_entry] &&
+                                       (sb_owner[arith_head_entry] == arith_head_id) &&
+                                       (arith_head_key == arith_sel_key));
+  a_mem_ops_any :
+  assert property (mem_ops_valid == (mem_pend != '0));
   a_mem_ops_head :
-  assert property (mem_sel_valid |-> mem_ops_valid && (mem_head_key == mem_sel_key));
+  assert property (mem_ops_valid |-> mem_oldest[mem_head_entry] &&
+                                     (sb_owner[mem_head_entry] == mem_head_id) &&
+                                     (mem_head_key == mem_sel_key));
 
   // Every accepted instruction has completed when the unit reports idle
   a_idle_complete :
@@ -228,8 +270,50 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .alloc_id(u_vseq.alloc_id),
     .entry_valid(u_vseq.entry_valid),
     .retire(u_vseq.u_sb.retire),
-    .arith_sel_valid(u_vseq.arith_sel_valid),
-    .arith_ops_valid(u_vseq.u_arith_ops.count_q != '0),
+    .sb_held(u_vseq.u_sb.held_q),
+    .sb_issued(u_vseq.u_sb.issued_q),
+    .sb_older({
+      u_vseq.u_sb.older_q[7],
+      u_vseq.u_sb.older_q[6],
+      u_vseq.u_sb.older_q[5],
+      u_vseq.u_sb.older_q[4],
+      u_vseq.u_sb.older_q[3],
+      u_vseq.u_sb.older_q[2],
+      u_vseq.u_sb.older_q[1],
+      u_vseq.u_sb.older_q[0]
+    }),
+    .sb_arith({
+      u_vseq.u_sb.instr_q[7].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[6].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[5].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[4].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[3].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[2].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[1].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL},
+      u_vseq.u_sb.instr_q[0].cls inside {jv_vseq_pkg::CL_ARITH, jv_vseq_pkg::CL_XL}
+    }),
+    .sb_mem({
+      u_vseq.u_sb.instr_q[7].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[6].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[5].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[4].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[3].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[2].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[1].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE},
+      u_vseq.u_sb.instr_q[0].cls inside {jv_vseq_pkg::CL_LOAD, jv_vseq_pkg::CL_STORE}
+    }),
+    .sb_owner({
+      u_vseq.u_sb.owner_q[7],
+      u_vseq.u_sb.owner_q[6],
+      u_vseq.u_sb.owner_q[5],
+      u_vseq.u_sb.owner_q[4],
+      u_vseq.u_sb.owner_q[3],
+      u_vseq.u_sb.owner_q[2],
+      u_vseq.u_sb.owner_q[1],
+      u_vseq.u_sb.owner_q[0]
+    }),
+    .arith_ops_valid(u_vseq.arith_sel_valid),
+    .arith_head_id(u_vseq.arith_sel),
     .arith_head_key({
       u_vseq.arith_head.cls, u_vseq.arith_head.src1, u_vseq.arith_head.src2, u_vseq.arith_head.dst
     }),
@@ -239,8 +323,8 @@ bind jv_vec jv_vec_chk u_vec_chk (
       u_vseq.entry[u_vseq.arith_sel].src2,
       u_vseq.entry[u_vseq.arith_sel].dst
     }),
-    .mem_sel_valid(u_vseq.mem_sel_valid),
-    .mem_ops_valid(u_vseq.u_mem_ops.count_q != '0),
+    .mem_ops_valid(u_vseq.mem_sel_valid),
+    .mem_head_id(u_vseq.mem_sel),
     .mem_head_key({u_vseq.mem_head.vd, u_vseq.mem_head.vs2}),
     .mem_sel_key({
       u_vseq.entry[u_vseq.mem_sel].cls == jv_vseq_pkg::CL_STORE ?

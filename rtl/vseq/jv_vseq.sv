@@ -48,7 +48,6 @@ module jv_vseq
       .disp_valid_i    (disp.valid),
       .disp_ready_o    (disp.ready),
       .disp_instr_i    (disp.instr),
-      .disp_pc_i       (disp.pc),
       .disp_vtype_i    (disp.vtype[4:0]),
       .disp_vl_i       (disp.vl),
       .disp_vstart_i   (disp.vstart),
@@ -81,24 +80,32 @@ module jv_vseq
   // ==========================================================================
   // Arithmetic and cross-lane instructions issue in program order among
   // themselves, as do memory instructions, so their operands wait in two
-  // FIFOs and the scoreboard keeps only what the hazard masks need
+  // queues and the scoreboard keeps only what the hazard masks need. The
+  // head of each queue is the oldest unissued instruction of its group. Its
+  // id waits in a small FIFO of its own, so the id selects the scoreboard
+  // views early in the cycle.
   localparam int unsigned OP_DEPTH = 4;
 
-  ventry_t alloc_entry;
-  varith_t alloc_arith;
-  vmemop_t alloc_mem;
-  logic    alloc_is_mem;
-  logic    alloc_check;
-  logic    arith_room;
-  logic    mem_room;
-  varith_t arith_head;
-  vmemop_t mem_head;
-  logic    arith_pop;
-  logic    arith_fire;
-  logic    arith_fire_last;
-  logic    xl_fire;
-  logic    mem_fire;
-  logic    mem_light;
+  ventry_t             alloc_entry;
+  varith_t             alloc_arith;
+  vmemop_t             alloc_mem;
+  logic                alloc_is_mem;
+  logic                alloc_check;
+  logic                arith_room;
+  logic                mem_room;
+  varith_t             arith_head;
+  vmemop_t             mem_head;
+  logic                arith_pop;
+  logic                arith_fire;
+  logic                arith_fire_last;
+  logic                xl_fire;
+  logic                mem_fire;
+  logic                mem_light;
+
+  logic                arith_sel_valid;
+  logic    [VID_W-1:0] arith_sel;
+  logic                mem_sel_valid;
+  logic    [VID_W-1:0] mem_sel;
 
   assign alloc_is_mem = alloc_instr.cls inside {CL_LOAD, CL_STORE};
   assign alloc_room   = alloc_is_mem ? mem_room : arith_room;
@@ -173,12 +180,11 @@ module jv_vseq
     alloc_mem.base      = alloc_instr.scalar;
     alloc_mem.stride    = alloc_instr.stride;
     alloc_mem.range_ok  = alloc_instr.range_ok;
-    alloc_mem.pc        = alloc_instr.pc;
   end
 
   // The fill levels are not needed
   /* verilator lint_off PINCONNECTEMPTY */
-  jv_fifo #(
+  jv_vseq_opq #(
       .WIDTH($bits(varith_t)),
       .DEPTH(OP_DEPTH)
   ) u_arith_ops (
@@ -193,7 +199,7 @@ module jv_vseq
       .count_o     ()
   );
 
-  jv_fifo #(
+  jv_vseq_opq #(
       .WIDTH($bits(vmemop_t)),
       .DEPTH(OP_DEPTH)
   ) u_mem_ops (
@@ -207,6 +213,36 @@ module jv_vseq
       .pop_data_o  (mem_head),
       .count_o     ()
   );
+
+  jv_fifo #(
+      .WIDTH(VID_W),
+      .DEPTH(OP_DEPTH)
+  ) u_arith_ids (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc && !alloc_is_mem),
+      .push_ready_o(),
+      .push_data_i (alloc_id),
+      .pop_valid_o (arith_sel_valid),
+      .pop_ready_i (arith_pop),
+      .pop_data_o  (arith_sel),
+      .count_o     ()
+  );
+
+  jv_fifo #(
+      .WIDTH(VID_W),
+      .DEPTH(OP_DEPTH)
+  ) u_mem_ids (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc && alloc_is_mem),
+      .push_ready_o(),
+      .push_data_i (alloc_id),
+      .pop_valid_o (mem_sel_valid),
+      .pop_ready_i (mem_fire),
+      .pop_data_o  (mem_sel),
+      .count_o     ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign arith_pop = (arith_fire && arith_fire_last) || xl_fire;
@@ -214,19 +250,15 @@ module jv_vseq
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  ventry_t                entry           [SB_DEPTH];
-  logic    [   CNT_W-1:0] entry_issued    [SB_DEPTH];
-  logic    [   CNT_W-1:0] entry_written   [SB_DEPTH];
-  logic    [ N_VREGS-1:0] entry_rl        [SB_DEPTH];
+  ventry_t                entry         [SB_DEPTH];
+  logic    [   CNT_W-1:0] entry_issued  [SB_DEPTH];
+  logic    [   CNT_W-1:0] entry_written [SB_DEPTH];
+  logic    [ N_VREGS-1:0] entry_rl      [SB_DEPTH];
   logic    [SB_DEPTH-1:0] entry_post;
-  logic    [ N_VREGS-1:0] busy_w          [SB_DEPTH];
-  logic    [ N_VREGS-1:0] busy_r          [SB_DEPTH];
+  logic    [ N_VREGS-1:0] busy_w        [SB_DEPTH];
+  logic    [ N_VREGS-1:0] busy_r        [SB_DEPTH];
   logic    [ N_VREGS-1:0] busy_all_w;
   logic    [ N_VREGS-1:0] busy_all_r;
-  logic                   arith_sel_valid;
-  logic    [   VID_W-1:0] arith_sel;
-  logic                   mem_sel_valid;
-  logic    [   VID_W-1:0] mem_sel;
 
   logic    [   VID_W-1:0] arith_fire_id;
   logic    [   VID_W-1:0] xl_id;
@@ -237,54 +269,50 @@ module jv_vseq
   logic                   xl_idle;
 
   jv_vseq_sb u_sb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_i          (alloc),
-      .alloc_id_i       (alloc_id),
-      .alloc_entry_i    (alloc_entry),
-      .alloc_check_i    (alloc_check),
-      .alloc_relayout_i (alloc_relayout),
-      .alloc_post_i     (alloc_post),
-      .arith_fire_i     (arith_fire),
-      .arith_id_i       (arith_fire_id),
-      .arith_last_i     (arith_fire_last),
-      .wb_valid_i       (arith.wb_valid),
-      .wb_id_i          (arith.wb_id),
-      .wb_last_i        (arith.wb_last),
-      .xl_fire_i        (xl_fire),
-      .xl_id_i          (xl_id),
-      .xl_done_i        (xl_done),
-      .xl_done_id_i     (xl_done_id),
-      .rl_done_i        (rl_done),
-      .rl_done_id_i     (rl_done_id),
-      .rl_done_reg_i    (rl_done_reg),
-      .mem_fire_i       (mem_fire),
-      .mem_id_i         (mem_id),
-      .mem_light_i      (mem_light),
-      .lw_gnt_i         (lw_gnt),
-      .lw_id_i          (vmem.lw_id),
-      .lw_reg_i         (vmem.lw_reg),
-      .wr_rel_i         (vmem.wr_rel),
-      .mem_done_i       (vmem.done_valid),
-      .mem_done_id_i    (vmem.done_id),
-      .chk_i            (vmem.chk_valid),
-      .entry_o          (entry),
-      .entry_valid_o    (entry_valid),
-      .entry_taken_o    (entry_taken),
-      .entry_light_o    (entry_light),
-      .entry_sent_o     (entry_sent),
-      .entry_issued_o   (entry_issued),
-      .entry_written_o  (entry_written),
-      .entry_rl_o       (entry_rl),
-      .entry_post_o     (entry_post),
-      .busy_w_o         (busy_w),
-      .busy_r_o         (busy_r),
-      .busy_all_w_o     (busy_all_w),
-      .busy_all_r_o     (busy_all_r),
-      .arith_sel_valid_o(arith_sel_valid),
-      .arith_sel_o      (arith_sel),
-      .mem_sel_valid_o  (mem_sel_valid),
-      .mem_sel_o        (mem_sel)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (alloc),
+      .alloc_id_i      (alloc_id),
+      .alloc_entry_i   (alloc_entry),
+      .alloc_check_i   (alloc_check),
+      .alloc_relayout_i(alloc_relayout),
+      .alloc_post_i    (alloc_post),
+      .arith_fire_i    (arith_fire),
+      .arith_id_i      (arith_fire_id),
+      .arith_last_i    (arith_fire_last),
+      .wb_valid_i      (arith.wb_valid),
+      .wb_id_i         (arith.wb_id),
+      .wb_last_i       (arith.wb_last),
+      .xl_fire_i       (xl_fire),
+      .xl_id_i         (xl_id),
+      .xl_done_i       (xl_done),
+      .xl_done_id_i    (xl_done_id),
+      .rl_done_i       (rl_done),
+      .rl_done_id_i    (rl_done_id),
+      .rl_done_reg_i   (rl_done_reg),
+      .mem_fire_i      (mem_fire),
+      .mem_id_i        (mem_id),
+      .mem_light_i     (mem_light),
+      .lw_gnt_i        (lw_gnt),
+      .lw_id_i         (vmem.lw_id),
+      .lw_reg_i        (vmem.lw_reg),
+      .wr_rel_i        (vmem.wr_rel),
+      .mem_done_i      (vmem.done_valid),
+      .mem_done_id_i   (vmem.done_id),
+      .chk_i           (vmem.chk_valid),
+      .entry_o         (entry),
+      .entry_valid_o   (entry_valid),
+      .entry_taken_o   (entry_taken),
+      .entry_light_o   (entry_light),
+      .entry_sent_o    (entry_sent),
+      .entry_issued_o  (entry_issued),
+      .entry_written_o (entry_written),
+      .entry_rl_o      (entry_rl),
+      .entry_post_o    (entry_post),
+      .busy_w_o        (busy_w),
+      .busy_r_o        (busy_r),
+      .busy_all_w_o    (busy_all_w),
+      .busy_all_r_o    (busy_all_r)
   );
 
   // ==========================================================================
@@ -392,5 +420,11 @@ module jv_vseq
   assign disp.remote_below_limit = vmem.below_limit && !ld_queued && !st_queued;
   assign disp.bus_err = vmem.bus_err;
   assign disp.bus_err_addr = vmem.bus_err_addr;
+
+  // The load-store unit takes no pc, so the dispatched one is dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pc;
+  assign unused_pc = ^disp.pc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

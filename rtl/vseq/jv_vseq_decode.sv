@@ -13,7 +13,6 @@ module jv_vseq_decode
     input logic [     1:0] vxrm_i,
     input logic [    63:0] rs1_i,
     input logic [    63:0] rs2_i,
-    input logic [    63:0] pc_i,
     input logic            range_ok_i,
 
     output vinstr_t instr_o
@@ -184,7 +183,6 @@ module jv_vseq_decode
     d.vlmax    = vlmax;
     d.scalar   = rs1_i;
     d.stride   = rs2_i;
-    d.pc       = pc_i;
     d.range_ok = range_ok_i;
     d.xop      = XOP_SLIDEUP;
     d.xregs    = regs_of(lg_lmul);

@@ -194,7 +194,6 @@ module jv_vseq_mem
     vmem.cmd.base      = mi.base;
     vmem.cmd.stride    = mi.stride;
     vmem.cmd.range_ok  = mi.range_ok;
-    vmem.cmd.pc        = mi.pc;
   end
 
   // A remote unit-stride load that passed the range check leaves the
@@ -230,12 +229,31 @@ module jv_vseq_mem
   // Register grants
   // ==========================================================================
   // The unit asks for grants only for ids in flight. A handed-off load
-  // needs none.
-  assign vmem.lw_gnt = vmem.lw_req && (vmem.lw_light || (!busy_w_i[entry_id(
-      vmem.lw_id
-  )][vmem.lw_reg] && !busy_r_i[entry_id(
-      vmem.lw_id
-  )][vmem.lw_reg]));
+  // needs none. Each entry's bit is selected by the register first, and the
+  // entry is selected last. The index view adds v0 while a post relayout of
+  // the entry is pending.
+  logic [   N_VREGS-1:0] lw_view [SB_ENTRIES];
+  logic [   N_VREGS-1:0] ix_view [SB_ENTRIES];
+  logic [SB_ENTRIES-1:0] lw_bits;
+  logic [SB_ENTRIES-1:0] ix_bits;
+  logic [   ENTRY_W-1:0] lw_entry;
+  logic [   ENTRY_W-1:0] ix_entry;
+
+  always_comb begin
+    for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
+      lw_view[e] = busy_w_i[e] | busy_r_i[e];
+      ix_view[e] = busy_w_i[e] | N_VREGS'(entry_post_i[e]);
+      lw_bits[e] = lw_view[e][vmem.lw_reg];
+      ix_bits[e] = ix_view[e][vmem.ix_reg];
+    end
+  end
+
+  assign lw_entry    = ENTRY_W'(entry_id(vmem.lw_id));
+  assign ix_entry    = ENTRY_W'(entry_id(vmem.ix_id));
+  assign vmem.lw_gnt = vmem.lw_req && (vmem.lw_light || !lw_bits[lw_entry]);
+  assign vmem.ix_gnt = vmem.ix_req && !ix_bits[ix_entry];
+  assign lw_gnt_o    = vmem.lw_gnt;
+
   // Store data reads are granted from a register to keep the busy masks off
   // the path from sr_id. The unit names each read a cycle ahead and holds
   // sr_req through it, and a register free of older writes stays free.
@@ -252,11 +270,5 @@ module jv_vseq_mem
   end
 
   assign vmem.sr_gnt = vmem.sr_req && sr_free_q;
-  assign vmem.ix_gnt = vmem.ix_req && !busy_w_i[entry_id(
-      vmem.ix_id
-  )][vmem.ix_reg] && !(entry_post_i[entry_id(
-      vmem.ix_id
-  )] && vmem.ix_reg == '0);
-  assign lw_gnt_o = vmem.lw_gnt;
 
 endmodule

@@ -99,7 +99,6 @@ package jv_vseq_pkg;
     logic [VL_W-1:0] vstart;
     logic [63:0]     scalar;
     logic [63:0]     stride;
-    logic [63:0]     pc;
   } vinstr_t;
 
   // ==========================================================================
@@ -178,7 +177,6 @@ package jv_vseq_pkg;
     logic [63:0]       base;
     logic [63:0]       stride;
     logic              range_ok;
-    logic [63:0]       pc;
   } vmemop_t;
 
   // Relayout of one register on behalf of instruction id. A post relayout

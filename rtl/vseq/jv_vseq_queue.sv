@@ -13,7 +13,6 @@ module jv_vseq_queue
     input  logic        disp_valid_i,
     output logic        disp_ready_o,
     input  logic [31:0] disp_instr_i,
-    input  logic [63:0] disp_pc_i,
     input  logic [ 4:0] disp_vtype_i,
     input  logic [63:0] disp_vl_i,
     input  logic [63:0] disp_vstart_i,
@@ -56,7 +55,6 @@ module jv_vseq_queue
 
   typedef struct packed {
     logic [31:0]     instr;
-    logic [63:0]     pc;
     logic [4:0]      vtype;
     logic [VL_W-1:0] vl;
     logic [VL_W-1:0] vstart;
@@ -81,7 +79,6 @@ module jv_vseq_queue
 
   // vl and vstart never exceed VLMAX, which is at most 256
   assign incoming.instr    = disp_instr_i;
-  assign incoming.pc       = disp_pc_i;
   assign incoming.vtype    = disp_vtype_i;
   assign incoming.vl       = (disp_vl_i > 64'(VLEN)) ? VL_W'(VLEN) : disp_vl_i[VL_W-1:0];
   assign incoming.vstart   = (disp_vstart_i > 64'(VLEN)) ? VL_W'(VLEN) : disp_vstart_i[VL_W-1:0];
@@ -147,7 +144,6 @@ module jv_vseq_queue
       .vxrm_i    (slot_q[0].vxrm),
       .rs1_i     (slot_q[0].rs1),
       .rs2_i     (slot_q[0].rs2),
-      .pc_i      (slot_q[0].pc),
       .range_ok_i(slot_q[0].range_ok),
       .instr_o   (decoded)
   );
@@ -314,7 +310,6 @@ module jv_vseq_queue
     empty.sew      = EW_8;
     empty.act_w    = EW_8;
     empty.vm       = 1'b1;
-    empty.pc       = shaped.pc;
   end
 
   assign alloc_post_o = post_push;

@@ -58,13 +58,7 @@ module jv_vseq_sb
     output logic [N_VREGS-1:0] busy_w_o    [SB_DEPTH],
     output logic [N_VREGS-1:0] busy_r_o    [SB_DEPTH],
     output logic [N_VREGS-1:0] busy_all_w_o,
-    output logic [N_VREGS-1:0] busy_all_r_o,
-
-    // Oldest instruction not yet issued in each group
-    output logic             arith_sel_valid_o,
-    output logic [VID_W-1:0] arith_sel_o,
-    output logic             mem_sel_valid_o,
-    output logic [VID_W-1:0] mem_sel_o
+    output logic [N_VREGS-1:0] busy_all_r_o
 );
 
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -393,41 +387,6 @@ module jv_vseq_sb
       busy_r_o[i] = entry_busy_r[entry_of(VID_W'(i))];
     end
   end
-
-  // ==========================================================================
-  // Oldest unissued instruction per group
-  // ==========================================================================
-  logic   [SB_ENTRIES-1:0] arith_pend;
-  logic   [SB_ENTRIES-1:0] mem_pend;
-  entry_t                  arith_entry;
-  entry_t                  mem_entry;
-
-  always_comb begin
-    for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
-      arith_pend[e] = held_q[e] && !issued_q[e] && (instr_q[e].cls inside {CL_ARITH, CL_XL});
-      mem_pend[e]   = held_q[e] && !issued_q[e] && (instr_q[e].cls inside {CL_LOAD, CL_STORE});
-    end
-
-    arith_sel_valid_o = 1'b0;
-    arith_entry       = '0;
-    mem_sel_valid_o   = 1'b0;
-    mem_entry         = '0;
-    for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
-      logic [SB_ENTRIES-1:0] ahead;
-      for (int unsigned k = 0; k < SB_ENTRIES; k++) ahead[k] = older_q[k][e];
-      if (arith_pend[e] && ((ahead & arith_pend) == '0)) begin
-        arith_sel_valid_o = 1'b1;
-        arith_entry       = ENTRY_W'(e);
-      end
-      if (mem_pend[e] && ((ahead & mem_pend) == '0)) begin
-        mem_sel_valid_o = 1'b1;
-        mem_entry       = ENTRY_W'(e);
-      end
-    end
-  end
-
-  assign arith_sel_o = owner_q[arith_entry];
-  assign mem_sel_o   = owner_q[mem_entry];
 
   // ==========================================================================
   // Outputs
