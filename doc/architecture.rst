@@ -369,11 +369,14 @@ instruction completes.
 
 The vector unit may lower ``idle`` and raise ``vload_unsent`` and
 ``vstore_unsent`` one cycle after it accepts an instruction, but not later.
-A completion pulse may come in the acceptance cycle or later. An
-interrupt is taken, and a stop request reports the tile stopped, only once
-``idle`` is high. CSR accesses to ``vxsat`` and ``vcsr`` and every ``fence``
-also wait for ``idle``. Scalar stores leave the core when they retire, which
-satisfies the store-buffer rule for vector memory instructions.
+A completion pulse may come in the acceptance cycle or later. The core
+registers both unsent flags before they hold a scalar access in W, so a
+falling flag releases such an access one cycle later. A TCM load in M is held
+by ``vstore_unsent`` as it arrives. An interrupt is taken, and a stop request
+reports the tile stopped, only once ``idle`` is high. CSR accesses
+to ``vxsat`` and ``vcsr`` and every ``fence`` also wait for ``idle``. Scalar
+stores leave the core when they retire, which satisfies the store-buffer rule
+for vector memory instructions.
 
 5.3 Vector sequencer
 --------------------
@@ -587,15 +590,27 @@ the arbiter.
    * - VRF read ports (``vlsu_st``, ``vlsu_ix``, read side of ``vxl``)
      - None
      - The lane returns ``rd_data`` in the cycle of ``rd_reg``
+   * - Vector dispatch (``vdisp``), ``ready``
+     - Sequencer
+     - Acceptance flag of the dispatch buffer
+   * - Vector dispatch (``vdisp``), unsent flags into W
+     - Core
+     - ``vload_unsent`` and ``vstore_unsent`` sampled before the W-stage
+       order hold
 
-Two open points remain, and both lie in units outside the NI. First, a VRF
+Three open points remain, and all lie in units outside the NI. First, a VRF
 read goes from the VLSU or the cross-lane unit into the lane and back within
 one cycle, so it crosses the lane boundary twice. The lane must register its
 read data, and the VLSU and the cross-lane unit must issue each read one
 cycle earlier. Second, ``rd_en`` of the VLSU read ports and ``wr_en`` of its
 write port are the sequencer's grants passed through the VLSU, so a path from
 the sequencer reaches the lane across two boundaries. The grants must come
-from flip-flops in the sequencer or the VLSU.
+from flip-flops in the sequencer or the VLSU. Third, ``remote_below_limit``
+passes from the VLSU through the sequencer into the dispatch handshake of the
+core, and ``vstore_unsent`` holds a TCM load in M, both without a register.
+The second flag is formed from VLSU and sequencer flip-flops and enters the
+stall of the core in its last gate. A register there would cost the FIR
+kernel one cycle for every block of outputs.
 
 6 Shared-Memory Bank
 ====================
