@@ -185,23 +185,23 @@ Targets and budgets missed or not measured:
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
   51.4% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
-  section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
+  section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
   bank 58,650 against 20,000, NI 38,861 against 30,000 (before its request
   slices, not run again), cross-lane unit 31,178 against 30,000, sequencer
-  48,924 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
+  47,503 against 30,000, lane 81,856 against 40,000, VLSU 172,437 and with
   the TCM control 191,976 against 40,000, sync unit 26,967 against 20,000,
   system port 106,498 against 40,000, partition controller 48,518 against
   20,000. The sequencer and VLSU grew with the pool of 16 remote requests
   (16 instructions in the load-store unit, each with its mask, base and
   stride), the system port with its wait buffer.
 - Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
-  the request estimates of its 16 instructions into `vmem.below_limit`, the
-  core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
-  fetch control to the instruction cache valid bits), the sequencer by
-  30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
-  (`arith.valid`). The tile missed by 1,443 ps in a run on an older tree on
-  a path through five units. Its NI part is removed (request slices with a
-  registered ready), but the tile was not run again on the present tree.
+  the request estimates of its 16 instructions into `vmem.below_limit`, and
+  the sequencer by 78 ps (`vmem.ix_reg` to `vmem.ix_gnt`) and 70 ps
+  (`vmem.lw_reg` to `vmem.lw_gnt`), both input to output through the
+  register grant select. The core meets setup (+103 ps). The tile missed
+  by 1,443 ps in a run on an older tree on a path through five units. Its
+  NI part is removed (request slices with a registered ready), but the tile
+  was not run again on the present tree.
   The VRF read ports still cross the lane boundary twice in one cycle, and
   the sequencer's grants reach the lanes through the VLSU (Julier-VPU
   Architecture, section 5.7). The array level missed by 267 ps inside the
