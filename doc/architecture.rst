@@ -369,11 +369,14 @@ instruction completes.
 
 The vector unit may lower ``idle`` and raise ``vload_unsent`` and
 ``vstore_unsent`` one cycle after it accepts an instruction, but not later.
-A completion pulse may come in the acceptance cycle or later. An
-interrupt is taken, and a stop request reports the tile stopped, only once
-``idle`` is high. CSR accesses to ``vxsat`` and ``vcsr`` and every ``fence``
-also wait for ``idle``. Scalar stores leave the core when they retire, which
-satisfies the store-buffer rule for vector memory instructions.
+A completion pulse may come in the acceptance cycle or later. The core
+registers both unsent flags before they hold a scalar access in W, so a
+falling flag releases such an access one cycle later. A TCM load in M is held
+by ``vstore_unsent`` as it arrives. An interrupt is taken, and a stop request
+reports the tile stopped, only once ``idle`` is high. CSR accesses
+to ``vxsat`` and ``vcsr`` and every ``fence`` also wait for ``idle``. Scalar
+stores leave the core when they retire, which satisfies the store-buffer rule
+for vector memory instructions.
 
 5.3 Vector sequencer
 --------------------
@@ -735,6 +738,13 @@ the arbiter.
      - Lane
      - ``rd_data`` register in each lane, loaded when ``rd_en`` is high,
        one cycle after ``rd_reg``
+   * - Vector dispatch (``vdisp``), ``ready``
+     - Sequencer
+     - Acceptance flag of the dispatch buffer
+   * - Vector dispatch (``vdisp``), unsent flags into W
+     - Core
+     - ``vload_unsent`` and ``vstore_unsent`` sampled before the W-stage
+       order hold
 
 The lane loads the read register of a VLSU port with the register named by
 ``rd_reg`` in every cycle in which ``rd_en`` is asserted, so the data arrives
@@ -751,12 +761,17 @@ load write leaves the VLSU from its write register one cycle after its
 grant, and the register releases of unit-stride loads (``wr_rel``) are
 delayed with it.
 
-One open point remains. The load write and index grants (``lw_gnt``,
+Two open points remain. The load write and index grants (``lw_gnt``,
 ``ix_gnt``) are formed by the sequencer in the cycle in which the VLSU names
-the register, so a path starts and ends in the VLSU and
-crosses the sequencer boundary twice. Both grants must come from a register
-in the sequencer, as the store-data grant does, with each write and index
-read named one cycle ahead.
+the register, so a path starts and ends in the VLSU and crosses the
+sequencer boundary twice. Both grants must come from a register in the
+sequencer, as the store-data grant does, with each write and index read
+named one cycle ahead. Also, ``remote_below_limit`` passes from the VLSU
+through the sequencer into the dispatch handshake of the core, and
+``vstore_unsent`` holds a TCM load in M, both without a register. The
+second flag is formed from VLSU and sequencer flip-flops and enters the
+stall of the core in its last gate. A register there would cost the FIR
+kernel one cycle for every block of outputs.
 
 6 Shared-Memory Bank
 ====================
