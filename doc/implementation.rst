@@ -193,15 +193,15 @@ measured by ``/usr/bin/time -v``, where they were recorded.
      - Command
      - Tree
    * - ``jv_core``
-     - 101,578
+     - 101,714
      - 60,000
-     - 7,321
+     - 7,323
      - 3
-     - -99
-     - 27 min, 0.85 GB
-     - Instruction cache ``valid_q[0][9]`` (``vdisp.vstore_unsent``)
+     - +103
+     - not recorded
+     - Tag macro address (``tcm.rsp_valid``)
      - ``syn/run_flow.sh synth build/syn/core jv_core rtl/core/core.f``
-     - ``3137968``
+     - ``faaba97``
    * - ``jv_ni``
      - 44,093
      - 30,000
@@ -223,15 +223,15 @@ measured by ``/usr/bin/time -v``, where they were recorded.
      - ``syn/run_flow.sh synth build/syn/tcm jv_tcm rtl/vlsu/vlsu.f``
      - ``db39871``
    * - ``jv_vseq``
-     - 48,924
+     - 47,503
      - 30,000
-     - 3,935
+     - 3,795
      - 0
-     - -30
+     - -78
      - not recorded
-     - ``vmem.lw_gnt`` (``vmem.lw_reg[0]``)
-     - ``syn/run_flow.sh synth build/syn/flow jv_vseq rtl/vseq/vseq.f``
-     - ``d2377c3``
+     - ``vmem.ix_gnt`` (``vmem.ix_reg[0]``)
+     - ``syn/run_flow.sh synth build/syn/vseq jv_vseq rtl/vseq/vseq.f``
+     - ``faaba97``
    * - ``jv_vlane``, run A
      - 79,411
      - 40,000
@@ -611,14 +611,9 @@ attempt that the result follows.
      - Attempt
    * - ``jv_core``
      - Cells
-     - 101,578
+     - 101,714
      - 60,000
      - Second, in earlier runs
-   * - ``jv_core``
-     - Setup slack at WC
-     - -99 ps
-     - 0 ps or more
-     - First, found in the run after the tag RAM change
    * - ``jv_ni``
      - Cells
      - 44,093
@@ -626,14 +621,14 @@ attempt that the result follows.
      - None, first run after the request slices
    * - ``jv_vseq``
      - Cells
-     - 48,924
+     - 47,503
      - 30,000
-     - Second, then the remote request pool
+     - Second, then the remote request pool and the operand queues
    * - ``jv_vseq``
      - Setup slack at WC
-     - -30 ps
+     - -78 ps
      - 0 ps or more
-     - Second, then the remote request pool
+     - Second, grant select rewritten five ways
    * - ``jv_vlane``
      - Cells
      - 79,411
@@ -641,19 +636,20 @@ attempt that the result follows.
      - Second, run A
    * - ``jv_vxlane``
      - Cells
-     - 30,323
+     - 35,017
      - 30,000
-     - Second, in an earlier run
+     - Register-rate slides and reductions
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 191,976
+     - 195,126
      - 40,000
-     - Remote request pool, ``jv_tcm`` from an earlier run
+     - Remote request pool and registered VRF ports, without the segment
+       windows (105,509 cells synthesized alone)
    * - ``jv_vlsu``
      - Setup slack at WC
-     - -924 ps
+     - -1,570 ps
      - 0 ps or more
-     - Remote request pool
+     - Second, the below_limit sum removed
    * - ``jv_router``
      - Cells
      - 27,607
@@ -661,9 +657,9 @@ attempt that the result follows.
      - Second
    * - ``jv_smem_bank``
      - Cells
-     - 58,650
+     - 45,435
      - 20,000
-     - Second
+     - Third, VC 1 buffer and second write-data read port removed
    * - ``jv_part_ctrl``
      - Cells
      - 48,242
@@ -685,29 +681,33 @@ attempt that the result follows.
      - 0 ps or more
      - First, NI part of the earlier path removed (section 4.2)
    * - ``jv_node``, all classes
-     - Macro enables from flip-flops
-     - Formed at issue, +930 ps
-     - From flip-flops
-     - Not changed, because a register would break the 40-cycle
-       farthest-bank read (section 4.2)
+     - Macro output to a register through one multiplexer level
+     - Row select and response multiplexers to the stop, +1,612 ps
+     - One multiplexer level
+     - Enables moved to flip-flops, which keeps the 40-cycle
+       farthest-bank read only without the output register (section 4.2)
 
-The core misses setup by 99 ps (total -9,358 ps) on paths from the input
-``vdisp.vstore_unsent`` with its 1,000 ps port budget through the LSU stall
-and the fetch control to the instruction cache ``valid_q``, which they reach
-at 2,529 ps against 2,431 ps. The flip-flops fell from 12,042 to 7,321 with
-the 4,864 tag flip-flops gone, and the cells hardly changed (101,578 against
-101,998). The earlier run was on an older tree, so the difference is not the
-tag change alone. The run took 27 minutes and 0.85 GB.
+The core meets setup with +103 ps on ``faaba97``. Its earlier worst path
+(-99 ps) ran from the input ``vdisp.vstore_unsent`` through the LSU stall and
+the fetch control to the instruction cache ``valid_q``. The W-stage order
+hold of scalar accesses now uses registered copies of ``vload_unsent`` and
+``vstore_unsent``. A TCM load in M still takes ``vstore_unsent`` as it
+arrives, in the last gate of its stall, because a register there costs the
+FIR kernel one cycle for every block (93.1% against 93.3%). The worst path
+now runs from ``tcm.rsp_valid`` to the address of the tag macro.
 
-The failing endpoints of the sequencer were listed by ``syn/sta_paths.tcl``
-on the netlist of its run. The worst (-30 ps) runs from the input
-``vmem.lw_reg[0]`` through the busy masks to the output ``vmem.lw_gnt``
-without a register, and ``arith.valid`` fails by 15 ps. The total negative
-slack is -45 ps. The store-data grant ``vmem.sr_gnt`` now comes from a
-flip-flop, because the load-store unit names each store-data read a cycle
-ahead, so its path from ``vmem.sr_id`` (-42 ps in the earlier run) is gone.
-The decoder path to ``disp.ready`` of an earlier run (-148 ps) is gone,
-because ``disp.ready`` comes from a flip-flop.
+The sequencer misses by 78 ps (total -148 ps) on two paths from input to
+output, ``vmem.ix_reg[0]`` to ``vmem.ix_gnt`` and ``vmem.lw_reg[4]`` to
+``vmem.lw_gnt`` (-70 ps). Synthesis builds the select of the named register's
+busy state as a chain, and five ways of writing it gave -13 to -102 ps on
+almost the same logic. Every path that starts at a flip-flop passes
+(+283 ps), so the earlier ``arith.valid`` failure is gone. Both grants must
+come from flip-flops, with the load-store unit naming each load write and
+index read a cycle ahead as it does for store data. The operand FIFOs became
+queues with their head in a fixed register (``jv_vseq_opq``), the oldest
+unissued instruction of each group comes from two small identifier FIFOs
+instead of the age matrix, and the pc left the dispatch buffer, which
+saved 4,037 cells and 338 flip-flops against a run on ``db39871``.
 
 The order-table path of the system port is gone from the failing paths. It
 ran from the DRAM table read ``u_dram/tbl_rd_out_o[7]`` through the
@@ -750,34 +750,30 @@ conditions of its line against the table and the claims in every cycle. No struc
 reduction was made in this run, so the budget of 40,000 cells is missed by
 the same causes as before plus the wait buffer.
 
-The unit now holds 16 instructions instead of four, each with its 256-bit
-mask and 64-bit base and stride, and its return queue grew from 36 to 56
-entries, so the run above gave 172,437 cells and 17,610 flip-flops
-(``u_ret`` 51,520 with its queue, ``u_issue`` 50,549, ``u_addr`` 38,450).
-Its worst path (-924 ps, total -30,665 ps) sums the request estimates of
-all 16 instructions into ``vmem.below_limit`` without a register. The run
-was made before the load-store unit gained ``vmem.lw_light`` and before loads
-from the TCM were kept on the grant path, and was not repeated. Keeping the
-masks, bases and strides only for the instructions still in address
-generation, and registering the sum, were not done.
+The VLSU run on ``ec65d27`` gave 175,587 cells and 18,904 flip-flops
+(``u_issue`` 37,674, ``u_addr`` 37,698, ``u_ret`` 27,877 and the top level
+33,604 with 8,464 flip-flops) and misses setup by 1,570 ps (total
+-285,176 ps). The request estimates of the 16 held instructions are now
+kept as a count in flip-flops, so the earlier worst path (-924 ps) into
+``vmem.below_limit`` is gone. The new worst path starts at the 16-way
+command select of address generation (``cmds_i[slot_q]``), which settles at
+1,962 ps, and runs through the index entry compare and the index address add
+to ``u_addr/seg_q``. The index data used to enter from the lanes on this
+path, where a unit run did not time it. Registering the fields of the
+command that address generation works on would remove it and would also
+keep the masks, bases and strides only for the instructions in address
+generation. Neither was done. Other failing endpoints are
+``u_addr/u_out.storage_q`` (-1,350 ps), the outputs ``vmem.ix_reg`` and
+``vmem.ix_req`` (-919 ps, the same cause) and ``vmem.chk_addr`` (-183 ps).
 
-The VLSU endpoints below are those of an older RTL. They were listed by
-``syn/sta_paths.tcl``, which reads the netlist of a run at the slow corner:
-
-.. code-block:: sh
-
-   TOP=jv_vlsu RESULTS=build/flow/jv_vlsu/results/asap7/jv_vlsu/jv \
-     sta -exit syn/sta_paths.tcl
-
-The worst path of ``jv_vlsu`` ran from ``pmp_addr_i`` through the PMP check
-(``u_issue/u_pmp``), the issue stage and the address stage to
-``vrf_ix.rd_en`` and took 1,073 ps against 450 ps. The PMP check had no
-stage of its own on this path, and ``vmem.ix_req`` failed by 597 ps in the
-same way. Store data (``vrf_st.rd_data``) reached ``tcm.req_valid``
-(-218 ps), ``mem.req_valid`` (-205 ps) and ``tcm.req_wdata`` (-139 ps)
-without a register. ``tcm.req_wmask``, ``vrf_ix.rd_reg`` and ``vmem.ix_reg``
-failed by less than 70 ps. The new PMP stage and the registered requests are
-meant to remove these paths, which has not been checked by synthesis.
+The segment windows were added after that run. Synthesized alone with the
+flow's port budgets, ``jv_vlsu_seg_unpack`` has 54,636 cells and
+4,152 flip-flops (+366 ps), ``jv_vlsu_seg_pack`` 50,873 cells and 4,608
+flip-flops (-202 ps from ``piece_i`` to ``piece_be_o``, whose ends are
+registers of the issue stage), and ``jv_vlsu_addr`` 39,619 cells (-452 ps
+from its command input to ``ix_req_o``). Each window holds eight 256-bit
+registers, and the field select at every element width accounts for most
+of the cells. The whole VLSU was not synthesized with the windows.
 
 The failures of the tile and the node classes are described
 in section 4.2.
@@ -1107,14 +1103,14 @@ measured by ``/usr/bin/time``.
      - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile rtl/jv_array_4x4.f``
      - ``db39871``
    * - ``jv_node``, system class, tile empty
-     - 129,740
-     - 22,317
+     - 116,985
+     - 21,768
      - 16
-     - +85
-     - 7 min, 0.6 GB
-     - ``sys_rsp_o.dst[0]`` (``sys_rsp_o.credit[0]``)
+     - +90
+     - not recorded
+     - ``sys_rsp_o.payload[100]`` (``sys_rsp_o.credit[1]``)
      - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sys jv_node syn/node_level.f "HAS_SYS 1"``
-     - ``9787c3d``
+     - ``08f91e1``
    * - ``jv_node``, sync class, tile empty
      - 121,514
      - 20,507
@@ -1305,15 +1301,18 @@ reported by ``MACROS=1``, which times the paths into the macro pins:
    TOP=jv_node MACROS=1 RESULTS=build/syn/node_sys/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
-The macro enables do not come from flip-flops. ``en_i`` and ``we_i`` of the
-bank array are formed in the cycle of issue from the head that the stop
-ejects from the router's output register, and they reach ``we_in`` at
-1,470 ps in the system class (+930 ps). A register in front of the macros
-would add one cycle to every bank access, and the farthest-bank read is
-already at its 40-cycle target. With the NI skid buffers in place,
-``latency_far_bank`` still measures 40 cycles (``dv/bin/run_tests --bench top
---test latency_far_bank``, the 4x4 testbench of ``make test``). This is listed as
-open in section 3.1.
+Every pin of the bank macros is driven by a flip-flop on ``08f91e1``. The
+bank holds one enable per macro row, the write enable, the address and the
+512-bit word in an access register, and the system class run gives its
+worst macro-pin path from ``u_bank/u_array/we_q`` to ``we_in`` at 232 ps
+(+2,168 ps). To keep the farthest-bank read at 40 cycles, the read data goes
+from the macro output through the row select and the response multiplexers
+to the stop's injection register without a bank register (828 ps,
++1,612 ps, measured with a script outside the repository). This breaks the
+rule of the architecture that a macro output drives at most one multiplexer
+level before a register, and is listed in section 3.1. ``latency_far_bank``
+measures 40 cycles on the 4x4 testbench of ``make test``. The sync and plain
+classes were not run again with the new bank.
 
 The array level meets setup on ``db39871`` with +354 ps. Its worst path runs
 inside the system port from the DRAM table read
@@ -1745,9 +1744,14 @@ The following has not been run, so no figure is given for it:
   tile run, where its lanes are empty.
 * A run of ``jv_vlane`` on the RTL in the tree, which is that of run A with
   the reworked divider (section 3).
-* A run of ``jv_vlsu`` on its present RTL, and repeat runs of the core,
-  sequencer, cross-lane unit and bank after the edits that followed their
-  runs. These units change in parallel with the runs on ``db39871``.
+* A run of ``jv_vlsu`` with its segment windows. The VLSU row is from
+  ``ec65d27``, and the windows and the address generation of the segment
+  streams were synthesized alone (section 3.1).
+* Runs of the core, sequencer, cross-lane unit, VLSU and bank on the landed
+  tree. Each was run on the commit in its row, which was made in parallel
+  with the others, and the landed tree joins them. The lane's VRF read
+  registers of the landed tree are in no lane run.
+* The sync and plain node classes with the bank of ``08f91e1``.
 * The gate-level reset check (section 5) of the core, VLSU, sequencer, lane,
   cross-lane unit and bank, and of the levels, whose netlists hold empty
   boxes.

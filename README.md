@@ -227,59 +227,54 @@ Targets and budgets missed or not measured:
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
   51.4% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
-  section 3.1): core 101,578 against 60,000, router 27,607 against 20,000,
-  bank 58,650 against 20,000, NI 44,093 against 30,000, cross-lane unit
-  35,017 against 30,000, sequencer 48,924 against 30,000, lane 81,856
-  against 40,000, VLSU 172,437 and with the TCM control 191,976 against
+  section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
+  bank 45,435 against 20,000, NI 44,093 against 30,000, cross-lane unit
+  35,017 against 30,000, sequencer 47,503 against 30,000, lane 81,856
+  against 40,000, VLSU 175,587 and with the TCM control 195,126 against
   40,000, sync unit 26,966 against 20,000, system port 106,498 against
-  40,000, partition controller 48,242 against 20,000. The router, NI, TCM,
-  sync unit, system port and partition controller were run on tree db39871,
-  the other units on older trees. The sequencer and VLSU grew with the pool of 16 remote requests
-  (16 instructions in the load-store unit, each with its mask, base and
-  stride), the system port with its wait buffer, and the cross-lane unit
-  with its register-rate reductions (four 64-bit lane accumulators with
-  their adders, 11,890 cells) and slides (a 256-bit byte rotator and the
-  previous source register, 7,124 cells). Its gathers now read their source
-  from the VRF instead of an eight-register buffer.
-  stride), the system port with its wait buffer. The segment windows added
-  since are not in the VLSU figure, and the whole VLSU was not synthesized
-  again. Synthesized alone (`syn/run_flow.sh synth` with the module as top
-  and `rtl/jv_array_4x4.f`), `jv_vlsu_seg_pack` has 50,873 cells (4,608
-  flip-flops) and `jv_vlsu_seg_unpack` 54,636 (4,152), and
-  `jv_vlsu_addr` grew from 37,605 to 39,619 cells.
-- Setup of the segment windows, each synthesized alone as above, slow
-  corner, with the flow's input and output delays of 1,000 ps:
-  `jv_vlsu_seg_unpack` meets 400 MHz
-  with 366 ps to spare, `jv_vlsu_seg_pack` misses by 202 ps from `piece_i`
-  to `piece_be_o`, a path whose ends are registers of `jv_vlsu_issue` in
-  the design, where it was not timed. `jv_vlsu_addr` misses by 452 ps from
-  its command input to `ix_req_o` (586 ps to `ix_reg_o` before the segment
-  streams).
-- Setup at 400 MHz after synthesis: the VLSU misses by 924 ps on the sum of
-  the request estimates of its 16 instructions into `vmem.below_limit`, the
-  core by 99 ps (input `vdisp.vstore_unsent` through the LSU stall and
-  fetch control to the instruction cache valid bits), the sequencer by
-  30 ps (`vmem.lw_reg` to `vmem.lw_gnt`, input to output) and 15 ps
-  (`arith.valid`). The tile with its lanes empty misses by 1,149 ps on tree
-  db39871, on a path from the VLSU issue count through the VLSU request
-  estimate sum (`vmem.below_limit`), the sequencer and the core's fetch
-  redirect to the instruction cache valid bits. The NI part of the path of an
-  earlier tile run (1,443 ps) is gone.
-  The VLSU's VRF read ports still cross the lane boundary twice in one
-  cycle (the cross-lane port is registered in the lane), and the
-  sequencer's grants reach the lanes through the VLSU (Julier-VPU
-  Architecture, section 5.7). The array level with its nodes empty meets setup on
-  tree db39871 (+354 ps), and the system port alone meets it with +20 ps. The
-  node classes meet setup (system class +90 ps with the bank of this tree).
-  Every pin of the bank macros is now driven by a flip-flop, and the read
-  data reaches the stop's injection register through the row select and the
-  response multiplexers without a bank register (Julier-VPU Architecture,
-  section 6). That path has +1,612 ps, but it breaks the rule that a macro
-  output drives at most one multiplexer level before a register, which
-  would cost the farthest-bank read its 40th cycle. The system port shows a
-  hold violation of 26 ps into its buffer macro before clock tree
-  synthesis, and the bank one of 49 ps into its macros (`jv_smem_bank`
-  run, fast corner, ideal clock). Clock tree synthesis has not been run.
+  40,000, partition controller 48,242 against 20,000. Each figure names its
+  tree in the implementation document. The VLSU figure is from before the
+  segment windows, which were synthesized alone: `jv_vlsu_seg_pack` has
+  50,873 cells and `jv_vlsu_seg_unpack` 54,636, because each holds a window
+  of eight 256-bit registers with a field select at every element width.
+  The sequencer and VLSU grew with the pool of 16 remote requests, the
+  system port with its wait buffer, and the cross-lane unit with its
+  register-rate reductions (four 64-bit lane accumulators, 11,890 cells)
+  and slides (a 256-bit byte rotator, 7,124 cells).
+- Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
+  and 4.2): the VLSU misses by 1,570 ps from the command select of its
+  address generation (`u_addr/slot_q`) through the index entry compare and
+  the index address add to `u_addr/seg_q`. Registering the fields of the
+  command in address generation would remove it, and was not done. The
+  earlier 924 ps on the sum of request estimates into `vmem.below_limit`
+  is gone with the count in flip-flops. Synthesized alone, `jv_vlsu_addr`
+  misses by 452 ps and `jv_vlsu_seg_pack` by 202 ps, on paths whose ends
+  are registers of the VLSU that the unit run above predates. The
+  sequencer misses by 78 ps (`vmem.ix_reg` to `vmem.ix_gnt`) and 70 ps
+  (`vmem.lw_reg` to `vmem.lw_gnt`), both input to output through the grant
+  select, and the fix (both grants from sequencer flip-flops, each request
+  named a cycle ahead, as the store-data grant is) needs the VLSU's side of
+  `jv_vmem_if` to change. The core meets setup (+103 ps), and so do the
+  cross-lane unit (+272 ps) and the bank (+318 ps). The tile with its lanes
+  empty missed by 1,149 ps on tree db39871, on a path from the VLSU
+  through the request estimate sum, the sequencer and the core's fetch
+  redirect to the instruction cache valid bits. The VLSU now drives
+  `below_limit` from a register, but the tile was not run on the landed
+  tree. `vstore_unsent` still passes from the VLSU through the sequencer
+  into the core's load stall without a register, because a register there
+  costs the FIR kernel a cycle per block (Julier-VPU Architecture, section
+  5.7). The array level with its nodes empty meets setup on tree db39871
+  (+354 ps), and the system node class with its tile empty meets it with
+  the new bank (+90 ps). Every pin of the bank macros is now driven by a
+  flip-flop, and the read data reaches the stop's injection register
+  through the row select and the response multiplexers without a bank
+  register (Julier-VPU Architecture, section 6). That path has +1,612 ps,
+  but it breaks the rule that a macro output drives at most one
+  multiplexer level before a register. Keeping the rule as well would cost
+  the farthest-bank read its 40th cycle. The system port shows a hold
+  violation of 26 ps into its buffer macro before clock tree synthesis,
+  the bank one of 49 ps into its macros and the cross-lane unit one of
+  13 ps (fast corner, ideal clock). Clock tree synthesis has not been run.
 - CI was measured with `.ci/run` on clean clones with an empty home while
   other work ran on the remaining cores. Pinned to six cores
   (`taskset -c 2-7 bash .ci/run`) it took 1,474 s. Its only failure was two
