@@ -417,7 +417,22 @@ module jv_vseq
   assign disp.idle = queue_empty && (entry_valid == '0) && xl_idle && vmem.idle;
   assign disp.vload_unsent = vmem.ld_unsent || ld_queued;
   assign disp.vstore_unsent = vmem.st_unsent || st_queued;
-  assign disp.remote_below_limit = vmem.below_limit && !ld_queued && !st_queued;
+
+  // The room flag goes to the core's dispatch handshake from a register, so
+  // no path runs from the VLSU through this unit into the core. A memory
+  // instruction taken in this cycle clears it, because it is not yet queued.
+  logic mem_accept;
+  logic below_limit_q;
+
+  assign mem_accept = disp.valid && disp.ready &&
+                      (disp.instr[6:0] == 7'b0000111 || disp.instr[6:0] == 7'b0100111);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) below_limit_q <= 1'b0;
+    else below_limit_q <= vmem.below_limit && !ld_queued && !st_queued && !mem_accept;
+  end
+
+  assign disp.remote_below_limit = below_limit_q;
   assign disp.bus_err = vmem.bus_err;
   assign disp.bus_err_addr = vmem.bus_err_addr;
 
