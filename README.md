@@ -123,7 +123,7 @@ The figures below were measured by the make target named with each.
 | One packet stream through a router | 1 flit per cycle | 1.000 flit per cycle | `make test` (`router_full_rate`) |
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
-| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14`, except `vec_index_low_dest` (section 5) | `make test` (2x2 array) |
+| Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14` | `make test` (2x2 array) |
 | 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
@@ -132,8 +132,8 @@ The figures below were measured by the make target named with each.
 | Move of four tiles, third partition's loss | at most 2% | no loss: 98 FIR blocks in the window with a move of 85 cycles, 98 without it | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 258.6, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 2,068 cycles, `vsseg2e16.v` LMUL 4 2,961, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 83; the first two missed | `make test` (`vec_rate_group`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -167,20 +167,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   arrives two cycles later. Reading two registers ahead, with the lane data
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
-
-- `vec_index_low_dest`: an indexed load whose destination is the lowest
-  register of a wider index group (RVV 1.0 section 5.2) keeps wrong bytes
-  in its tail and masked-off elements. 90 of the 100 dumps differ from
-  Spike. The ten that match are unmasked cases with no tail or with tail
-  bytes that are zero in the index. For `vluxei32.v v4, (a1), v4` at SEW
-  16, LMUL 1, vl 13, tail undisturbed, dword 3 of v4 must be
-  0x00000a58000043a9 (tail elements 13 to 15 keep the index bytes) and is
-  0x00000000000043a9. The masked form gives 0x0a62 instead of the kept
-  0x0a64 in masked-off element 2.
-- `vec_rate_group` (2x2, architecture rates, not a requirement): eight
-  instructions of each kind run back to back on one tile. Against limits of
-  one element group per cycle plus 16 cycles per instruction and 30 per
-RATE_GROUP_PLACEHOLDER
 
 Features not complete:
 
