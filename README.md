@@ -46,11 +46,11 @@ what has not.
 | Scalar core (RV64IMA, Zicsr, M/U, PMP, I-cache, BHT) | Built, tested at array level against Spike, with the vector dispatch contract |
 | Network interface | Built, tested at array level. Every requester port enters through a request slice with a registered ready |
 | Tile TCM | Built, unit testbench |
-| Shared-memory bank | Built, unit testbench. A request queued when the owner changes completes under the old owner |
+| Shared-memory bank | Built, unit testbench. Every macro pin is driven by a flip-flop. A request queued when the owner changes completes under the old owner |
 | System port | DRAM path with a wait buffer, so a tile request blocked by a DMA claim does not stop other requests, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map with independent read and write channels built. DMA and order tests pass at array level, and the wait buffer has a unit testbench |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox, doorbells built. Barrier, mailbox, mailbox status, doorbell interrupt, isolation, membership-change, reset and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. The directed vector programs and eight random programs match Spike register by register at array level. Lane and load-store unit testbenches |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
