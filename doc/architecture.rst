@@ -741,6 +741,9 @@ the arbiter.
    * - Vector dispatch (``vdisp``), ``ready``
      - Sequencer
      - Acceptance flag of the dispatch buffer
+   * - Vector dispatch (``vdisp``), ``remote_below_limit``
+     - Sequencer
+     - Room flag, cleared in the cycle after a memory instruction is taken
    * - Vector dispatch (``vdisp``), unsent flags into W
      - Core
      - ``vload_unsent`` and ``vstore_unsent`` sampled before the W-stage
@@ -766,12 +769,10 @@ Two open points remain. The load write and index grants (``lw_gnt``,
 the register, so a path starts and ends in the VLSU and crosses the
 sequencer boundary twice. Both grants must come from a register in the
 sequencer, as the store-data grant does, with each write and index read
-named one cycle ahead. Also, ``remote_below_limit`` passes from the VLSU
-through the sequencer into the dispatch handshake of the core, and
-``vstore_unsent`` holds a TCM load in M, both without a register. The
-second flag is formed from VLSU and sequencer flip-flops and enters the
-stall of the core in its last gate. A register there would cost the FIR
-kernel one cycle for every block of outputs.
+named one cycle ahead. Also, ``vstore_unsent`` holds a TCM load in M
+without a register. It is formed from VLSU and sequencer flip-flops and
+enters the stall of the core in its last gate. A register there would cost
+the FIR kernel one cycle for every block of outputs.
 
 6 Shared-Memory Bank
 ====================

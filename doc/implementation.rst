@@ -1275,6 +1275,17 @@ logic. The route names each unit that the path enters.
        ``u_vec.u_vlsu`` (``sr_id[0]``), ``u_vec.u_vseq/u_mem``
        (``vmem.sr_id[0]``)
 
+The RTL changed after this run, and the tile was not run again. The first
+two paths are cut twice since: the VLSU keeps its request count in
+flip-flops and drives ``vmem.below_limit`` from a register (``ec65d27``), and
+the sequencer drives ``vdisp.remote_below_limit`` from a register
+(``24115c1``). The third and fourth paths still pass the sequencer's
+combinational grants (``ix_gnt``, ``lw_gnt``) and return to the VLSU, and
+the fourth goes on through ``vdisp.mem_done`` into the core. The fifth and
+sixth still pass the TCM's ``scalar.req_ready``, which depends on the
+request address and on ``rst_ni`` without a register. Both are listed in
+section 3.1.
+
 An earlier tile run on an older tree missed setup by 1,443 ps (total
 -6,276,107 ps) on a path from the VLSU return stage through the sequencer
 memory stage, the VLSU issue stage, the NI request path, the core LSU and the
