@@ -1283,8 +1283,8 @@ the sequencer drives ``vdisp.remote_below_limit`` from a register
 combinational grants (``ix_gnt``, ``lw_gnt``) and return to the VLSU, and
 the fourth goes on through ``vdisp.mem_done`` into the core. The fifth and
 sixth still pass the TCM's ``scalar.req_ready``, which depends on the
-request address and on ``rst_ni`` without a register. Both are listed in
-section 3.1.
+request address and on ``rst_ni`` without a register. The tile row of
+section 3.1 stays open until a run on the present tree.
 
 An earlier tile run on an older tree missed setup by 1,443 ps (total
 -6,276,107 ps) on a path from the VLSU return stage through the sequencer
