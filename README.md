@@ -127,17 +127,17 @@ The figures below were measured by the make target named with each.
 | 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
-| Move of two tiles with 16 vector loads in flight each | no response lost | 176 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
-| Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,327 cycles | `make test` (`top_move_queued_divides`, 2x2) |
-| Move of four tiles, third partition's loss | at most 2% | no loss: 98 FIR blocks in the window with a move of 85 cycles, 98 without it | `make test` (`top_perf_move`, 4x4) |
-| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.4% (524,288 bytes in 3,983 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
+| Move of two tiles with 16 vector loads in flight each | no response lost | 187 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
+| Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,332 cycles | `make test` (`top_move_queued_divides`, 2x2) |
+| Move of four tiles, third partition's loss | at most 2% | 1.0%: 96 FIR blocks in the window with a move of 82 cycles, 97 without it | `make test` (`top_perf_move`, 4x4) |
+| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.6% (524,288 bytes in 3,967 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.4%, branches 97.1%, 18 of 18 cover points | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 24.6 minutes on six cores (`taskset -c 2-7`), 67.4 minutes on two cores (`taskset -c 0,1`) on an earlier tree, eight cores not run separately | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores, two and eight cores not run on this tree | `.ci/run` |
 
 ## 5 Known issues
 
@@ -148,13 +148,13 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
   64-byte vector loads, sixteen independent loads per round into the 16
-  register pairs. The 16 tiles read 524,288 bytes in 3,983 cycles, 51.4% of
+  register pairs. The 16 tiles read 524,288 bytes in 3,967 cycles, 51.6% of
   the peak of 256 bytes per cycle against the target of 70%. With
-  `+mem_counters` the run prints, for every tile, 12.9 to 13.4 requests
-  outstanding on average of the 16 allowed, a loaded round trip of 92 to
-  99 cycles against 40 unloaded, no request refused by the NI, and about
-  350 cycles in which a load waited for a unit slot and 1,100 in which it
-  waited for its registers. No counter at the routers or banks was read, so
+  `+mem_counters` the run prints, for every tile, 12.3 to 12.9 requests
+  outstanding on average of the 16 allowed, a loaded round trip of 86 to
+  95 cycles against 40 unloaded, no request refused by the NI, and 73 to
+  99 cycles in which a load waited for a unit slot and 661 to 948 in which
+  it waited for its registers. No counter at the routers or banks was read, so
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
@@ -211,7 +211,7 @@ Features not complete:
 Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
-  51.4% of peak against 70% (`smem_bw_uniform`, above).
+  51.6% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
   bank 45,435 against 20,000, NI 44,093 against 30,000, cross-lane unit
@@ -261,15 +261,15 @@ Targets and budgets missed or not measured:
   violation of 26 ps into its buffer macro before clock tree synthesis,
   the bank one of 49 ps into its macros and the cross-lane unit one of
   13 ps (fast corner, ideal clock). Clock tree synthesis has not been run.
-- CI was measured with `.ci/run` on clean clones with an empty home while
-  other work ran on the remaining cores. Pinned to six cores
-  (`taskset -c 2-7 bash .ci/run`) it took 1,474 s. Its only failure was two
-  mutant rows whose lines had gone, and those rows then left the table
-  (rows 36 and 37 replace them and are killed by their tests). Pinned to two
-  cores (`taskset -c 0,1 bash .ci/run`) it took 4,043 s, with the tests done
-  at 3,340 s, on an earlier tree that still lacked the fixes of the `STATUS`
-  read after a tile reset and of the NI's stop at reset and had the same two
-  mutant rows. A run on eight cores alone was not made.
+- CI was measured with `.ci/run` on a clean clone with an empty home on a
+  machine of six cores with no other work: 1,945 s, every target passed
+  (209 tests, 27 mutants killed and two waived, 8 of 8 proofs), with
+  165 CPU minutes. The tests took 1,591 s, the 4x4 bench build 1,335 s of
+  them. It was not run pinned to two cores on this tree. An earlier tree
+  took 4,043 s on two cores (`taskset -c 0,1 bash .ci/run`) and 1,474 s on
+  six with other work beside it. This tree adds tests and mutant runs, so
+  its two-core time is expected to be longer than 4,043 s and is not
+  measured against the 100-minute limit. A run on eight cores was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
