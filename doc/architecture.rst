@@ -79,12 +79,12 @@ last column names what a unit does not yet do as specified.
      - ``jv_vxlane``
      - 16
      - Built
-     - One element per cycle
+     - Gathers and compresses at one element per cycle
    * - VLSU engine
      - ``jv_vlsu``
      - 16
      - Built
-     - Segment and mask-layout elements at one per cycle
+     - Strided and indexed segments at one element per cycle
    * - Synchronization unit
      - ``jv_sync``
      - 1
