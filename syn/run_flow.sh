@@ -7,6 +7,8 @@
 # laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
 # NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
 # modules that are left as empty boxes, for the levels of the array.
+# LANE_MODEL names the Liberty model of jv_vlane (syn/lane_model.sh), which
+# stands in for every lane of a tile at timing.
 set -euo pipefail
 
 step=$1
@@ -19,11 +21,30 @@ if [[ $step == pnr && -z ${3:-} ]]; then
   filelist=rtl/jv_array_2x2.f
 fi
 
+root=$(pwd)
+work="$build/$top"
+results="$work/results/asap7/$top/jv"
+reports="$work/reports/asap7/$top/jv"
+
+# Lanes as a Liberty cell
+lane_model=""
+shared=""
+if [[ -n ${LANE_MODEL:-} ]]; then
+  lane_model=$(realpath "$LANE_MODEL")
+  BLACKBOXES="${BLACKBOXES:-} jv_vlane"
+  shared=jv_vlane
+fi
+
+# A box has no LEF view, so the database step cannot run on a level. It
+# stops at the netlist, which is timed by syn/sta_paths.tcl instead.
 case $step in
   synth) targets="synth synth-report" ;;
   pnr)   targets="finish" ;;
   *)     echo "run_flow.sh: unknown step $step" >&2; exit 2 ;;
 esac
+if [[ $step == synth && -n ${BLACKBOXES:-} ]]; then
+  targets="$results/1_2_yosys.v"
+fi
 
 # Sources in file list order, -G options become top parameters
 expand() {
@@ -46,8 +67,6 @@ entries=$(expand rtl/common/common.f; expand "$filelist")
 sources=$(awk '$1 == "file" && !seen[$2]++ { print $2 }' <<< "$entries" | tr '\n' ' ')
 params="$(awk '$1 == "param" { printf "%s %s ", $2, $3 }' <<< "$entries")$params"
 
-root=$(pwd)
-work="$build/$top"
 mkdir -p "$work"
 
 make -C "$work" -f "$FLOW_HOME/Makefile" \
@@ -59,10 +78,16 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   JV_SOURCES="$sources" \
   JV_PARAMS="$params" \
   JV_BLACKBOXES="${BLACKBOXES:-}" \
+  JV_SHARED_BOXES="$shared" \
   NUM_CORES="${NUM_CORES:-2}" \
   $targets
 
-reports="$work/reports/asap7/$top/jv"
 echo "cells:  $reports/synth_stat.txt"
-[[ $step == synth ]] && echo "timing: $reports/1_Post_synthesis.rpt"
+if [[ $step == synth && -n ${BLACKBOXES:-} ]]; then
+  TOP=$top RESULTS=$results LANE_MODEL=$lane_model \
+    sta -no_init -exit syn/sta_paths.tcl > "$reports/sta_paths.txt"
+  echo "timing: $reports/sta_paths.txt"
+elif [[ $step == synth ]]; then
+  echo "timing: $reports/1_Post_synthesis.rpt"
+fi
 exit 0
