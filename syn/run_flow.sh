@@ -30,7 +30,7 @@ reports="$work/reports/asap7/$top/jv"
 lane_model=""
 shared=""
 if [[ -n ${LANE_MODEL:-} ]]; then
-  lane_model=$(realpath "$LANE_MODEL")
+  lane_model=$(realpath -m "$LANE_MODEL")
   BLACKBOXES="${BLACKBOXES:-} jv_vlane"
   shared=jv_vlane
 fi
