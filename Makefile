@@ -7,7 +7,7 @@ BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
 MUTANT_ARGS ?=
 
-.PHONY: all lint test coverage elab formal model mutants synth pnr gls clean \
+.PHONY: all lint test coverage elab formal model mutants synth lane-model pnr gls clean \
         $(addprefix elab-,$(ELAB_RUNS))
 
 all: lint elab test
@@ -87,12 +87,18 @@ mutants:
 # ----------------------------------------------------------------------------
 # TOP, FILELIST and PARAMS pick one block, e.g.
 # make synth TOP=jv_core FILELIST=rtl/core/core.f
-TOP      ?= jv_array
-FILELIST ?= rtl/jv_array_4x4.f
-PARAMS   ?=
+# LANE_MODEL names the model that lane-model writes, for the tile, e.g.
+# make synth TOP=jv_tile LANE_MODEL=build/lane/jv_vlane.lib
+TOP        ?= jv_array
+FILELIST   ?= rtl/jv_array_4x4.f
+PARAMS     ?=
+LANE_MODEL ?=
 
 synth:
-	syn/run_flow.sh synth $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
+	LANE_MODEL=$(LANE_MODEL) syn/run_flow.sh synth $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
+
+lane-model:
+	syn/lane_model.sh $(BUILD)/lane
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"

@@ -8,7 +8,9 @@
 # NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
 # modules that are left as empty boxes, for the levels of the array.
 # LANE_MODEL names the Liberty model of jv_vlane (syn/lane_model.sh), which
-# stands in for every lane of a tile at timing.
+# stands in for every lane of a tile at timing. NETLIST_ONLY=1 ends a synth
+# step at the netlist, as for a level, without the flow's database and
+# report steps.
 set -euo pipefail
 
 step=$1
@@ -37,12 +39,14 @@ fi
 
 # A box has no LEF view, so the database step cannot run on a level. It
 # stops at the netlist, which is timed by syn/sta_paths.tcl instead.
+netlist_only=${NETLIST_ONLY:-}
+[[ -n ${BLACKBOXES:-} ]] && netlist_only=1
 case $step in
   synth) targets="synth synth-report" ;;
   pnr)   targets="finish" ;;
   *)     echo "run_flow.sh: unknown step $step" >&2; exit 2 ;;
 esac
-if [[ $step == synth && -n ${BLACKBOXES:-} ]]; then
+if [[ $step == synth && -n $netlist_only ]]; then
   targets="$results/1_2_yosys.v"
 fi
 
@@ -83,8 +87,8 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   $targets
 
 echo "cells:  $reports/synth_stat.txt"
-if [[ $step == synth && -n ${BLACKBOXES:-} ]]; then
-  TOP=$top RESULTS=$results LANE_MODEL=$lane_model \
+if [[ $step == synth && -n $netlist_only ]]; then
+  TOP=$top RESULTS=$results LANE_MODEL=$lane_model PATHS=10 \
     sta -no_init -exit syn/sta_paths.tcl > "$reports/sta_paths.txt"
   echo "timing: $reports/sta_paths.txt"
 elif [[ $step == synth ]]; then
