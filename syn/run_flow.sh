@@ -2,7 +2,7 @@
 # ============================================================================
 # run_flow.sh : Run the OpenROAD flow on one block
 # ============================================================================
-# Usage: syn/run_flow.sh synth|pnr BUILD_DIR [TOP FILELIST [PARAMS]]
+# Usage: syn/run_flow.sh synth|pnr|sources BUILD_DIR [TOP FILELIST [PARAMS]]
 # Without TOP the whole 4x4 array is synthesized (synth) or the 2x2 array
 # laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
 # NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
@@ -10,7 +10,8 @@
 # LANE_MODEL names the Liberty model of jv_vlane (syn/lane_model.sh), which
 # stands in for every lane of a tile at timing. NETLIST_ONLY=1 ends a synth
 # step at the netlist, as for a level, without the flow's database and
-# report steps.
+# report steps. The sources step lists the files that the block reads, from
+# slang, and the flow files that every run reads.
 set -euo pipefail
 
 step=$1
@@ -44,6 +45,7 @@ netlist_only=${NETLIST_ONLY:-}
 case $step in
   synth) targets="synth synth-report" ;;
   pnr)   targets="finish" ;;
+  sources) ;;
   *)     echo "run_flow.sh: unknown step $step" >&2; exit 2 ;;
 esac
 if [[ $step == synth && -n $netlist_only ]]; then
@@ -70,6 +72,17 @@ expand() {
 entries=$(expand rtl/common/common.f; expand "$filelist")
 sources=$(awk '$1 == "file" && !seen[$2]++ { print $2 }' <<< "$entries" | tr '\n' ' ')
 params="$(awk '$1 == "param" { printf "%s %s ", $2, $3 }' <<< "$entries")$params"
+
+if [[ $step == sources ]]; then
+  deps=$(mktemp)
+  overrides=$(awk '{ for (i = 1; i < NF; i += 2) printf "-G %s=%s ", $i, $(i + 1) }' <<< "$params")
+  slang -q -D JV_ASAP7 -D SYNTHESIS --allow-toplevel-iface-ports --top "$top" $overrides \
+    syn/stubs/asap7_macros.v $sources --Mmodule "$deps" --depfile-trim
+  realpath --relative-to="$root" $(cat "$deps") | grep -v '^syn/stubs/asap7_macros.v$'
+  rm -f "$deps"
+  printf '%s\n' syn/config.mk syn/constraint.sdc syn/run_flow.sh syn/blackbox.tcl
+  exit 0
+fi
 
 mkdir -p "$work"
 
