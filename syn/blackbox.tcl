@@ -3,9 +3,10 @@
 # ============================================================================
 # slang refuses to black-box a module with interface ports, so such a module
 # is elaborated in full and emptied here, after its ports have been split.
-# Elaborated copies carry a suffix from the first "$". A name with its suffix
-# empties that one copy only. The flow's keep_hierarchy stops on a box without
-# a gate cost, so each box gets zero.
+# Elaborated copies carry a suffix from the first "$", the path of their
+# instance. MODULE:TEXT empties only the copies whose path contains TEXT
+# (make would expand a "$" in the list). The flow's keep_hierarchy stops on a
+# box without a gate cost, so each box gets zero.
 
 yosys -import
 
@@ -23,7 +24,16 @@ if {[llength $wanted] > 0} {
   foreach module [tee -q -s result.string select -list-mod *] {
     set module [string trimleft $module \\]
     set base [lindex [split $module \$] 0]
-    if {[lsearch -exact $wanted $base] >= 0 || [lsearch -exact $wanted $module] >= 0} {
+    set path [string range $module [string length $base] end]
+    set empty [expr {[lsearch -exact $wanted $base] >= 0}]
+    foreach entry $wanted {
+      set parts [split $entry :]
+      if {[llength $parts] == 2 && [lindex $parts 0] eq $base
+          && [string first [lindex $parts 1] $path] >= 0} {
+        set empty 1
+      }
+    }
+    if {$empty} {
       puts "blackbox.tcl: emptying $module"
       set list [tee -q -s result.string portlist [module_pattern $module]]
       dict set ports $module [string range $list [string first \n $list] end]

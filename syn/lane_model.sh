@@ -13,7 +13,7 @@ mkdir -p "$build"
 # every other unit and lane left empty.
 boxes='jv_vseq jv_vlsu jv_vxlane'
 for lane in 1 2 3; do
-  boxes+=" jv_vlane\$jv_vec.g_lane[$lane].u_lane"
+  boxes+=" jv_vlane:g_lane[$lane]"
 done
 BLACKBOXES=$boxes syn/run_flow.sh synth "$build" jv_vec rtl/jv_array_4x4.f
 
