@@ -7,7 +7,7 @@ BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
 MUTANT_ARGS ?=
 
-.PHONY: all lint test coverage elab formal model mutants synth lane-model pnr gls clean \
+.PHONY: all lint test coverage elab formal model mutants synth unit-model pnr gls clean \
         $(addprefix elab-,$(ELAB_RUNS))
 
 all: lint elab test
@@ -87,18 +87,21 @@ mutants:
 # ----------------------------------------------------------------------------
 # TOP, FILELIST and PARAMS pick one block, e.g.
 # make synth TOP=jv_core FILELIST=rtl/core/core.f
-# LANE_MODEL names the model that lane-model writes, for the tile, e.g.
-# make synth TOP=jv_tile LANE_MODEL=build/lane/jv_vlane.lib
-TOP        ?= jv_array
-FILELIST   ?= rtl/jv_array_4x4.f
-PARAMS     ?=
-LANE_MODEL ?=
+# unit-model writes the model of one unit of the tile, and MODELS names
+# the models that stand in for the units in a tile run, e.g.
+# make unit-model UNIT=jv_vlane
+# make synth TOP=jv_tile MODELS="build/models/jv_core.lib build/models/jv_vlane.lib ..."
+TOP      ?= jv_array
+FILELIST ?= rtl/jv_array_4x4.f
+PARAMS   ?=
+UNIT     ?= jv_vlane
+MODELS   ?=
 
 synth:
-	LANE_MODEL=$(LANE_MODEL) syn/run_flow.sh synth $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
+	MODELS="$(MODELS)" syn/run_flow.sh synth $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
 
-lane-model:
-	syn/lane_model.sh $(BUILD)/lane
+unit-model:
+	syn/unit_model.sh $(BUILD)/models $(UNIT)
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"

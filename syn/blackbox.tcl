@@ -45,7 +45,7 @@ if {[llength $wanted] > 0} {
 
   # One box per module name
   # The copies of a module named in JV_SHARED_BOXES become a single box under
-  # the plain module name, so that a Liberty model of that name (LANE_MODEL
+  # the plain module name, so that a Liberty model of that name (MODELS
   # in syn/run_flow.sh) binds to every instance. The timer cannot bind a
   # cell whose name holds brackets, which every elaborated copy of a
   # generate block instance has.

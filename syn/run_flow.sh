@@ -7,8 +7,8 @@
 # laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
 # NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
 # modules that are left as empty boxes, for the levels of the array.
-# LANE_MODEL names the Liberty model of jv_vlane (syn/lane_model.sh), which
-# stands in for every lane of a tile at timing. NETLIST_ONLY=1 ends a synth
+# MODELS lists Liberty models written by syn/unit_model.sh. Each module so
+# named is left empty and stands in as that cell at timing. NETLIST_ONLY=1 ends a synth
 # step at the netlist, as for a level, without the flow's database and
 # report steps. The sources step lists the files that the block reads, from
 # slang, and the flow files that every run reads.
@@ -29,14 +29,14 @@ work="$build/$top"
 results="$work/results/asap7/$top/jv"
 reports="$work/reports/asap7/$top/jv"
 
-# Lanes as a Liberty cell
-lane_model=""
+# Units as Liberty cells
+models=""
 shared=""
-if [[ -n ${LANE_MODEL:-} ]]; then
-  lane_model=$(realpath -m "$LANE_MODEL")
-  BLACKBOXES="${BLACKBOXES:-} jv_vlane"
-  shared=jv_vlane
-fi
+for model in ${MODELS:-}; do
+  models+="$(realpath -m "$model") "
+  shared+="$(basename "$model" .lib) "
+done
+[[ -n $shared ]] && BLACKBOXES="${BLACKBOXES:-} $shared"
 
 # A box has no LEF view, so the database step cannot run on a level. It
 # stops at the netlist, which is timed by syn/sta_paths.tcl instead.
@@ -101,7 +101,7 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
 
 echo "cells:  $reports/synth_stat.txt"
 if [[ $step == synth && -n $netlist_only ]]; then
-  TOP=$top RESULTS=$results LANE_MODEL=$lane_model PATHS=10 \
+  TOP=$top RESULTS=$results MODELS=$models PATHS=10 \
     sta -no_init -exit syn/sta_paths.tcl > "$reports/sta_paths.txt"
   echo "timing: $reports/sta_paths.txt"
 elif [[ $step == synth ]]; then

@@ -5,7 +5,7 @@
 # FROM lists port patterns whose worst path is reported twice, under the
 # constraint file and again with the 1,000 ps input budget of a port. PATHS
 # gives the number of worst endpoints listed whatever their slack.
-# LANE_MODEL names the Liberty model that binds the lane boxes of a tile.
+# MODELS lists the Liberty models that bind the unit boxes of a tile.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -18,8 +18,10 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 read_liberty $lib_dir/fakeram7_256x256.lib
 read_liberty $lib_dir/fakeram7_64x256.lib
 read_liberty $lib_dir/fakeram7_128x64.lib
-if {[info exists ::env(LANE_MODEL)] && $::env(LANE_MODEL) ne ""} {
-  read_liberty $::env(LANE_MODEL)
+if {[info exists ::env(MODELS)]} {
+  foreach model $::env(MODELS) {
+    read_liberty $model
+  }
 }
 read_verilog $::env(RESULTS)/1_2_yosys.v
 link_design $::env(TOP)

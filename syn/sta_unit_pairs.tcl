@@ -17,8 +17,10 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 foreach lib [glob $lib_dir/fakeram7_*.lib] {
   read_liberty $lib
 }
-if {[info exists ::env(LANE_MODEL)] && $::env(LANE_MODEL) ne ""} {
-  read_liberty $::env(LANE_MODEL)
+if {[info exists ::env(MODELS)]} {
+  foreach model $::env(MODELS) {
+    read_liberty $model
+  }
 }
 read_verilog $::env(RESULTS)/1_2_yosys.v
 link_design $::env(TOP)

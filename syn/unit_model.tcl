@@ -1,11 +1,12 @@
 # ============================================================================
-# lane_model.tcl : Timing and Liberty model of one vector lane
+# unit_model.tcl : Timing and Liberty model of one unit netlist
 # ============================================================================
-# Run by syn/lane_model.sh. SIDE=netlist times the lane netlist and writes
+# Run by syn/write_model.sh. SIDE=netlist times the unit netlist and writes
 # its model, SIDE=model times the model inside a wrapper of the same ports.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set build $::env(BUILD)
+set out $::env(OUT)
+set unit $::env(UNIT)
 
 foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
   read_liberty $lib
@@ -16,17 +17,17 @@ foreach lib [glob $lib_dir/fakeram7_*.lib] {
 source $::env(JV_ROOT)/syn/sta_port_slacks.tcl
 
 if {$::env(SIDE) eq "netlist"} {
-  read_verilog $build/jv_vlane.v
-  link_design jv_vlane
+  read_verilog $out/$unit.v
+  link_design $unit
 } else {
-  read_liberty $build/jv_vlane.lib
-  read_verilog $build/jv_vlane_check.v
-  link_design jv_vlane_check
+  read_liberty $out/$unit.lib
+  read_verilog $out/${unit}_check.v
+  link_design ${unit}_check
 }
 read_sdc $::env(JV_ROOT)/syn/constraint.sdc
 
 # ============================================================================
-# Lane under the port budgets
+# Unit under the port budgets
 # ============================================================================
 report_wns
 report_tns
@@ -36,7 +37,7 @@ report_checks -path_delay max -digits 0
 # ============================================================================
 # Ports and model
 # ============================================================================
-write_port_slacks $build/slacks_$::env(SIDE).txt
+write_port_slacks $out/${unit}_slacks_$::env(SIDE).txt
 if {$::env(SIDE) eq "netlist"} {
-  write_timing_model -library_name jv_vlane_model -cell_name jv_vlane $build/jv_vlane.lib
+  write_timing_model -library_name ${unit}_model -cell_name $unit $out/$unit.lib
 }
