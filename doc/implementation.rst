@@ -82,7 +82,7 @@ holds one subfolder per top module. Without a top module, ``synth`` takes the
 
 .. code-block:: sh
 
-   syn/run_flow.sh synth|pnr BUILD_DIR [TOP FILELIST [PARAMS]]
+   syn/run_flow.sh synth|pnr|sources BUILD_DIR [TOP FILELIST [PARAMS]]
 
 ``PARAMS`` is a Tcl dictionary of top-level parameters (for example
 ``X 1 Y 1``). ``-G`` options in a file list are passed the same way.
@@ -91,11 +91,24 @@ variable ``BLACKBOXES`` names modules that are kept as empty boxes, which is
 how the levels of the array in section 4 are built. slang rejects a black box
 with interface ports, so ``syn/blackbox.tcl`` empties the elaborated module
 instead and gives it a gate cost of zero for the flow's ``keep_hierarchy``.
-Every instance of a named module is emptied, whatever its parameters.
+Every instance of a named module is emptied, whatever its parameters. An
+entry of the form ``MODULE:TEXT`` empties only the instances whose path
+contains ``TEXT`` (for example ``jv_vlane:g_lane[1]``). ``LANE_MODEL`` names
+the Liberty model of a lane for the tile run (section 4.2).
 
-The ``synth`` step runs the flow's ``synth`` and ``synth-report`` targets. The cell counts
-are read from ``synth_stat.txt`` and the timing from
-``1_Post_synthesis.rpt``, both in ``reports/asap7/TOP/jv``.
+The ``synth`` step runs the flow's ``synth`` and ``synth-report`` targets. The
+cell counts are read from ``synth_stat.txt`` and the timing from
+``1_Post_synthesis.rpt``, both in ``reports/asap7/TOP/jv``. A run with empty
+boxes, or with ``NETLIST_ONLY=1``, stops at the netlist (``1_2_yosys.v``),
+because the flow's database step needs a LEF view of every cell. Its timing
+is then taken by ``syn/sta_paths.tcl`` at the slow corner with the same
+constraints and written to ``sta_paths.txt`` in the same folder. The two
+reports give the same worst slack on the same netlist.
+
+The ``sources`` step lists the files that a block reads, as slang reports
+them for its top module (``--Mmodule`` with ``--depfile-trim``), followed by
+the flow files that every run reads. A result holds for a later tree when
+none of these files differs between the two trees (section 3).
 
 2 Timing Constraints
 ====================
@@ -1058,22 +1071,73 @@ these ports stay silent and that every port with a neighbour is built.
 4.2 Levels
 ----------
 
-The array is synthesized in three levels, each with the level below it left
-as an empty box: the tile with its lanes empty, each node class with its tile
-empty, and the array with its nodes empty. The node and array levels read a
-port shell of the level below (``syn/stubs/jv_tile_empty.sv`` through
-``syn/node_level.f``, ``syn/stubs/jv_node_empty.sv`` through
-``syn/array_level.f``) instead of its sources, so that level is never
-elaborated. ``syn/blackbox.tcl`` turns the shell into a box. A port of the
-shell that differs from the real module stops elaboration of the level above,
-because the instance no longer connects.
+The array is synthesized in three levels: the tile with its units as cells
+of timing models, each node class with its tile empty, and the array with its
+nodes empty. The node and array levels read a port shell of the level below
+(``syn/stubs/jv_tile_empty.sv`` through ``syn/node_level.f``,
+``syn/stubs/jv_node_empty.sv`` through ``syn/array_level.f``) instead of its
+sources, so that level is never elaborated. ``syn/blackbox.tcl`` turns the
+shell into a box. A port of the shell that differs from the real module stops
+elaboration of the level above, because the instance no longer connects.
 
-The flow's database step (``1_synth.odb``) stops on an empty box because the
-box has no LEF view. ``synth_stat.txt`` of a level is complete, and its
-timing is taken with ``syn/sta_paths.tcl`` on ``1_2_yosys.v`` at the slow
-corner. ``syn/synth_stat.py`` adds the cells, flip-flops and macros of a
-module and its submodules. Paths into and out of an empty box are not timed at
-that level. They are timed only inside the units, against the port budgets.
+A level stops at the netlist and is timed by ``syn/sta_paths.tcl``
+(section 1.2). ``syn/synth_stat.py`` adds the cells, flip-flops and macros of
+a module and its submodules. Paths into and out of an empty box are not timed
+at that level. They are timed only inside the units, against the port
+budgets.
+
+4.2.1 Unit Models of the Tile
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The tile keeps each of its units (``jv_core``, ``jv_ni``, ``jv_tcm``,
+``jv_vseq``, ``jv_vlsu``, ``jv_vxlane`` and the four ``jv_vlane``) as a cell
+of a Liberty model, so that every path between units is timed against the
+delays inside both units instead of a port budget. A flat run of the tile
+with its lanes does not finish in the time available on the shared machine.
+The model of a unit is written by the command below.
+
+.. code-block:: sh
+
+   make unit-model UNIT=jv_vlane
+
+``syn/unit_model.sh`` synthesizes the unit and passes its netlist to
+``syn/write_model.sh``. The core, the sequencer and the cross-lane unit are
+synthesized alone with the commands of section 3, because their ports and
+parameters in the tile are those of a unit run. The lane, the VLSU, the NI
+and the TCM have wider ports in the tile than the defaults of their
+interfaces (a lane connects 64-bit VRF ports against 256 bits alone, and the
+VLSU and the TCM a 256-bit TCM port against 64). Each of them is synthesized
+inside its parent (``jv_vec`` for lane 0, ``jv_tile`` for the others) with
+every other unit left empty. OpenSTA times the unit netlist under the
+constraints of section 2 and writes its model with ``write_timing_model``.
+For each input the model holds a setup and a hold constraint to the clock,
+for each output a clock-to-output arc, and for each path from an input to an
+output without a register a combinational arc, all taken from the netlist at
+the slow corner.
+
+The tile is then synthesized with the models named:
+
+.. code-block:: sh
+
+   make synth TOP=jv_tile MODELS="build/models/jv_core.lib ... build/models/jv_vlane.lib"
+
+``syn/run_flow.sh`` empties each unit that a model names, and
+``syn/blackbox.tcl`` joins the copies of a unit into one box under the plain
+module name, because the timer cannot bind a cell whose name holds the
+brackets of a generate block. The flow maps every module of the hierarchy on
+its own, so the netlist of the tile's own logic is the same with or without
+the models. ``syn/sta_paths.tcl`` reads the models with the netlist and times
+each unit instance as a cell.
+
+Each model is checked against the netlist it was written from.
+``syn/write_model.sh`` places the model cell alone in a wrapper with the
+ports of the unit (``syn/model_check.py``), times the wrapper under the same
+constraints, and compares the worst setup slack through every port bit with
+that of the netlist (``syn/sta_port_slacks.tcl``). The script fails if a port
+differs by more than 1 ps or is timed on one side only. @@MODELCHECK@@
+
+4.2.2 Level Results
+^^^^^^^^^^^^^^^^^^^
 
 The table below gives each level. Cells, flip-flops and macros exclude the
 empty boxes. The time and memory are those of the whole ``synth`` step as
