@@ -37,7 +37,9 @@ report_checks -path_delay max -digits 0
 # ============================================================================
 # Ports and model
 # ============================================================================
-write_port_slacks $out/${unit}_slacks_$::env(SIDE).txt
+# The model is renamed into place once complete, so a tile run can wait on it
 if {$::env(SIDE) eq "netlist"} {
-  write_timing_model -library_name ${unit}_model -cell_name $unit $out/$unit.lib
+  write_timing_model -library_name ${unit}_model -cell_name $unit $out/$unit.lib.part
+  file rename -force $out/$unit.lib.part $out/$unit.lib
 }
+write_port_slacks $out/${unit}_slacks_$::env(SIDE).txt
