@@ -12,10 +12,22 @@ yosys -import
 
 set wanted [expr {[info exists ::env(JV_BLACKBOXES)] ? $::env(JV_BLACKBOXES) : ""}]
 set shared [expr {[info exists ::env(JV_SHARED_BOXES)] ? $::env(JV_SHARED_BOXES) : ""}]
+set keep [expr {[info exists ::env(JV_KEEP_MODULES)] ? $::env(JV_KEEP_MODULES) : ""}]
 
 # Select patterns treat brackets as a character set
 proc module_pattern {module} {
   return "=[string map {\[ ? \] ?} $module]"
+}
+
+# Kept modules
+# A unit synthesized inside its parent keeps its own netlist even where its
+# own logic is below the flow's size limit, so that its model can be cut out.
+foreach module [tee -q -s result.string select -list-mod *] {
+  set module [string trimleft $module \\]
+  if {[lindex [split $module \$] 0] in $keep} {
+    puts "blackbox.tcl: keeping $module"
+    yosys setattr -mod -set keep_hierarchy 1 [module_pattern $module]
+  }
 }
 
 if {[llength $wanted] > 0} {

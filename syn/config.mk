@@ -26,9 +26,11 @@ export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 # Levels of the array leave tiles or nodes empty. slang cannot black-box a
 # module with interface ports, so syn/blackbox.tcl empties them after
 # elaboration instead of SYNTH_BLACKBOXES. The copies named in
-# JV_SHARED_BOXES become one box that a Liberty model can bind to.
+# JV_SHARED_BOXES become one box that a Liberty model can bind to, and
+# those named in JV_KEEP_MODULES keep their own netlist.
 export JV_BLACKBOXES
 export JV_SHARED_BOXES
+export JV_KEEP_MODULES
 export SYNTH_CANONICALIZE_TCL = $(JV_ROOT)/syn/blackbox.tcl
 
 # SRAM macros behind jv_sram_sp

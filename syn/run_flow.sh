@@ -96,6 +96,7 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   JV_PARAMS="$params" \
   JV_BLACKBOXES="${BLACKBOXES:-}" \
   JV_SHARED_BOXES="$shared" \
+  JV_KEEP_MODULES="${KEEP_MODULES:-}" \
   NUM_CORES="${NUM_CORES:-2}" \
   $targets
 

@@ -33,7 +33,7 @@ case $unit in
   *) echo "unit_model.sh: unknown unit $unit" >&2; exit 2 ;;
 esac
 
-BLACKBOXES=$boxes NETLIST_ONLY=1 syn/run_flow.sh synth "$build/$unit" "$top" "$filelist"
+BLACKBOXES=$boxes KEEP_MODULES=$unit NETLIST_ONLY=1 syn/run_flow.sh synth "$build/$unit" "$top" "$filelist"
 
 work="$build/$unit/$top"
 pattern=$(python3 -c 'import re, sys; print("^" + re.escape(sys.argv[1]) + "$")' "$module")
