@@ -432,10 +432,12 @@ entry kept:
   fault-only-first trim or a fully masked register. A fault is held until
   then, so the core takes the trap after the release.
 
-The load-store unit names each store-data read one cycle ahead, and the
-sequencer grants it from a register in the cycle of the read. A register that
-is free of older writes stays free, so a grant decided a cycle early still
-holds.
+The load-store unit names each load write, store-data read and index read
+one cycle ahead, and the sequencer grants it from a register in the next
+cycle. A register that is free of older accesses stays free, so a grant
+decided a cycle early still holds. A load write that is refused is asked for
+again by the sequencer from its own copy of the name, while the load-store
+unit holds the write.
 
 An instruction with no body element (vl of zero, or
 ``vstart`` not below vl) passes through the lanes as one empty micro-op, so its
@@ -738,6 +740,15 @@ the arbiter.
      - Lane
      - ``rd_data`` register in each lane, loaded when ``rd_en`` is high,
        one cycle after ``rd_reg``
+   * - Register names of ``vmem`` (``lw_req``, ``ix_req``, ``sr_req`` with
+       their ids and registers)
+     - Sequencer
+     - Grant registers in the sequencer, which take the busy state of the
+       named register
+   * - Register grants of ``vmem`` (``lw_gnt``, ``ix_gnt``, ``sr_gnt``)
+     - Sequencer
+     - ``lw_gnt`` and ``ix_gnt`` are flip-flops. ``sr_gnt`` is a flip-flop
+       qualified by ``sr_req``
    * - Vector dispatch (``vdisp``), ``ready``
      - Sequencer
      - Acceptance flag of the dispatch buffer
@@ -756,23 +767,32 @@ data is used and is read by the lane in the cycle of its grant. An item that
 needs store data therefore spends one cycle in a read stage between the
 check and issue stages of the VLSU, and finds its data at the lane outputs
 in its first cycle of issue. Items that need no store data skip the read
-stage unless an older item waits in it. Index registers are read into two
-entries in the VLSU, one cycle after the sequencer grants the read, and
-address generation takes its indices from these entries. While one entry
-is in use, the next register of the index group is read into the other. A
-load write leaves the VLSU from its write register one cycle after its
-grant, and the register releases of unit-stride loads (``wr_rel``) are
-delayed with it.
+stage unless an older item waits in it.
 
-Two open points remain. The load write and index grants (``lw_gnt``,
-``ix_gnt``) are formed by the sequencer in the cycle in which the VLSU names
-the register, so a path starts and ends in the VLSU and crosses the
-sequencer boundary twice. Both grants must come from a register in the
-sequencer, as the store-data grant does, with each write and index read
-named one cycle ahead. Also, ``vstore_unsent`` holds a TCM load in M
-without a register. It is formed from VLSU and sequencer flip-flops and
-enters the stall of the core in its last gate. A register there would cost
-the FIR kernel one cycle for every block of outputs.
+Index registers are read by the lanes in the cycle after they are named,
+which is the cycle of the grant, and the data is kept only if the grant is
+high. Address generation takes its indices from three entries in the VLSU or
+from the lane outputs in the cycle the data arrives. While it asks for
+register r, registers r + 1 and r + 2 are named when they are neither held
+nor on their way, so a register that serves one item per cycle is ready in
+time.
+
+A load write moves from the return stage into a named register, is granted
+in the next cycle and leaves the VLSU from its write register one cycle
+after the grant. A load write therefore reaches the VRF two cycles after it
+leaves the return stage. The register releases of unit-stride loads
+(``wr_rel``) are delayed with it, and the end of a load waits until the
+named register is empty.
+
+Two open points remain. The store-data name (``sr_id``, ``sr_reg``) is
+selected in the VLSU with ``sr_gnt``, because a refused read is named again
+from the read stage, so that path starts and ends in the sequencer and
+crosses the boundary twice. The load write avoids this with the sequencer's
+own copy of the name, which the store-data read does not yet have.
+Also, ``vstore_unsent`` holds a TCM load in M without a register. It is
+formed from VLSU and sequencer flip-flops and enters the stall of the core
+in its last gate. A register there would cost the FIR kernel one cycle for
+every block of outputs.
 
 6 Shared-Memory Bank
 ====================

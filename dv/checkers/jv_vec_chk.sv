@@ -27,6 +27,8 @@ module jv_vec_chk
 
     // Load-store grants
     input logic lw_req,
+    input logic lw_light,
+    input logic lw_wait,
     input logic lw_gnt,
     input logic sr_req,
     input logic sr_gnt,
@@ -147,12 +149,17 @@ module jv_vec_chk
   // ==========================================================================
   // Grants
   // ==========================================================================
+  // Index grants answer the name of the cycle before, and a load write grant
+  // that of a write named then or refused before. A store data grant comes
+  // while its read is still named.
   a_lw_gnt :
-  assert property (lw_gnt |-> lw_req);
+  assert property (lw_gnt |-> $past(lw_req) || $past(lw_wait));
   a_sr_gnt :
   assert property (sr_gnt |-> sr_req);
   a_ix_gnt :
-  assert property (ix_gnt |-> ix_req);
+  assert property (ix_gnt |-> $past(ix_req));
+  a_lw_light_gnt :
+  assert property (lw_req && lw_light && !lw_wait |=> lw_gnt);
 
   // ==========================================================================
   // Identifiers and completion
@@ -258,6 +265,8 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .xl_wr_reg(vxl.wr_reg),
     .save_wr_en(vsave.wr_en),
     .lw_req(vmem.lw_req),
+    .lw_light(vmem.lw_light),
+    .lw_wait(u_vseq.u_mem.lw_wait),
     .lw_gnt(vmem.lw_gnt),
     .sr_req(vmem.sr_req),
     .sr_gnt(vmem.sr_gnt),

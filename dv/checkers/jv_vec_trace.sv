@@ -364,6 +364,9 @@ module jv_vec_trace
   endfunction
 
   logic              lw_granted_q;
+  logic              lw_named_q;
+  logic [ VID_W-1:0] lw_named_id_q;
+  logic [VREG_W-1:0] lw_named_reg_q;
   logic [ VID_W-1:0] lw_id_q;
   logic [VREG_W-1:0] lw_reg_q;
 
@@ -431,7 +434,8 @@ module jv_vec_trace
         end
       end
 
-      // Load data writes, a cycle after their grant
+      // Load data writes, a cycle after their grant. A refused write stays
+      // named until its grant.
       if (vlsu_ld.wr_en) begin
         id = int'(lw_id_q);
         if (!lw_granted_q || lw_reg_q != vlsu_ld.wr_reg) begin
@@ -528,9 +532,14 @@ module jv_vec_trace
 
       drain_records();
     end
-    lw_granted_q = rst_ni && vmem.lw_req && vmem.lw_gnt;
-    lw_id_q      = vmem.lw_id;
-    lw_reg_q     = vmem.lw_reg;
+    lw_granted_q = rst_ni && vmem.lw_gnt;
+    lw_id_q      = lw_named_id_q;
+    lw_reg_q     = lw_named_reg_q;
+    if (!lw_named_q || vmem.lw_gnt) begin
+      lw_named_id_q  = vmem.lw_id;
+      lw_named_reg_q = vmem.lw_reg;
+    end
+    lw_named_q = rst_ni && ((lw_named_q && !vmem.lw_gnt) || vmem.lw_req);
   end
   /* verilator lint_on BLKSEQ */
 

@@ -25,15 +25,19 @@ module jv_vlsu_chk
     input logic                    idle,
 
     // Register grants and VRF ports
-    input logic lw_req,
-    input logic lw_gnt,
-    input logic sr_req,
-    input logic sr_gnt,
-    input logic ix_req,
-    input logic ix_gnt,
-    input logic ld_wr_en,
-    input logic st_rd_en,
-    input logic ix_rd_en,
+    input logic              lw_req,
+    input logic              lw_gnt,
+    input logic              lw_light,
+    input logic              lw_held,
+    input logic              sr_req,
+    input logic              sr_gnt,
+    input logic              ix_req,
+    input logic              ix_gnt,
+    input logic [VREG_W-1:0] ix_reg,
+    input logic              ld_wr_en,
+    input logic              st_rd_en,
+    input logic              ix_rd_en,
+    input logic [VREG_W-1:0] ix_rd_reg,
 
     // Remote port
     input logic                 mem_req_valid,
@@ -227,22 +231,33 @@ module jv_vlsu_chk
   // ==========================================================================
   // Grants
   // ==========================================================================
-  a_lw_granted :
-  assert property (ld_wr_en |-> $past(lw_req && lw_gnt));
+  // A load write and an index read are granted in the cycle after their
+  // name. A refused write stays named while the unit holds it, and the
+  // writes of untracked loads are never refused.
+  a_lw_gnt_named :
+  assert property (lw_gnt |-> $past(lw_req || lw_held));
 
-  // The lanes read every named store register, and an index register only
-  // in the cycle after its grant
+  a_ix_gnt_named :
+  assert property (ix_gnt |-> $past(ix_req));
+
+  a_lw_light_granted :
+  assert property (lw_req && lw_light && !lw_held |=> lw_gnt);
+
+  a_lw_granted :
+  assert property (ld_wr_en |-> $past(lw_gnt));
+
+  a_lw_used :
+  assert property (lw_gnt |=> ld_wr_en);
+
+  // The lanes read every named store and index register
   a_sr_named :
   assert property (st_rd_en |-> $past(sr_req));
 
-  a_ix_granted :
-  assert property (ix_rd_en |-> $past(ix_req && ix_gnt));
+  a_ix_named :
+  assert property (ix_rd_en |-> $past(ix_req) && ix_rd_reg == $past(ix_reg));
 
   a_ix_read :
-  assert property (ix_req && ix_gnt |=> ix_rd_en);
-
-  a_lw_used :
-  assert property (lw_req && lw_gnt |=> ld_wr_en);
+  assert property (ix_req |=> ix_rd_en);
 
   // ==========================================================================
   // Faults, completion and idle
@@ -321,13 +336,17 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .idle           (vmem.idle),
     .lw_req         (vmem.lw_req),
     .lw_gnt         (vmem.lw_gnt),
+    .lw_light       (vmem.lw_light),
+    .lw_held        (lw_held),
     .sr_req         (vmem.sr_req),
     .sr_gnt         (vmem.sr_gnt),
     .ix_req         (vmem.ix_req),
     .ix_gnt         (vmem.ix_gnt),
+    .ix_reg         (vmem.ix_reg),
     .ld_wr_en       (vrf_ld.wr_en),
     .st_rd_en       (vrf_st.rd_en),
     .ix_rd_en       (vrf_ix.rd_en),
+    .ix_rd_reg      (vrf_ix.rd_reg),
     .mem_req_valid  (mem.req_valid),
     .mem_req_ready  (mem.req_ready),
     .mem_req_op     (mem.req_op),

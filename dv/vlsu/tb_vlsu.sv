@@ -115,9 +115,40 @@ module tb_vlsu;
     grant_ix = ($urandom % 100) < grant_pct;
   end
 
-  assign vmem.lw_gnt    = vmem.lw_req && grant_lw;
+  // Load write and index grants leave flip-flops and answer the name of the
+  // cycle before. A refused write is asked for again from the copy of its
+  // name, and writes of a load the sequencer no longer tracks are always
+  // granted.
+  logic              lw_gnt_q;
+  logic              ix_gnt_q;
+  logic              lw_named_q;
+  logic              lw_light_q;
+  logic [ VID_W-1:0] lw_named_id_q;
+  logic [VREG_W-1:0] lw_named_reg_q;
+  logic              lw_wait;
+  logic              lw_name;
+  logic              lw_light;
+  logic [ VID_W-1:0] lw_name_id;
+  logic [VREG_W-1:0] lw_name_reg;
+
+  assign lw_wait     = lw_named_q && !lw_gnt_q;
+  assign lw_name     = lw_wait || vmem.lw_req;
+  assign lw_light    = lw_wait ? lw_light_q : vmem.lw_light;
+  assign lw_name_id  = lw_wait ? lw_named_id_q : vmem.lw_id;
+  assign lw_name_reg = lw_wait ? lw_named_reg_q : vmem.lw_reg;
+
+  always @(posedge clk) begin
+    lw_gnt_q       <= rst_n && lw_name && (lw_light || grant_lw);
+    lw_named_q     <= rst_n && lw_name;
+    lw_light_q     <= lw_light;
+    lw_named_id_q  <= lw_name_id;
+    lw_named_reg_q <= lw_name_reg;
+    ix_gnt_q       <= rst_n && vmem.ix_req && grant_ix;
+  end
+
+  assign vmem.lw_gnt    = lw_gnt_q;
   assign vmem.sr_gnt    = vmem.sr_req && grant_sr;
-  assign vmem.ix_gnt    = vmem.ix_req && grant_ix;
+  assign vmem.ix_gnt    = ix_gnt_q;
   // The lanes register their store data and index reads
   always @(posedge clk) begin
     if (vrf_st.rd_en) vrf_st.rd_data <= vrf[vrf_st.rd_reg];
@@ -139,9 +170,9 @@ module tb_vlsu;
       if (!lw_granted_q || lw_reg_q != vrf_ld.wr_reg) fail("load write without its grant");
     end
     if (rst_n && (vrf_st.wr_en || vrf_ix.wr_en)) fail("write on a read-only VRF port");
-    lw_granted_q <= rst_n && vmem.lw_req && vmem.lw_gnt;
-    lw_id_q      <= vmem.lw_id;
-    lw_reg_q     <= vmem.lw_reg;
+    lw_granted_q <= rst_n && vmem.lw_gnt;
+    lw_id_q      <= lw_named_id_q;
+    lw_reg_q     <= lw_named_reg_q;
   end
 
   // ==========================================================================

@@ -10,22 +10,26 @@ interface jv_vmem_if;
   jv_vec_pkg::vmem_cmd_t          cmd;
 
   // Register access grants. The unit names the instruction and the register
-  // it wants to touch. The lanes read store data in the cycle the grant is
-  // high, and take a granted index read or load write one cycle later.
-  // Load data write. lw_light marks a unit-stride load that the sequencer
-  // no longer tracks, whose writes need no hazard check.
+  // it wants to touch, and the grant comes from a flip-flop in the sequencer
+  // in the next cycle. A register free of older accesses stays free, so the
+  // grant still holds when the access takes place.
+  // Load data write. A write that is not granted is named again in the
+  // cycle its grant is missing. lw_light marks a unit-stride load that the
+  // sequencer no longer tracks, whose writes are granted without a check.
+  // The lanes take a granted write one cycle after the grant.
   logic                           lw_req;
   logic [jv_vec_pkg::VID_W-1:0]   lw_id;
   logic [jv_vec_pkg::VREG_W-1:0]  lw_reg;
   logic                           lw_gnt;
   logic                           lw_light;
-  // Store data read. The unit names the read one cycle ahead and keeps
-  // sr_req high through it; sr_gnt grants the read named the cycle before.
+  // Store data read. sr_req stays high through the read and qualifies
+  // sr_gnt. The lanes read the register in the cycle of sr_gnt.
   logic                           sr_req;
   logic [jv_vec_pkg::VID_W-1:0]   sr_id;
   logic [jv_vec_pkg::VREG_W-1:0]  sr_reg;
   logic                           sr_gnt;
-  // Index read, loads and stores
+  // Index read, loads and stores. The lanes read every named register in
+  // the cycle of ix_gnt, and the unit keeps the data only when granted.
   logic                           ix_req;
   logic [jv_vec_pkg::VID_W-1:0]   ix_id;
   logic [jv_vec_pkg::VREG_W-1:0]  ix_reg;

@@ -216,6 +216,7 @@ module jv_vlsu
   logic addr_busy;
   logic issue_busy;
   logic ret_busy;
+  logic write_busy;
 
   always_comb begin
     vmem.ld_unsent = 1'b0;
@@ -231,7 +232,7 @@ module jv_vlsu
     end
   end
 
-  assign vmem.idle = (valid_q == '0) && !addr_busy && !issue_busy && !ret_busy;
+  assign vmem.idle = (valid_q == '0) && !addr_busy && !issue_busy && !ret_busy && !write_busy;
 
   // ==========================================================================
   // Remote request throttle
@@ -338,31 +339,38 @@ module jv_vlsu
   // ==========================================================================
   // Index registers
   // ==========================================================================
-  // The lanes register their index read, so index registers are read into
-  // two entries here and address generation is granted from them. The
-  // register after the one in use is read ahead. The sequencer grants an
-  // index read for the cycle it is asked, and a register free of older
-  // writes stays free, so the read may follow its grant by a cycle. The
-  // entries are cleared when a command starts, and a read still on its way
-  // carries the id of its command.
-  localparam int unsigned IX_ENTRIES = 2;
+  // Index registers are read into three entries, and address generation is
+  // granted from an entry or from the lane data in the cycle it arrives. A
+  // read is named a cycle ahead, the lanes read every named register, and
+  // the data is kept when the sequencer grants the name. While address
+  // generation asks for register r, registers r + 1 and r + 2 are read
+  // ahead, which covers the two cycles from name to data, so a register that
+  // serves one item still leaves a group per cycle. The entries are cleared
+  // when a command starts, and a read still on its way carries the id of
+  // its command.
+  localparam int unsigned IX_ENTRIES = 3;
+  localparam int unsigned IX_WINDOW = 3;
 
   logic [IX_ENTRIES-1:0]             ixe_valid_q;
   logic [IX_ENTRIES-1:0][ VID_W-1:0] ixe_id_q;
   logic [IX_ENTRIES-1:0][VREG_W-1:0] ixe_reg_q;
   logic [IX_ENTRIES-1:0][  VLEN-1:0] ixe_data_q;
-  logic                              ixe_last_q;
   logic                              ix_rd_q;
   logic [     VID_W-1:0]             ix_rd_id_q;
   logic [    VREG_W-1:0]             ix_rd_reg_q;
   logic                              ix_fill_q;
   logic [     VID_W-1:0]             ix_fill_id_q;
   logic [    VREG_W-1:0]             ix_fill_reg_q;
+  logic [     VID_W-1:0]             ix_cur_id_q;
+  logic [    VREG_W-1:0]             ix_cur_reg_q;
   logic [IX_ENTRIES-1:0]             ixe_hit;
-  logic [    VREG_W-1:0]             ix_ahead_reg;
-  logic                              ix_demand;
-  logic                              ix_ahead;
-  logic                              ix_victim;
+  logic                              ix_fill_hit;
+  logic [ IX_WINDOW-1:0]             ix_window_known;
+  logic [     VID_W-1:0]             ix_cur_id;
+  logic [    VREG_W-1:0]             ix_cur_reg;
+  logic [IX_ENTRIES-1:0]             ixe_kept;
+  logic [IX_ENTRIES-1:0]             ix_victim;
+  logic                              ix_keep_fill;
 
   // Held in an entry or on its way to one
   function automatic logic ix_known(logic [VID_W-1:0] id, logic [VREG_W-1:0] register);
@@ -375,41 +383,81 @@ module jv_vlsu
     return known;
   endfunction
 
+  function automatic logic ix_in_window(logic [VID_W-1:0] id, logic [VREG_W-1:0] register);
+    logic [VREG_W-1:0] ahead;
+    ahead = register - ix_cur_reg;
+    return (id == ix_cur_id) && ({1'b0, ahead} < (VREG_W + 1)'(IX_WINDOW));
+  endfunction
+
+  // Grant and data
   always_comb begin
     for (int e = 0; e < IX_ENTRIES; e++) begin
       ixe_hit[e] = ixe_valid_q[e] && ixe_id_q[e] == ix_id && ixe_reg_q[e] == ix_reg;
     end
+    ix_fill_hit = ix_fill_q && ix_fill_id_q == ix_id && ix_fill_reg_q == ix_reg;
+    ix_data     = ix_fill_hit ? vrf_ix.rd_data : '0;
+    for (int e = 0; e < IX_ENTRIES; e++) begin
+      ix_data |= ixe_hit[e] ? ixe_data_q[e] : '0;
+    end
   end
 
-  assign ix_gnt        = ix_req && (ixe_hit != '0);
-  assign ix_data       = ixe_hit[1] ? ixe_data_q[1] : ixe_data_q[0];
-  assign ix_ahead_reg  = ix_reg + 1'b1;
-  assign ix_demand     = ix_req && !ix_known(ix_id, ix_reg);
-  assign ix_ahead      = ix_gnt && !ix_known(ix_id, ix_ahead_reg);
-  assign ix_victim     = ixe_hit[1] ? 1'b0 : (ixe_hit[0] ? 1'b1 : !ixe_last_q);
+  assign ix_gnt = ix_req && (ix_fill_hit || (ixe_hit != '0));
 
-  assign vmem.ix_req   = ix_demand || ix_ahead;
+  // Reads named, the demand read first
+  always_comb begin
+    for (int k = 0; k < IX_WINDOW; k++) begin
+      ix_window_known[k] = ix_known(ix_id, ix_reg + VREG_W'(k));
+    end
+    vmem.ix_reg = ix_reg;
+    for (int k = IX_WINDOW - 1; k >= 0; k--) begin
+      if (!ix_window_known[k]) vmem.ix_reg = ix_reg + VREG_W'(k);
+    end
+  end
+
+  assign vmem.ix_req   = ix_req && (ix_window_known != '1);
   assign vmem.ix_id    = ix_id;
-  assign vmem.ix_reg   = ix_demand ? ix_reg : ix_ahead_reg;
   assign vrf_ix.rd_en  = ix_rd_q;
   assign vrf_ix.rd_reg = ix_rd_reg_q;
 
+  // Window of the register asked for, or of the last one while none is
+  assign ix_cur_id  = ix_req ? ix_id : ix_cur_id_q;
+  assign ix_cur_reg = ix_req ? ix_reg : ix_cur_reg_q;
+
+  // A fill goes to an entry outside the window. Entries in the window hold
+  // other registers of it, so one is always left.
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    ix_victim = '0;
+    for (int e = 0; e < IX_ENTRIES; e++) begin
+      ixe_kept[e] = ixe_valid_q[e] && ix_in_window(ixe_id_q[e], ixe_reg_q[e]);
+      if (!ixe_kept[e] && !found) begin
+        ix_victim[e] = 1'b1;
+        found        = 1'b1;
+      end
+    end
+  end
+
+  assign ix_keep_fill = ix_fill_q && ix_in_window(ix_fill_id_q, ix_fill_reg_q);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ixe_valid_q <= '0;
-      ixe_last_q  <= 1'b0;
-      ix_rd_q     <= 1'b0;
-      ix_fill_q   <= 1'b0;
+      ixe_valid_q  <= '0;
+      ix_rd_q      <= 1'b0;
+      ix_fill_q    <= 1'b0;
+      ix_cur_id_q  <= '0;
+      ix_cur_reg_q <= '0;
     end else begin
-      ix_rd_q   <= vmem.ix_req && vmem.ix_gnt;
-      ix_fill_q <= ix_rd_q;
-      if (ix_gnt) begin
-        ixe_last_q <= ixe_hit[1];
+      ix_rd_q   <= vmem.ix_req;
+      ix_fill_q <= ix_rd_q && vmem.ix_gnt;
+      if (ix_req) begin
+        ix_cur_id_q  <= ix_id;
+        ix_cur_reg_q <= ix_reg;
       end
       if (gen_start) begin
         ixe_valid_q <= '0;
-      end else if (ix_fill_q) begin
-        ixe_valid_q[ix_victim] <= 1'b1;
+      end else if (ix_keep_fill) begin
+        ixe_valid_q <= ixe_valid_q | ix_victim;
       end
     end
   end
@@ -419,10 +467,12 @@ module jv_vlsu
     ix_rd_reg_q   <= vmem.ix_reg;
     ix_fill_id_q  <= ix_rd_id_q;
     ix_fill_reg_q <= ix_rd_reg_q;
-    if (ix_fill_q) begin
-      ixe_id_q[ix_victim]   <= ix_fill_id_q;
-      ixe_reg_q[ix_victim]  <= ix_fill_reg_q;
-      ixe_data_q[ix_victim] <= vrf_ix.rd_data;
+    for (int e = 0; e < IX_ENTRIES; e++) begin
+      if (ix_keep_fill && ix_victim[e]) begin
+        ixe_id_q[e]   <= ix_fill_id_q;
+        ixe_reg_q[e]  <= ix_fill_reg_q;
+        ixe_data_q[e] <= vrf_ix.rd_data;
+      end
     end
   end
 
@@ -626,7 +676,7 @@ module jv_vlsu
 
   assign old_next      = old_req && !(old_named_q && vmem.sr_gnt) && !old_granted_q;
   assign vmem.sr_req   = old_req || sr_want;
-  assign vmem.sr_id    = old_next ? vmem.lw_id : sr_id;
+  assign vmem.sr_id    = old_next ? lw_id : sr_id;
   assign vmem.sr_reg   = old_next ? old_reg : sr_reg;
   assign sr_gnt        = vmem.sr_gnt && !old_named_q;
   assign vrf_st.rd_en  = st_rd_q;
@@ -654,9 +704,15 @@ module jv_vlsu
   // Responses and write-back
   // ==========================================================================
   logic               lw_req;
+  logic [  VID_W-1:0] lw_id;
+  logic [ VREG_W-1:0] lw_reg;
+  logic               lw_light;
+  logic               lw_take;
+  logic               lw_held;
   logic [   VLEN-1:0] lw_data;
   logic [GROUP_B-1:0] lw_be;
   logic [N_VREGS-1:0] lw_rel;
+  logic [N_VREGS-1:0] end_rel;
 
   jv_vlsu_ret u_ret (
       .clk_i           (clk_i),
@@ -681,9 +737,10 @@ module jv_vlsu
       .rsp_last_i      (mem.rsp_last),
       .rsp_data_i      (mem.rsp_data),
       .lw_req_o        (lw_req),
-      .lw_id_o         (vmem.lw_id),
-      .lw_reg_o        (vmem.lw_reg),
-      .lw_gnt_i        (vmem.lw_gnt),
+      .lw_id_o         (lw_id),
+      .lw_reg_o        (lw_reg),
+      .lw_take_i       (lw_take),
+      .lw_held_i       (lw_held),
       .wr_data_o       (lw_data),
       .wr_be_o         (lw_be),
       .old_req_o       (old_req),
@@ -693,7 +750,8 @@ module jv_vlsu
       .returned_o      (returned),
       .returned_slot_o (returned_slot),
       .wr_rel_o        (lw_rel),
-      .lw_light_o      (vmem.lw_light),
+      .end_rel_o       (end_rel),
+      .lw_light_o      (lw_light),
       .reported_i      (reported_q),
       .late_valid_o    (late_valid),
       .late_slot_o     (late_slot),
@@ -704,37 +762,76 @@ module jv_vlsu
       .busy_o          (ret_busy)
   );
 
-  assign vmem.lw_req = lw_req;
+  // Load writes are named from the return stage and move into the named
+  // register, which holds a write until its grant a cycle later. The
+  // sequencer asks again for a refused write from its own copy, and the
+  // return stage hands over the next one only when the named register
+  // empties. Its name in the meantime is not taken.
+  logic               nm_valid_q;
+  logic [  VID_W-1:0] nm_id_q;
+  logic [ VREG_W-1:0] nm_reg_q;
+  logic [   VLEN-1:0] nm_data_q;
+  logic [GROUP_B-1:0] nm_be_q;
 
-  // The granted write reaches the lanes from registers, a cycle after its
-  // grant. Releases of unit-stride loads wait with it, so that no consumer
-  // reads a register before its write. A grant releases only the registers
-  // below the one granted, and done comes no earlier than the last write,
-  // so neither needs a delay.
+  assign lw_held       = nm_valid_q && !vmem.lw_gnt;
+  assign lw_take       = !lw_held;
+  assign vmem.lw_req   = lw_req;
+  assign vmem.lw_id    = lw_id;
+  assign vmem.lw_reg   = lw_reg;
+  assign vmem.lw_light = lw_light;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      nm_valid_q <= 1'b0;
+    end else begin
+      nm_valid_q <= lw_held || lw_req;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lw_req && lw_take) begin
+      nm_id_q    <= lw_id;
+      nm_reg_q   <= lw_reg;
+      nm_data_q  <= lw_data;
+      nm_be_q    <= lw_be;
+    end
+  end
+
+  // The granted write reaches the lanes from the write register, a cycle
+  // after its grant. The release of a register of a unit-stride load is
+  // delayed to the same cycle, which holds because such writes are granted
+  // the cycle after they are named. Registers released at the end of the
+  // load, which it never writes, come out with its done. A grant releases
+  // only the registers below the one granted, and done waits for the named
+  // register to empty, so neither needs a delay.
   logic               ld_wr_q;
   logic [ VREG_W-1:0] ld_reg_q;
   logic [   VLEN-1:0] ld_data_q;
   logic [GROUP_B-1:0] ld_be_q;
+  logic [N_VREGS-1:0] lw_rel_q;
   logic [N_VREGS-1:0] ld_rel_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ld_wr_q  <= 1'b0;
+      lw_rel_q <= '0;
       ld_rel_q <= '0;
     end else begin
-      ld_wr_q  <= lw_req && vmem.lw_gnt;
-      ld_rel_q <= lw_rel;
+      ld_wr_q  <= nm_valid_q && vmem.lw_gnt;
+      lw_rel_q <= lw_rel;
+      ld_rel_q <= lw_rel_q | end_rel;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lw_req && vmem.lw_gnt) begin
-      ld_reg_q  <= vmem.lw_reg;
-      ld_data_q <= lw_data;
-      ld_be_q   <= lw_be;
+    if (nm_valid_q && vmem.lw_gnt) begin
+      ld_reg_q  <= nm_reg_q;
+      ld_data_q <= nm_data_q;
+      ld_be_q   <= nm_be_q;
     end
   end
 
+  assign write_busy     = nm_valid_q || ld_wr_q;
   assign vrf_ld.wr_en   = ld_wr_q;
   assign vrf_ld.wr_reg  = ld_reg_q;
   assign vrf_ld.wr_data = ld_data_q;

@@ -36,7 +36,8 @@ module jv_vlsu_ret
     output logic               lw_req_o,
     output logic [  VID_W-1:0] lw_id_o,
     output logic [ VREG_W-1:0] lw_reg_o,
-    input  logic               lw_gnt_i,
+    input  logic               lw_take_i,
+    input  logic               lw_held_i,
     output logic [   VLEN-1:0] wr_data_o,
     output logic [GROUP_B-1:0] wr_be_o,
 
@@ -48,6 +49,7 @@ module jv_vlsu_ret
     output logic                returned_o,
     output slot_t               returned_slot_o,
     output logic  [N_VREGS-1:0] wr_rel_o,
+    output logic  [N_VREGS-1:0] end_rel_o,
     output logic                lw_light_o,
     input  logic  [N_SLOTS-1:0] reported_i,
     output logic                late_valid_o,
@@ -524,10 +526,9 @@ module jv_vlsu_ret
           end
         end
         default: begin
-          flush = wbuf_valid_q;
-          sweep = !wbuf_valid_q && (shared_left != '0);
-          consume = ((flush || sweep) ? entry_fire : 1'b1) && !drain_valid &&
-                    ((shared_left & ~shared_write) == '0);
+          flush   = wbuf_valid_q;
+          sweep   = !wbuf_valid_q && (shared_left != '0);
+          consume = !flush && !sweep && !drain_valid && !lw_held_i;
         end
       endcase
     end
@@ -579,7 +580,7 @@ module jv_vlsu_ret
   assign old_req_o  = want_write && need_old && !old_valid_q;
   assign old_reg_o  = entry_reg;
   assign lw_req_o   = drain_valid || (want_write && (!need_old || old_valid_q));
-  assign lw_fire    = lw_req_o && lw_gnt_i;
+  assign lw_fire    = lw_req_o && lw_take_i;
   assign entry_fire = lw_fire && !drain_valid;
   assign drain_fire = lw_fire && drain_valid;
   assign lw_id_o    = drain_valid ? drain_id : ecmd.id;
@@ -666,7 +667,8 @@ module jv_vlsu_ret
   assign light      = ecmd.row && !ecmd.store && ecmd.remote;
   assign chunk_rel  = (light && write_group && entry_fire) ? (N_VREGS'(1) << entry.vreg) : '0;
   assign end_rel    = (light && returned_o) ? reg_span(ecmd.vd, ecmd.regs_log2) & ~released_q : '0;
-  assign wr_rel_o   = chunk_rel | end_rel;
+  assign wr_rel_o   = chunk_rel;
+  assign end_rel_o  = end_rel;
   assign lw_light_o = light;
 
   always_ff @(posedge clk_i) begin

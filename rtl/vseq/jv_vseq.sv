@@ -266,6 +266,8 @@ module jv_vseq
   logic    [   VID_W-1:0] xl_done_id;
   logic    [   VID_W-1:0] mem_id;
   logic                   lw_gnt;
+  logic    [   VID_W-1:0] lw_id;
+  logic    [  VREG_W-1:0] lw_reg;
   logic                   xl_idle;
 
   jv_vseq_sb u_sb (
@@ -294,8 +296,8 @@ module jv_vseq
       .mem_id_i        (mem_id),
       .mem_light_i     (mem_light),
       .lw_gnt_i        (lw_gnt),
-      .lw_id_i         (vmem.lw_id),
-      .lw_reg_i        (vmem.lw_reg),
+      .lw_id_i         (lw_id),
+      .lw_reg_i        (lw_reg),
       .wr_rel_i        (vmem.wr_rel),
       .mem_done_i      (vmem.done_valid),
       .mem_done_id_i   (vmem.done_id),
@@ -372,6 +374,8 @@ module jv_vseq
       .mem_id_o         (mem_id),
       .mem_light_o      (mem_light),
       .lw_gnt_o         (lw_gnt),
+      .lw_id_o          (lw_id),
+      .lw_reg_o         (lw_reg),
       .xl_idle_o        (xl_idle)
   );
 

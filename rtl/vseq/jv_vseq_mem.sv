@@ -49,6 +49,8 @@ module jv_vseq_mem
     output logic [ VID_W-1:0] mem_id_o,
     output logic              mem_light_o,
     output logic              lw_gnt_o,
+    output logic [ VID_W-1:0] lw_id_o,
+    output logic [VREG_W-1:0] lw_reg_o,
     output logic              xl_idle_o
 );
 
@@ -228,35 +230,79 @@ module jv_vseq_mem
   // ==========================================================================
   // Register grants
   // ==========================================================================
-  // The unit asks for grants only for ids in flight. A handed-off load
-  // needs none. Each entry's bit is selected by the register first, and the
-  // entry is selected last. The index view adds v0 while a post relayout of
-  // the entry is pending.
+  // The unit names each load write and index read one cycle ahead, and every
+  // grant leaves a flip-flop in the cycle after its name. A register free of
+  // older accesses stays free, so a grant decided a cycle early still holds.
+  // The unit asks only for ids in flight, and a handed-off load needs no
+  // grant. Each entry's bit is selected by the register first and the entry
+  // last. The index view adds v0 while a post relayout of the entry is
+  // pending.
   logic [   N_VREGS-1:0] lw_view [SB_ENTRIES];
   logic [   N_VREGS-1:0] ix_view [SB_ENTRIES];
   logic [SB_ENTRIES-1:0] lw_bits;
   logic [SB_ENTRIES-1:0] ix_bits;
   logic [   ENTRY_W-1:0] lw_entry;
   logic [   ENTRY_W-1:0] ix_entry;
+  logic                  lw_named_q;
+  logic                  lw_gnt_q;
+  logic                  lw_light_q;
+  logic [     VID_W-1:0] lw_id_q;
+  logic [    VREG_W-1:0] lw_reg_q;
+  logic                  ix_gnt_q;
+
+  // A refused load write stays named. It is asked for again from the copy
+  // here, so that the unit's name never waits on the grant and no path
+  // crosses the boundary twice. The unit holds the write meanwhile.
+  logic              lw_wait;
+  logic              lw_name;
+  logic              lw_light;
+  logic [ VID_W-1:0] lw_id;
+  logic [VREG_W-1:0] lw_reg;
+
+  assign lw_wait  = lw_named_q && !lw_gnt_q;
+  assign lw_name  = lw_wait || vmem.lw_req;
+  assign lw_light = lw_wait ? lw_light_q : vmem.lw_light;
+  assign lw_id    = lw_wait ? lw_id_q : vmem.lw_id;
+  assign lw_reg   = lw_wait ? lw_reg_q : vmem.lw_reg;
 
   always_comb begin
     for (int unsigned e = 0; e < SB_ENTRIES; e++) begin
       lw_view[e] = busy_w_i[e] | busy_r_i[e];
       ix_view[e] = busy_w_i[e] | N_VREGS'(entry_post_i[e]);
-      lw_bits[e] = lw_view[e][vmem.lw_reg];
+      lw_bits[e] = lw_view[e][lw_reg];
       ix_bits[e] = ix_view[e][vmem.ix_reg];
     end
   end
 
-  assign lw_entry    = ENTRY_W'(entry_id(vmem.lw_id));
-  assign ix_entry    = ENTRY_W'(entry_id(vmem.ix_id));
-  assign vmem.lw_gnt = vmem.lw_req && (vmem.lw_light || !lw_bits[lw_entry]);
-  assign vmem.ix_gnt = vmem.ix_req && !ix_bits[ix_entry];
-  assign lw_gnt_o    = vmem.lw_gnt;
+  assign lw_entry = ENTRY_W'(entry_id(lw_id));
+  assign ix_entry = ENTRY_W'(entry_id(vmem.ix_id));
 
-  // Store data reads are granted from a register to keep the busy masks off
-  // the path from sr_id. The unit names each read a cycle ahead and holds
-  // sr_req through it, and a register free of older writes stays free.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lw_named_q <= 1'b0;
+      lw_gnt_q   <= 1'b0;
+      ix_gnt_q   <= 1'b0;
+    end else begin
+      lw_named_q <= lw_name;
+      lw_gnt_q   <= lw_name && (lw_light || !lw_bits[lw_entry]);
+      ix_gnt_q   <= vmem.ix_req && !ix_bits[ix_entry];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lw_light_q <= lw_light;
+    lw_id_q    <= lw_id;
+    lw_reg_q   <= lw_reg;
+  end
+
+  assign vmem.lw_gnt = lw_gnt_q;
+  assign vmem.ix_gnt = ix_gnt_q;
+  assign lw_gnt_o    = lw_gnt_q;
+  assign lw_id_o     = lw_id_q;
+  assign lw_reg_o    = lw_reg_q;
+
+  // Store data reads are granted from a register as well, with sr_req held
+  // through the read
   logic sr_free_q;
 
   always_ff @(posedge clk_i) begin

@@ -158,15 +158,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
-- `vlsu_index_rate` (load-store unit bench, rate target): an indexed load
-  and an indexed store of 32 elements of 32 bits with 64-bit indices, four
-  elements in each 32-byte block, so each index register serves one item.
-  They take 36 and 34 cycles against the limit of 32 (one group per cycle
-  and 24 cycles of overhead), where they took 22 and 16 before the index
-  entries. The register after the one in use is read ahead, but its data
-  arrives two cycles later. Reading two registers ahead, with the lane data
-  passed to address generation in the cycle it arrives, would keep a group
-  per cycle.
 
 Features not complete:
 
@@ -189,13 +180,13 @@ Features not complete:
   more than its register count, and a store of one window (nf + 1
   registers in all) twice its register count. The next store does not
   overlap those cycles.
-- Index registers reach address generation through two entries in the
-  load-store unit, read one cycle after their grant. The first index
-  register of each instruction waits three cycles, which `vlsu_group_rate`
-  measures as 37 cycles for its indexed load (34 before, limit 40). Later
-  registers are read ahead while the one before is in use, which hides the
-  read only if a register lasts at least three items (see
-  `vlsu_index_rate` above).
+- A load write reaches the VRF two cycles after it leaves the return stage
+  of the load-store unit, one cycle more than when the sequencer granted it
+  in the cycle it was named, because the grant now comes from a sequencer
+  flip-flop. In `vlsu_group_rate` the 128-element strided TCM load takes
+  51 cycles (50 before) and the remote strided load 42 (41 before). The
+  first index register of an instruction arrives two cycles after it is
+  named, and the indexed load still takes 37 cycles (limit 40).
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
