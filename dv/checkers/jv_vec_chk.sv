@@ -327,17 +327,17 @@ bind jv_vec jv_vec_chk u_vec_chk (
       u_vseq.arith_head.cls, u_vseq.arith_head.src1, u_vseq.arith_head.src2, u_vseq.arith_head.dst
     }),
     .arith_sel_key({
-      u_vseq.entry[u_vseq.arith_sel].cls,
-      u_vseq.entry[u_vseq.arith_sel].src1,
-      u_vseq.entry[u_vseq.arith_sel].src2,
-      u_vseq.entry[u_vseq.arith_sel].dst
+      u_vseq.entry[u_vseq.arith_entry].cls,
+      u_vseq.entry[u_vseq.arith_entry].src1,
+      u_vseq.entry[u_vseq.arith_entry].src2,
+      u_vseq.entry[u_vseq.arith_entry].dst
     }),
     .mem_ops_valid(u_vseq.mem_sel_valid),
     .mem_head_id(u_vseq.mem_sel),
     .mem_head_key({u_vseq.mem_head.vd, u_vseq.mem_head.vs2}),
     .mem_sel_key({
-      u_vseq.entry[u_vseq.mem_sel].cls == jv_vseq_pkg::CL_STORE ?
-          u_vseq.entry[u_vseq.mem_sel].srcd.base : u_vseq.entry[u_vseq.mem_sel].dst.base,
-      u_vseq.entry[u_vseq.mem_sel].src2.base
+      u_vseq.entry[u_vseq.mem_sel[jv_vseq_pkg::ENTRY_W-1:0]].cls == jv_vseq_pkg::CL_STORE ?
+          u_vseq.entry[u_vseq.mem_sel[jv_vseq_pkg::ENTRY_W-1:0]].srcd.base : u_vseq.entry[u_vseq.mem_sel[jv_vseq_pkg::ENTRY_W-1:0]].dst.base,
+      u_vseq.entry[u_vseq.mem_sel[jv_vseq_pkg::ENTRY_W-1:0]].src2.base
     })
 );

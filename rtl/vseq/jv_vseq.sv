@@ -250,15 +250,15 @@ module jv_vseq
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  ventry_t                entry         [SB_DEPTH];
-  logic    [   CNT_W-1:0] entry_issued  [SB_DEPTH];
-  logic    [   CNT_W-1:0] entry_written [SB_DEPTH];
-  logic    [ N_VREGS-1:0] entry_rl      [SB_DEPTH];
-  logic    [SB_DEPTH-1:0] entry_post;
-  logic    [ N_VREGS-1:0] busy_w        [SB_DEPTH];
-  logic    [ N_VREGS-1:0] busy_r        [SB_DEPTH];
-  logic    [ N_VREGS-1:0] busy_all_w;
-  logic    [ N_VREGS-1:0] busy_all_r;
+  ventry_t                  entry         [SB_ENTRIES];
+  logic    [     CNT_W-1:0] entry_issued  [SB_ENTRIES];
+  logic    [     CNT_W-1:0] entry_written [SB_ENTRIES];
+  logic    [   N_VREGS-1:0] entry_rl      [SB_ENTRIES];
+  logic    [SB_ENTRIES-1:0] entry_post;
+  logic    [   N_VREGS-1:0] busy_w        [SB_ENTRIES];
+  logic    [   N_VREGS-1:0] busy_r        [SB_ENTRIES];
+  logic    [   N_VREGS-1:0] busy_all_w;
+  logic    [   N_VREGS-1:0] busy_all_r;
 
   logic    [   VID_W-1:0] arith_fire_id;
   logic    [   VID_W-1:0] xl_id;
@@ -320,15 +320,19 @@ module jv_vseq
   // ==========================================================================
   // Arithmetic issue
   // ==========================================================================
+  logic [ENTRY_W-1:0] arith_entry;
+
+  assign arith_entry = arith_sel[ENTRY_W-1:0];
+
   jv_vseq_arith u_arith (
       .sel_valid_i(arith_sel_valid),
       .sel_i      (arith_sel),
       .op_i       (arith_head),
-      .issued_i   (entry_issued[arith_sel]),
-      .written_i  (entry_written[arith_sel]),
-      .relayout_i (entry_rl[arith_sel]),
-      .busy_w_i   (busy_w[arith_sel]),
-      .busy_r_i   (busy_r[arith_sel]),
+      .issued_i   (entry_issued[arith_entry]),
+      .written_i  (entry_written[arith_entry]),
+      .relayout_i (entry_rl[arith_entry]),
+      .busy_w_i   (busy_w[arith_entry]),
+      .busy_r_i   (busy_r[arith_entry]),
       .uop_valid_o(arith.valid),
       .uop_o      (arith.uop),
       .uop_ready_i(arith.ready),
@@ -392,8 +396,8 @@ module jv_vseq
     st_queued = stage_store;
     for (int unsigned e = 0; e < SB_DEPTH; e++) begin
       if (entry_valid[e] && !entry_sent[e]) begin
-        ld_queued = ld_queued || (entry[e].cls == CL_LOAD);
-        st_queued = st_queued || (entry[e].cls == CL_STORE);
+        ld_queued = ld_queued || (entry[ENTRY_W'(e)].cls == CL_LOAD);
+        st_queued = st_queued || (entry[ENTRY_W'(e)].cls == CL_STORE);
       end
     end
   end

@@ -14,11 +14,11 @@ module jv_vseq_mem
     input vmemop_t                mem_op_i,
     input logic    [SB_DEPTH-1:0] entry_valid_i,
     input logic    [SB_DEPTH-1:0] entry_sent_i,
-    input logic    [SB_DEPTH-1:0] entry_post_i,
-    input logic    [SB_DEPTH-1:0] entry_light_i,
-    input logic    [ N_VREGS-1:0] entry_rl_i       [SB_DEPTH],
-    input logic    [ N_VREGS-1:0] busy_w_i         [SB_DEPTH],
-    input logic    [ N_VREGS-1:0] busy_r_i         [SB_DEPTH],
+    input logic    [SB_ENTRIES-1:0] entry_post_i,
+    input logic    [  SB_DEPTH-1:0] entry_light_i,
+    input logic    [   N_VREGS-1:0] entry_rl_i       [SB_ENTRIES],
+    input logic    [   N_VREGS-1:0] busy_w_i         [SB_ENTRIES],
+    input logic    [   N_VREGS-1:0] busy_r_i         [SB_ENTRIES],
     input logic    [ N_VREGS-1:0] busy_all_w_i,
     input logic    [ N_VREGS-1:0] busy_all_r_i,
     input logic                   arith_sel_valid_i,
@@ -57,8 +57,8 @@ module jv_vseq_mem
   // An id in flight names the entry of its low bits. Indexing by entry keeps
   // the id inputs off the wide busy masks.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [VID_W-1:0] entry_id(logic [VID_W-1:0] id);
-    return VID_W'(id[ENTRY_W-1:0]);
+  function automatic logic [ENTRY_W-1:0] entry_id(logic [VID_W-1:0] id);
+    return id[ENTRY_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -274,8 +274,8 @@ module jv_vseq_mem
     end
   end
 
-  assign lw_entry = ENTRY_W'(entry_id(lw_id));
-  assign ix_entry = ENTRY_W'(entry_id(vmem.ix_id));
+  assign lw_entry = entry_id(lw_id);
+  assign ix_entry = entry_id(vmem.ix_id);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

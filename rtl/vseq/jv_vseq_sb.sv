@@ -42,21 +42,20 @@ module jv_vseq_sb
     input logic [  VID_W-1:0] mem_done_id_i,
     input logic               chk_i,
 
-    // Entries, seen through the ids that own them
-    output ventry_t                entry_o        [SB_DEPTH],
-    output logic    [SB_DEPTH-1:0] entry_valid_o,
-    output logic    [SB_DEPTH-1:0] entry_taken_o,
-    output logic    [SB_DEPTH-1:0] entry_sent_o,
-    output logic    [   CNT_W-1:0] entry_issued_o [SB_DEPTH],
-    output logic    [   CNT_W-1:0] entry_written_o[SB_DEPTH],
-    output logic    [ N_VREGS-1:0] entry_rl_o     [SB_DEPTH],
-    output logic    [SB_DEPTH-1:0] entry_post_o,
-    output logic    [SB_DEPTH-1:0] entry_light_o,
+    // Entries, selected by the low id bits, and the state of every id
+    output ventry_t                  entry_o        [SB_ENTRIES],
+    output logic    [  SB_DEPTH-1:0] entry_valid_o,
+    output logic    [  SB_DEPTH-1:0] entry_taken_o,
+    output logic    [  SB_DEPTH-1:0] entry_sent_o,
+    output logic    [     CNT_W-1:0] entry_issued_o [SB_ENTRIES],
+    output logic    [     CNT_W-1:0] entry_written_o[SB_ENTRIES],
+    output logic    [   N_VREGS-1:0] entry_rl_o     [SB_ENTRIES],
+    output logic    [SB_ENTRIES-1:0] entry_post_o,
+    output logic    [  SB_DEPTH-1:0] entry_light_o,
 
-    // Registers an entry may not yet read, or not yet write, seen through
-    // every id that maps to it
-    output logic [N_VREGS-1:0] busy_w_o    [SB_DEPTH],
-    output logic [N_VREGS-1:0] busy_r_o    [SB_DEPTH],
+    // Registers an entry may not yet read, or not yet write
+    output logic [N_VREGS-1:0] busy_w_o    [SB_ENTRIES],
+    output logic [N_VREGS-1:0] busy_r_o    [SB_ENTRIES],
     output logic [N_VREGS-1:0] busy_all_w_o,
     output logic [N_VREGS-1:0] busy_all_r_o
 );
@@ -381,25 +380,24 @@ module jv_vseq_sb
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < SB_DEPTH; i++) begin
-      busy_w_o[i] = entry_busy_w[entry_of(VID_W'(i))];
-      busy_r_o[i] = entry_busy_r[entry_of(VID_W'(i))];
-    end
-  end
+  assign busy_w_o = entry_busy_w;
+  assign busy_r_o = entry_busy_r;
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  // Each id's view of the entry its low bits name. The entry arrays go out
+  // once, so that every select of them is eight wide.
+  assign entry_o         = instr_q;
+  assign entry_issued_o  = rd_cnt_q;
+  assign entry_written_o = wr_cnt_q;
+  assign entry_rl_o      = rl_q;
+  assign entry_post_o    = post_q;
+
   always_comb begin
     for (int unsigned i = 0; i < SB_DEPTH; i++) begin
-      entry_o[i]         = instr_q[entry_of(VID_W'(i))];
-      entry_issued_o[i]  = rd_cnt_q[entry_of(VID_W'(i))];
-      entry_written_o[i] = wr_cnt_q[entry_of(VID_W'(i))];
-      entry_rl_o[i]      = rl_q[entry_of(VID_W'(i))];
-      entry_post_o[i]    = post_q[entry_of(VID_W'(i))];
-      entry_sent_o[i]    = !owns[i] || issued_q[entry_of(VID_W'(i))];
-      entry_taken_o[i]   = held_q[entry_of(VID_W'(i))];
+      entry_sent_o[i]  = !owns[i] || issued_q[entry_of(VID_W'(i))];
+      entry_taken_o[i] = held_q[entry_of(VID_W'(i))];
     end
   end
 

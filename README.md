@@ -124,7 +124,7 @@ The figures below were measured by the make target named with each.
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
 | Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14` | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.1% (32,768 MACs in 4,400 cycles against 8 per cycle), 93.3% before the registered load write grant | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of two tiles with 16 vector loads in flight each | no response lost | 187 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
@@ -183,10 +183,16 @@ Features not complete:
 - A load write reaches the VRF two cycles after it leaves the return stage
   of the load-store unit, one cycle more than when the sequencer granted it
   in the cycle it was named, because the grant now comes from a sequencer
-  flip-flop. In `vlsu_group_rate` the 128-element strided TCM load takes
-  51 cycles (50 before) and the remote strided load 42 (41 before). The
-  first index register of an instruction arrives two cycles after it is
-  named, and the indexed load still takes 37 cycles (limit 40).
+  flip-flop. `fir_tcm_mac_rate` fell from 93.3% to 93.1% (4,400 cycles
+  against 4,392), in `vlsu_group_rate` the 128-element strided TCM load
+  takes 51 cycles (50 before) and the remote strided load 42 (41 before).
+  Writing the VRF from the named register in the cycle of its grant would
+  remove the cycle, but the grant would then pass a gate in the VLSU into
+  the lanes' write enable and cross two unit boundaries. Releasing the
+  registers below a write at its name rather than its grant may be needed
+  as well. Neither was built or measured. The first index register of an
+  instruction arrives two cycles after it is named, and the indexed load
+  still takes 37 cycles (limit 40).
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
