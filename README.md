@@ -212,7 +212,7 @@ Targets and budgets missed or not measured:
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
   bank 45,435 against 20,000, NI 44,093 against 30,000, cross-lane unit
-  35,017 against 30,000, sequencer 47,503 against 30,000, lane 81,856
+  35,017 against 30,000, sequencer 39,974 against 30,000 (tree c2f465f), lane 81,856
   against 40,000, VLSU 175,587 and with the TCM control 195,126 against
   40,000, sync unit 26,966 against 20,000, system port 106,498 against
   40,000, partition controller 48,242 against 20,000. Each figure names its
@@ -233,11 +233,14 @@ Targets and budgets missed or not measured:
   is gone with the count in flip-flops. Synthesized alone, `jv_vlsu_addr`
   misses by 452 ps and `jv_vlsu_seg_pack` by 202 ps, on paths whose ends
   are registers of the VLSU that the unit run above predates. The
-  sequencer misses by 78 ps (`vmem.ix_reg` to `vmem.ix_gnt`) and 70 ps
-  (`vmem.lw_reg` to `vmem.lw_gnt`), both input to output through the grant
-  select, and the fix (both grants from sequencer flip-flops, each request
-  named a cycle ahead, as the store-data grant is) needs the VLSU's side of
-  `jv_vmem_if` to change. The core meets setup (+103 ps), and so do the
+  sequencer meets setup on tree c2f465f (+269 ps, `syn/run_flow.sh synth
+  build/syn/vseq jv_vseq rtl/vseq/vseq.f`) now that the load write and
+  index grants leave flip-flops, where it missed by 78 ps from
+  `vmem.ix_reg` to `vmem.ix_gnt`. Its worst path starts at a flip-flop of
+  the top level, passes the arithmetic micro-op fields into the cross-lane
+  issue check and ends at `vxl.cmd`. The VLSU
+  was not synthesized with the named load write register and the three
+  index entries. The core meets setup (+103 ps), and so do the
   cross-lane unit (+272 ps) and the bank (+318 ps). The tile with its lanes
   empty missed by 1,149 ps on tree db39871, on a path from the VLSU
   through the request estimate sum, the sequencer and the core's fetch
