@@ -790,10 +790,10 @@ module jv_vlsu
 
   always_ff @(posedge clk_i) begin
     if (lw_req && lw_take) begin
-      nm_id_q    <= lw_id;
-      nm_reg_q   <= lw_reg;
-      nm_data_q  <= lw_data;
-      nm_be_q    <= lw_be;
+      nm_id_q   <= lw_id;
+      nm_reg_q  <= lw_reg;
+      nm_data_q <= lw_data;
+      nm_be_q   <= lw_be;
     end
   end
 
@@ -839,16 +839,16 @@ module jv_vlsu
   assign vmem.wr_rel    = ld_rel_q;
 
   // The load port only writes and the store and index ports only read
-  assign vrf_ld.rd_en = 1'b0;
-  assign vrf_ld.rd_reg = '0;
-  assign vrf_st.wr_en = 1'b0;
-  assign vrf_st.wr_reg = '0;
+  assign vrf_ld.rd_en   = 1'b0;
+  assign vrf_ld.rd_reg  = '0;
+  assign vrf_st.wr_en   = 1'b0;
+  assign vrf_st.wr_reg  = '0;
   assign vrf_st.wr_data = '0;
-  assign vrf_st.wr_be = '0;
-  assign vrf_ix.wr_en = 1'b0;
-  assign vrf_ix.wr_reg = '0;
+  assign vrf_st.wr_be   = '0;
+  assign vrf_ix.wr_en   = 1'b0;
+  assign vrf_ix.wr_reg  = '0;
   assign vrf_ix.wr_data = '0;
-  assign vrf_ix.wr_be = '0;
+  assign vrf_ix.wr_be   = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;

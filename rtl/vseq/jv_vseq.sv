@@ -260,15 +260,15 @@ module jv_vseq
   logic    [   N_VREGS-1:0] busy_all_w;
   logic    [   N_VREGS-1:0] busy_all_r;
 
-  logic    [   VID_W-1:0] arith_fire_id;
-  logic    [   VID_W-1:0] xl_id;
-  logic                   xl_done;
-  logic    [   VID_W-1:0] xl_done_id;
-  logic    [   VID_W-1:0] mem_id;
-  logic                   lw_gnt;
-  logic    [   VID_W-1:0] lw_id;
-  logic    [  VREG_W-1:0] lw_reg;
-  logic                   xl_idle;
+  logic    [     VID_W-1:0] arith_fire_id;
+  logic    [     VID_W-1:0] xl_id;
+  logic                     xl_done;
+  logic    [     VID_W-1:0] xl_done_id;
+  logic    [     VID_W-1:0] mem_id;
+  logic                     lw_gnt;
+  logic    [     VID_W-1:0] lw_id;
+  logic    [    VREG_W-1:0] lw_reg;
+  logic                     xl_idle;
 
   jv_vseq_sb u_sb (
       .clk_i           (clk_i),

@@ -10,21 +10,21 @@ module jv_vseq_mem
     input logic rst_ni,
 
     // Scoreboard and the oldest unissued operands of each group
-    input varith_t                arith_op_i,
-    input vmemop_t                mem_op_i,
-    input logic    [SB_DEPTH-1:0] entry_valid_i,
-    input logic    [SB_DEPTH-1:0] entry_sent_i,
+    input varith_t                  arith_op_i,
+    input vmemop_t                  mem_op_i,
+    input logic    [  SB_DEPTH-1:0] entry_valid_i,
+    input logic    [  SB_DEPTH-1:0] entry_sent_i,
     input logic    [SB_ENTRIES-1:0] entry_post_i,
     input logic    [  SB_DEPTH-1:0] entry_light_i,
     input logic    [   N_VREGS-1:0] entry_rl_i       [SB_ENTRIES],
     input logic    [   N_VREGS-1:0] busy_w_i         [SB_ENTRIES],
     input logic    [   N_VREGS-1:0] busy_r_i         [SB_ENTRIES],
-    input logic    [ N_VREGS-1:0] busy_all_w_i,
-    input logic    [ N_VREGS-1:0] busy_all_r_i,
-    input logic                   arith_sel_valid_i,
-    input logic    [   VID_W-1:0] arith_sel_i,
-    input logic                   mem_sel_valid_i,
-    input logic    [   VID_W-1:0] mem_sel_i,
+    input logic    [   N_VREGS-1:0] busy_all_w_i,
+    input logic    [   N_VREGS-1:0] busy_all_r_i,
+    input logic                     arith_sel_valid_i,
+    input logic    [     VID_W-1:0] arith_sel_i,
+    input logic                     mem_sel_valid_i,
+    input logic    [     VID_W-1:0] mem_sel_i,
 
     // Relayout queue
     input  logic      rl_valid_i,
@@ -237,8 +237,8 @@ module jv_vseq_mem
   // grant. Each entry's bit is selected by the register first and the entry
   // last. The index view adds v0 while a post relayout of the entry is
   // pending.
-  logic [   N_VREGS-1:0] lw_view [SB_ENTRIES];
-  logic [   N_VREGS-1:0] ix_view [SB_ENTRIES];
+  logic [   N_VREGS-1:0] lw_view    [SB_ENTRIES];
+  logic [   N_VREGS-1:0] ix_view    [SB_ENTRIES];
   logic [SB_ENTRIES-1:0] lw_bits;
   logic [SB_ENTRIES-1:0] ix_bits;
   logic [   ENTRY_W-1:0] lw_entry;
@@ -253,11 +253,11 @@ module jv_vseq_mem
   // A refused load write stays named. It is asked for again from the copy
   // here, so that the unit's name never waits on the grant and no path
   // crosses the boundary twice. The unit holds the write meanwhile.
-  logic              lw_wait;
-  logic              lw_name;
-  logic              lw_light;
-  logic [ VID_W-1:0] lw_id;
-  logic [VREG_W-1:0] lw_reg;
+  logic                  lw_wait;
+  logic                  lw_name;
+  logic                  lw_light;
+  logic [     VID_W-1:0] lw_id;
+  logic [    VREG_W-1:0] lw_reg;
 
   assign lw_wait  = lw_named_q && !lw_gnt_q;
   assign lw_name  = lw_wait || vmem.lw_req;

@@ -380,8 +380,8 @@ module jv_vseq_sb
     end
   end
 
-  assign busy_w_o = entry_busy_w;
-  assign busy_r_o = entry_busy_r;
+  assign busy_w_o        = entry_busy_w;
+  assign busy_r_o        = entry_busy_r;
 
   // ==========================================================================
   // Outputs
