@@ -715,6 +715,10 @@ the arbiter.
    * - Scalar LSU request (``lsu_mem``)
      - NI
      - ``req_ready`` from the NI skid buffer
+   * - Scalar TCM request (``tcm``)
+     - TCM
+     - ``req_ready`` from a flip-flop, set a cycle ahead when no bank will be
+       held by a read-modify-write (Tile TCM, section 3)
    * - VLSU request (``vlsu_mem``)
      - Both
      - Request register in the VLSU issue stage, ``req_ready`` from the NI

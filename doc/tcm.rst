@@ -60,19 +60,28 @@ cycles after acceptance.
 3 Arbitration and order
 =======================
 
-``req_ready`` of a port is high when the bank it addresses is not held by a
-read-modify-write and the other port does not win the bank in this cycle. It
-does not depend on the port's own ``req_valid``. The two ports are accepted in
-the same cycle when they address different banks.
+``req_ready`` of the scalar port comes from a flip-flop and does not depend
+on the request. It is set for the next cycle when no bank will be held by a
+read-modify-write in that cycle and no vector request waits after losing its
+bank to the scalar port. A scalar request is accepted whenever ``req_ready``
+is high, and it wins its bank over the vector port. Every read-modify-write,
+of either port, therefore keeps the scalar port waiting for the two cycles
+after its acceptance, whichever bank the next scalar request addresses.
 
-When both ports address the same free bank, the port that lost the previous
-conflict wins. After reset the scalar port wins the first conflict. A waiting
-request is therefore accepted within six cycles.
+``req_ready`` of the vector port is high when its bank is not held and a ready
+scalar request does not address the same bank. A partial vector write is also
+refused while a scalar request waits for the held banks to clear. The vector
+``req_ready`` depends on the port's own operation and mask but not on its
+``req_valid``. The two ports are accepted in the same cycle when they address
+different banks.
+
+After the scalar port takes a bank from a vector request, the scalar
+``req_ready`` stays low until that vector request is accepted or withdrawn.
+A waiting request is therefore accepted within six cycles.
 
 Requests to one bank are performed in the order they are accepted, whichever
 port they come from. A read accepted after a write to the same address
-returns the written data. When both ports present a request to one bank in the
-same cycle, the arbiter decides which is first.
+returns the written data.
 
 4 Reset
 =======

@@ -32,11 +32,6 @@ module jv_tcm (
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROW_BYTES-1:0] row_mask_t;
 
-  typedef enum logic {
-    PRIO_SCALAR = 1'b0,
-    PRIO_VECTOR = 1'b1
-  } prio_e;
-
   // Scalar pipeline state
   typedef struct packed {
     logic                rmw;
@@ -105,34 +100,50 @@ module jv_tcm (
   // Bank arbitration
   // ==========================================================================
   // A read-modify-write holds its bank for the two cycles after acceptance,
-  // while the row is read and written back. On a conflict between the ports
-  // the port that lost the previous conflict wins, so neither can starve.
-  logic  [N_BANKS-1:0] busy_read_q;
-  logic  [N_BANKS-1:0] busy_write_q;
-  logic  [N_BANKS-1:0] bank_free;
-  prio_e               prio_q;
-  logic                same_bank;
-  logic                conflict;
-  logic                s_grant;
-  logic                v_grant;
+  // while the row is read and written back. The scalar ready comes from a
+  // flip-flop, so it cannot look at the bank of the request. It is set a
+  // cycle ahead when no bank will be held, and a ready scalar request wins its
+  // bank over the vector port. Two rules keep the ports from starving: the
+  // scalar port stays off while a vector request that lost a conflict to it
+  // waits, and the vector port starts no read-modify-write while a scalar
+  // request waits for the banks to clear.
+  logic [N_BANKS-1:0] busy_read_q;
+  logic [N_BANKS-1:0] busy_write_q;
+  logic [N_BANKS-1:0] busy_read_d;
+  logic [N_BANKS-1:0] bank_free;
+  logic               s_ready_q;
+  logic               s_ready_d;
+  logic               yield_q;
+  logic               yield_d;
+  logic               same_bank;
+  logic               s_waiting;
+  logic               s_grant;
+  logic               v_grant;
 
   assign bank_free = ~(busy_read_q | busy_write_q);
   assign same_bank = (s_bank == v_bank);
+  assign s_waiting = scalar.req_valid && !s_ready_q && !yield_q;
 
-  assign scalar.req_ready = rst_ni && bank_free[s_bank]
-                            && !(vector.req_valid && same_bank && prio_q == PRIO_VECTOR);
+  assign scalar.req_ready = rst_ni && s_ready_q;
   assign vector.req_ready = rst_ni && bank_free[v_bank]
-                            && !(scalar.req_valid && same_bank && prio_q == PRIO_SCALAR);
+                            && !(scalar.req_valid && s_ready_q && same_bank)
+                            && !(s_waiting && v_req.rmw);
 
   assign s_grant = scalar.req_valid && scalar.req_ready;
   assign v_grant = vector.req_valid && vector.req_ready;
-  assign conflict = scalar.req_valid && vector.req_valid && same_bank && bank_free[s_bank];
+
+  // Next ready
+  assign yield_d   = (s_grant && vector.req_valid && same_bank)
+                     || (yield_q && vector.req_valid && !v_grant);
+  assign s_ready_d = !(|busy_read_d) && !(|busy_read_q) && !yield_d;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      prio_q <= PRIO_SCALAR;
-    end else if (conflict) begin
-      prio_q <= s_grant ? PRIO_VECTOR : PRIO_SCALAR;
+      s_ready_q <= 1'b1;
+      yield_q   <= 1'b0;
+    end else begin
+      s_ready_q <= s_ready_d;
+      yield_q   <= yield_d;
     end
   end
 
@@ -287,15 +298,19 @@ module jv_tcm (
     );
   end
 
+  always_comb begin
+    for (int unsigned b = 0; b < N_BANKS; b++) begin
+      busy_read_d[b] = (s_grant && s_req.rmw && s_bank == bank_sel_t'(b))
+                       || (v_grant && v_req.rmw && v_bank == bank_sel_t'(b));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       busy_read_q  <= '0;
       busy_write_q <= '0;
     end else begin
-      for (int unsigned b = 0; b < N_BANKS; b++) begin
-        busy_read_q[b] <= (s_grant && s_req.rmw && s_bank == bank_sel_t'(b))
-                          || (v_grant && v_req.rmw && v_bank == bank_sel_t'(b));
-      end
+      busy_read_q  <= busy_read_d;
       busy_write_q <= busy_read_q;
     end
   end
