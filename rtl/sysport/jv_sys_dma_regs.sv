@@ -190,8 +190,10 @@ module jv_sys_dma_regs (
       rsp_rdata_q <= '0;
     end else begin
       rsp_valid_q <= acc_valid;
-      rsp_err_q   <= acc_err;
-      rsp_rdata_q <= (acc_write || acc_err) ? '0 : rdata;
+      if (acc_valid) begin
+        rsp_err_q   <= acc_err;
+        rsp_rdata_q <= (acc_write || acc_err) ? '0 : rdata;
+      end
     end
   end
 
