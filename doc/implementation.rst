@@ -957,10 +957,12 @@ The system port keeps the arrays below in flip-flops. Its DMA burst buffer
        ``rready`` is never low, while the response sender reads a flit of
        another slot in the same cycle.
    * - Wait buffer (``u_dram/u_wait``), four request packets of 704 bits with
-       their line
-     - about 3,000
-     - Every entry checks its order conditions against the table and the DMA
-       claims in every cycle, so all entries are read at once.
+       their line and the table slots that hold it
+     - about 3,100
+     - Every entry checks its order conditions against the outstanding table
+       slots and the DMA claims in every cycle, so all entries are read at
+       once. The line compares against the table are made once, when an
+       entry is written or a slot is issued.
    * - Request receiver (``u_req_rx``), two VC buffers of four 146-bit flits
        and the packet being assembled
      - 1,872

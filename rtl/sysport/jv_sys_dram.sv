@@ -228,15 +228,32 @@ module jv_sys_dram (
   assign rd_any_free = !(&rd_busy_q);
   assign wr_any_free = !(&wr_busy_q);
 
+  // Table slots on the receiver's line, and the slots written at issue
+  logic                  issue_rd;
+  logic                  issue_wr;
+  logic [N_RD_SLOTS-1:0] in_rd_same;
+  logic [N_WR_SLOTS-1:0] in_wr_same;
+  logic [N_RD_SLOTS-1:0] rd_write;
+  logic [N_WR_SLOTS-1:0] wr_write;
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
+      in_rd_same[i] = (rd_line_q[i] == in_line);
+      rd_write[i]   = issue_rd && (rd_free_slot == slot_t'(i));
+    end
+    for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
+      in_wr_same[i] = (wr_line_q[i] == in_line);
+      wr_write[i]   = issue_wr && (wr_free_slot == slot_t'(i));
+    end
+  end
+
   // The receiver's request waits for older transactions and DMA claims on
   // its line, and behind any waiting request of its line
-  assign in_must_wait = (in_read || in_write) && (wait_line_hit || order_wait(
+  assign in_must_wait = (in_read || in_write) && (wait_line_hit || order_wait_match(
       in_line,
       in_write,
-      rd_out_q,
-      rd_lines,
-      wr_out_q,
-      wr_lines,
+      rd_out_q & in_rd_same,
+      wr_out_q & in_wr_same,
       dma_rd_claim_i,
       dma_wr_claim_i,
       dma_span_i,
@@ -249,8 +266,6 @@ module jv_sys_dram (
   // ==========================================================================
   // Wait buffer
   // ==========================================================================
-  logic issue_rd;
-  logic issue_wr;
   logic in_push;
 
   assign in_push = rst_ni && pkt_valid_i && in_must_wait && !wait_full;
@@ -271,6 +286,10 @@ module jv_sys_dram (
       .tbl_rd_line_i (rd_lines),
       .tbl_wr_out_i  (wr_out_q),
       .tbl_wr_line_i (wr_lines),
+      .tbl_rd_write_i(rd_write),
+      .tbl_wr_write_i(wr_write),
+      .in_rd_same_i  (in_rd_same),
+      .in_wr_same_i  (in_wr_same),
       .dma_rd_claim_i(dma_rd_claim_i),
       .dma_wr_claim_i(dma_wr_claim_i),
       .dma_span_i    (dma_span_i),

@@ -92,25 +92,19 @@ package jv_sys_pkg;
     return span;
   endfunction
 
-  // Order conditions a tile request must wait for, from the table and claims.
-  // A read waits for writes and claims toward DRAM, a write for everything.
-  function automatic logic order_wait(
-      logic [LINE_W-1:0] line, logic write, logic [N_RD_SLOTS-1:0] rd_out,
-      logic [N_RD_SLOTS-1:0][LINE_W-1:0] rd_line, logic [N_WR_SLOTS-1:0] wr_out,
-      logic [N_WR_SLOTS-1:0][LINE_W-1:0] wr_line, logic [N_DMA_SLOTS-1:0] slot_rd_claim,
+  // Order conditions a tile request must wait for, from the outstanding
+  // table slots of its line and the DMA claims. A read waits for writes and
+  // claims toward DRAM, a write for everything.
+  function automatic logic order_wait_match(
+      logic [LINE_W-1:0] line, logic write, logic [N_RD_SLOTS-1:0] rd_match,
+      logic [N_WR_SLOTS-1:0] wr_match, logic [N_DMA_SLOTS-1:0] slot_rd_claim,
       logic [N_DMA_SLOTS-1:0] slot_wr_claim, span_t [N_DMA_SLOTS-1:0] slot_span,
       logic [N_DMA-1:0] chan_claim, logic [N_DMA-1:0] chan_to_dram,
       logic [N_DMA-1:0][LINE_W-1:0] chan_first, logic [N_DMA-1:0][LINE_W-1:0] chan_last);
     logic rd_hit;
     logic wr_hit;
-    rd_hit = 1'b0;
-    wr_hit = 1'b0;
-    for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
-      rd_hit |= rd_out[i] && (rd_line[i] == line);
-    end
-    for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
-      wr_hit |= wr_out[i] && (wr_line[i] == line);
-    end
+    rd_hit = |rd_match;
+    wr_hit = |wr_match;
     for (int unsigned s = 0; s < N_DMA_SLOTS; s++) begin
       if (span_overlap(slot_span[s], line_span(line))) begin
         rd_hit |= slot_rd_claim[s];
@@ -124,6 +118,37 @@ package jv_sys_pkg;
       end
     end
     return wr_hit || (write && rd_hit);
+  endfunction
+
+  // The same conditions with the table lines compared here
+  function automatic logic order_wait(
+      logic [LINE_W-1:0] line, logic write, logic [N_RD_SLOTS-1:0] rd_out,
+      logic [N_RD_SLOTS-1:0][LINE_W-1:0] rd_line, logic [N_WR_SLOTS-1:0] wr_out,
+      logic [N_WR_SLOTS-1:0][LINE_W-1:0] wr_line, logic [N_DMA_SLOTS-1:0] slot_rd_claim,
+      logic [N_DMA_SLOTS-1:0] slot_wr_claim, span_t [N_DMA_SLOTS-1:0] slot_span,
+      logic [N_DMA-1:0] chan_claim, logic [N_DMA-1:0] chan_to_dram,
+      logic [N_DMA-1:0][LINE_W-1:0] chan_first, logic [N_DMA-1:0][LINE_W-1:0] chan_last);
+    logic [N_RD_SLOTS-1:0] rd_match;
+    logic [N_WR_SLOTS-1:0] wr_match;
+    for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
+      rd_match[i] = rd_out[i] && (rd_line[i] == line);
+    end
+    for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
+      wr_match[i] = wr_out[i] && (wr_line[i] == line);
+    end
+    return order_wait_match(
+        line,
+        write,
+        rd_match,
+        wr_match,
+        slot_rd_claim,
+        slot_wr_claim,
+        slot_span,
+        chan_claim,
+        chan_to_dram,
+        chan_first,
+        chan_last
+    );
   endfunction
 
 endpackage

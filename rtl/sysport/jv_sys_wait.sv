@@ -24,6 +24,10 @@ module jv_sys_wait (
     input logic              [ jv_sys_pkg::N_RD_SLOTS-1:0][jv_sys_pkg::LINE_W-1:0] tbl_rd_line_i,
     input logic              [ jv_sys_pkg::N_WR_SLOTS-1:0]                         tbl_wr_out_i,
     input logic              [ jv_sys_pkg::N_WR_SLOTS-1:0][jv_sys_pkg::LINE_W-1:0] tbl_wr_line_i,
+    input logic              [ jv_sys_pkg::N_RD_SLOTS-1:0]                         tbl_rd_write_i,
+    input logic              [ jv_sys_pkg::N_WR_SLOTS-1:0]                         tbl_wr_write_i,
+    input logic              [ jv_sys_pkg::N_RD_SLOTS-1:0]                         in_rd_same_i,
+    input logic              [ jv_sys_pkg::N_WR_SLOTS-1:0]                         in_wr_same_i,
     input logic              [jv_sys_pkg::N_DMA_SLOTS-1:0]                         dma_rd_claim_i,
     input logic              [jv_sys_pkg::N_DMA_SLOTS-1:0]                         dma_wr_claim_i,
     input jv_sys_pkg::span_t [jv_sys_pkg::N_DMA_SLOTS-1:0]                         dma_span_i,
@@ -41,25 +45,27 @@ module jv_sys_wait (
   // ==========================================================================
   // Entries
   // ==========================================================================
-  logic   [N_WAIT-1:0]             valid_q;
-  logic   [N_WAIT-1:0]             write_q;
-  logic   [N_WAIT-1:0]             fresh_q;
-  logic   [N_WAIT-1:0]             left_q;
-  logic   [N_WAIT-1:0]             blocked_q;
-  logic   [N_WAIT-1:0][N_WAIT-1:0] older_q;
-  logic   [N_WAIT-1:0][N_WAIT-1:0] same_q;
-  line_t                           line_q        [N_WAIT];
-  pkt_t                            pkt_q         [N_WAIT];
+  logic   [N_WAIT-1:0]                 valid_q;
+  logic   [N_WAIT-1:0]                 write_q;
+  logic   [N_WAIT-1:0]                 fresh_q;
+  logic   [N_WAIT-1:0]                 left_q;
+  logic   [N_WAIT-1:0]                 blocked_q;
+  logic   [N_WAIT-1:0][    N_WAIT-1:0] older_q;
+  logic   [N_WAIT-1:0][    N_WAIT-1:0] same_q;
+  line_t                               line_q        [N_WAIT];
+  pkt_t                                pkt_q         [N_WAIT];
+  logic   [N_WAIT-1:0][N_RD_SLOTS-1:0] rd_same_q;
+  logic   [N_WAIT-1:0][N_WR_SLOTS-1:0] wr_same_q;
 
-  logic   [N_WAIT-1:0]             in_same;
-  logic   [N_WAIT-1:0]             in_same_other;
-  entry_t                          free_entry;
-  entry_t                          leave_entry;
-  logic   [N_WAIT-1:0]             may_leave;
-  logic   [N_WAIT-1:0]             oldest;
-  logic   [N_WAIT-1:0]             blocked;
-  logic   [ N_DMA-1:0]             claim_q;
-  logic                            claim_rise;
+  logic   [N_WAIT-1:0]                 in_same;
+  logic   [N_WAIT-1:0]                 in_same_other;
+  entry_t                              free_entry;
+  entry_t                              leave_entry;
+  logic   [N_WAIT-1:0]                 may_leave;
+  logic   [N_WAIT-1:0]                 oldest;
+  logic   [N_WAIT-1:0]                 blocked;
+  logic   [ N_DMA-1:0]                 claim_q;
+  logic                                claim_rise;
 
   always_comb begin
     for (int unsigned e = 0; e < N_WAIT; e++) begin
@@ -105,30 +111,61 @@ module jv_sys_wait (
     end
   end
 
+  // The packet is read by an AND-OR over the one-hot oldest entry
   always_comb begin
     leave_entry = '0;
+    leave_pkt_o = '0;
     for (int unsigned e = 0; e < N_WAIT; e++) begin
       if (oldest[e]) begin
         leave_entry = entry_t'(e);
       end
+      leave_pkt_o = leave_pkt_o | (pkt_q[e] & {$bits(pkt_t) {oldest[e]}});
     end
   end
 
   assign leave_valid_o = rst_ni && (|may_leave);
-  assign leave_pkt_o   = pkt_q[leave_entry];
 
   // ==========================================================================
   // Order conditions
   // ==========================================================================
+  // Every entry keeps which table slots hold its line, so only the DMA claims
+  // are compared here. A slot written at issue takes the line of the
+  // leaving entry or of the receiver's request, and an entry written in the
+  // same cycle takes the receiver's compares against the table.
+  logic leave_in_same;
+  logic issue_in_same;
+
+  assign leave_in_same = |(in_same & oldest);
+  assign issue_in_same = !(|may_leave) || leave_in_same;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < N_WAIT; e++) begin
+      logic issue_same;
+      issue_same = (|may_leave) ? (|(same_q[e] & oldest)) : in_same[e];
+      for (int unsigned i = 0; i < N_RD_SLOTS; i++) begin
+        if (in_push_i && free_entry == entry_t'(e)) begin
+          rd_same_q[e][i] <= tbl_rd_write_i[i] ? issue_in_same : in_rd_same_i[i];
+        end else if (tbl_rd_write_i[i]) begin
+          rd_same_q[e][i] <= issue_same;
+        end
+      end
+      for (int unsigned i = 0; i < N_WR_SLOTS; i++) begin
+        if (in_push_i && free_entry == entry_t'(e)) begin
+          wr_same_q[e][i] <= tbl_wr_write_i[i] ? issue_in_same : in_wr_same_i[i];
+        end else if (tbl_wr_write_i[i]) begin
+          wr_same_q[e][i] <= issue_same;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned e = 0; e < N_WAIT; e++) begin
-      blocked[e] = order_wait(
+      blocked[e] = order_wait_match(
         line_q[e],
         write_q[e],
-        tbl_rd_out_i,
-        tbl_rd_line_i,
-        tbl_wr_out_i,
-        tbl_wr_line_i,
+        tbl_rd_out_i & rd_same_q[e],
+        tbl_wr_out_i & wr_same_q[e],
         dma_rd_claim_i,
         dma_wr_claim_i,
         dma_span_i,
@@ -185,5 +222,11 @@ module jv_sys_wait (
       pkt_q[free_entry]   <= in_pkt_i;
     end
   end
+
+  // The table lines are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_lines;
+  assign unused_lines = ^{tbl_rd_line_i, tbl_wr_line_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
