@@ -117,7 +117,9 @@ module jv_ni_rsp
   logic sel;
   logic sel_valid;
 
-  assign sel_valid = (can_take != '0);
+  // The reset gates the choice so that a gate-level simulation sees the
+  // FIFO pops low in reset even while the unreset FIFO storage is unknown.
+  assign sel_valid = rst_ni && (can_take != '0);
   assign sel       = (can_take[1] && (prio_q || !can_take[0]));
 
   always_comb begin
