@@ -63,7 +63,7 @@ module jv_vxlane_chk
   a_slide_back_to_back :
   assert property (slide_valid && !slide_last |=> slide_valid);
   a_slide_latency :
-  assert property (slide_start |-> ##[2:10] (slide_valid && slide_last));
+  assert property (slide_start |-> ##[1:10] (slide_valid && slide_last));
   a_reduce_done_in_state :
   assert property (reduce_done |-> in_reduce);
   a_reduce_latency :

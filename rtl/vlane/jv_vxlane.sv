@@ -56,13 +56,12 @@ module jv_vxlane
   // ==========================================================================
   // Operand buffers, memory byte order
   // ==========================================================================
-  // b_buf holds the vs1 register of vrgather.vv and vrgatherei16 in lane
-  // order, as read, and the vs1 operand of every other operation in memory
-  // order.
-  logic [    VLEN-1:0] src_q;
-  logic [    VLEN-1:0] b_buf_q;
+  // No operation loads both vs2 and vs1, so one buffer holds whichever it
+  // loads. It keeps the index register of vrgather.vv and vrgatherei16 in
+  // lane order, as read. The output buffer starts from the old destination
+  // where the whole register is rewritten.
+  logic [    VLEN-1:0] opd_q;
   logic [    VLEN-1:0] mask_q;
-  logic [    VLEN-1:0] d_buf_q;
   logic [    VLEN-1:0] o_buf_q;
   logic [   VLENB-1:0] o_be_q;
   logic [REGIDX_W-1:0] o_reg_q;
@@ -73,7 +72,7 @@ module jv_vxlane
   logic [    VL_W-1:0] idx_q;
   logic [    VL_W-1:0] end_q;
   logic [    VL_W-1:0] dst_q;
-  logic [        63:0] acc_q;
+  logic [    VL_W-1:0] acc_q;
   logic                found_q;
   logic                any_active_q;
   logic [   CNT_W-1:0] load_q;
@@ -82,20 +81,40 @@ module jv_vxlane
 
   logic                mask_bit;
   logic                active;
-  logic                src_bit;
+  logic                opd_bit;
 
-  assign mask_bit = mask_q[{idx_q[1:0], idx_q[7:2]}];
+  // One decode of the element serves both bit selects and the mask-out
+  // write. v0 is held in mask layout, so its bits are taken in element
+  // order first, which is wiring.
+  logic [        15:0] idx_high_hot;
+  logic [        15:0] idx_low_hot;
+  logic [    VLEN-1:0] idx_hot;
+  logic [    VLEN-1:0] mask_elems;
+
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      idx_high_hot[i] = idx_q[7:4] == 4'(i);
+      idx_low_hot[i]  = idx_q[3:0] == 4'(i);
+    end
+    for (int i = 0; i < VLEN; i++) begin
+      idx_hot[i]    = idx_high_hot[i/16] && idx_low_hot[i%16];
+      mask_elems[i] = mask_q[(i%N_LANES)*LANE_W+i/N_LANES];
+    end
+  end
+
+  assign mask_bit = |(mask_elems & idx_hot);
   assign active   = cmd_q.vm || mask_bit;
-  assign src_bit  = src_q[idx_q[7:0]];
+  assign opd_bit  = |(opd_q & idx_hot);
 
   // ==========================================================================
   // Gather indices
   // ==========================================================================
-  // vrgather.vv and vrgatherei16 keep one vs1 register in b_buf and take the
-  // index of the next element from it while the current one is written. A
-  // new vs1 register costs a read and an extract cycle.
+  // vrgather.vv and vrgatherei16 keep one vs1 register in the operand
+  // buffer and take the index of the next element from it while the current
+  // one is written. A new vs1 register costs a read and an extract cycle.
+  // Indices are held as VL_W bits and a flag for any bit above them.
   logic                gather_vv;
-  logic [        63:0] b_elem_q;
+  logic [      VL_W:0] b_elem_q;
   logic                index_ready_q;
   logic                index_wait;
   logic                index_reg_ok_q;
@@ -106,7 +125,7 @@ module jv_vxlane
   logic [  GBIT_W-1:0] index_pos;
   logic [REGIDX_W-1:0] index_reg;
   logic [         4:0] index_slot;
-  logic [        63:0] index_word;
+  logic [      VL_W:0] index_word;
   logic                index_cached;
   logic                index_read;
 
@@ -116,7 +135,7 @@ module jv_vxlane
   assign index_pos = GBIT_W'(index_elem) << (int'(dec_q.b_w) + 3);
   assign index_reg = index_pos[GBIT_W-1:8];
   assign index_slot = 5'(index_pos[7:0] >> (int'(dec_q.b_w) + 3));
-  assign index_word = lane_elem(b_buf_q, index_slot, dec_q.b_w);
+  assign index_word = lane_index(opd_q, index_slot, dec_q.b_w);
   assign index_cached = index_reg_ok_q && index_reg_q == index_reg;
   assign index_read = index_wait && !index_cached && !index_rd_q && idx_q < end_q;
 
@@ -127,27 +146,28 @@ module jv_vxlane
   // the element's cycle and take the element from the read data in the next
   // cycle (stage 1), where every permute and viota result is put into the
   // output register.
-  logic [      63:0] gather_index;
+  logic [    VL_W:0] gather_index;
   logic [  VL_W-1:0] src_index;
   logic              src_in_range;
-  logic [GBIT_W-1:0] src_pos;
+  logic [GBIT_W-3:0] src_byte;
   logic              perm_write;
   logic [GBIT_W-4:0] perm_dst;
   logic              advance;
   logic              src_read;
 
-  assign gather_index = (cmd_q.op == XOP_RGATHERX) ? cmd_q.scalar : b_elem_q;
+  assign gather_index = (cmd_q.op == XOP_RGATHERX) ? {|cmd_q.scalar[63:VL_W], cmd_q.scalar[VL_W-1:0]}
+                                                   : b_elem_q;
 
   always_comb begin
     src_index    = idx_q;
     src_in_range = 1'b1;
     if (cmd_q.op inside {XOP_RGATHER, XOP_RGATHERX, XOP_RGATHER16}) begin
       src_index    = gather_index[VL_W-1:0];
-      src_in_range = (gather_index < 64'(cmd_q.vlmax));
+      src_in_range = !gather_index[VL_W] && (gather_index[VL_W-1:0] < cmd_q.vlmax);
     end
   end
 
-  assign src_pos = GBIT_W'(src_index) << (int'(cmd_q.sew) + 3);
+  assign src_byte = (GBIT_W - 2)'(src_index) << int'(cmd_q.sew);
 
   always_comb begin
     perm_dst = (GBIT_W - 3)'(idx_q);
@@ -156,7 +176,7 @@ module jv_vxlane
         perm_write = active;
       end
       XOP_COMPRESS: begin
-        perm_write = b_buf_q[idx_q[7:0]];
+        perm_write = opd_bit;
         perm_dst   = (GBIT_W - 3)'(dst_q);
       end
       XOP_IOTA: begin
@@ -169,12 +189,14 @@ module jv_vxlane
   assign advance  = state_q == ST_RUN && idx_q < end_q && !index_wait;
   assign src_read = advance && dec_q.cls == CL_PERMUTE && perm_write && src_in_range;
 
-  // Stage 1
+  // Stage 1. The element is picked from the read data by the byte rotator
+  // of the slide unit, which is idle in this state.
   logic              p1_valid_q;
   logic              p1_read_q;
-  logic [       4:0] p1_slot_q;
+  logic [       4:0] p1_byte_q;
   logic [GBIT_W-4:0] p1_dst_q;
-  logic [      63:0] p1_count_q;
+  logic [  VL_W-1:0] p1_count_q;
+  logic [      63:0] p1_pick;
   logic [      63:0] p1_value;
 
   always_ff @(posedge clk_i) begin
@@ -187,16 +209,16 @@ module jv_vxlane
 
   always_ff @(posedge clk_i) begin
     p1_read_q  <= src_read;
-    p1_slot_q  <= 5'(src_pos[7:0] >> (int'(cmd_q.sew) + 3));
+    p1_byte_q  <= src_byte[4:0];
     p1_dst_q   <= perm_dst;
     p1_count_q <= acc_q;
   end
 
   always_comb begin
     if (cmd_q.op == XOP_IOTA) begin
-      p1_value = p1_count_q;
+      p1_value = 64'(p1_count_q);
     end else if (p1_read_q) begin
-      p1_value = lane_elem(vrf.rd_data, p1_slot_q, cmd_q.sew);
+      p1_value = truncate(p1_pick, cmd_q.sew);
     end else begin
       p1_value = '0;
     end
@@ -236,9 +258,9 @@ module jv_vxlane
 
   always_comb begin
     unique case (cmd_q.op)
-      XOP_MSBF: mask_out = !found_q && !src_bit;
+      XOP_MSBF: mask_out = !found_q && !opd_bit;
       XOP_MSIF: mask_out = !found_q;
-      default:  mask_out = !found_q && src_bit;
+      default:  mask_out = !found_q && opd_bit;
     endcase
   end
 
@@ -274,7 +296,21 @@ module jv_vxlane
   end
 
   logic [VLEN-1:0] read_mem;
-  assign read_mem = lane_to_mem(vrf.rd_data, (state_q == ST_SLIDE) ? dec_q.a_w : load_w);
+  // An index register is kept in lane order, which is the memory order of
+  // 64-bit elements
+  ew_e read_w;
+
+  always_comb begin
+    if (state_q == ST_LOAD) begin
+      read_w = load_w;
+    end else if (index_rd_q) begin
+      read_w = EW_64;
+    end else begin
+      read_w = dec_q.a_w;
+    end
+  end
+
+  assign read_mem = lane_to_mem(vrf.rd_data, read_w);
 
   // ==========================================================================
   // Mask bits of one source register
@@ -331,6 +367,9 @@ module jv_vxlane
       .vlmax_i     (cmd_q.vlmax),
       .scalar_i    (cmd_q.scalar),
       .copy_i      (copy),
+      .pick_i      (p1_read_q),
+      .pick_byte_i (p1_byte_q),
+      .pick_o      (p1_pick),
       .mask_reg_o  (slide_mask_reg),
       .mask_slots_i(mask_slots),
       .rd_en_o     (slide_rd_en),
@@ -364,7 +403,7 @@ module jv_vxlane
       .vs2_i       (cmd_q.vs2),
       .vm_i        (cmd_q.vm),
       .vl_i        (cmd_q.vl),
-      .init_i      (b_buf_q[63:0]),
+      .init_i      (opd_q[63:0]),
       .mask_reg_o  (reduce_mask_reg),
       .mask_slots_i(mask_slots),
       .rd_en_o     (reduce_rd_en),
@@ -480,21 +519,21 @@ module jv_vxlane
                 end
                 if (cmd_q.op == XOP_IOTA) begin
                   if (active) begin
-                    acc_q <= acc_q + 64'(src_bit);
+                    acc_q <= acc_q + VL_W'(opd_bit);
                   end
                 end else if (cmd_q.op == XOP_CPOP) begin
-                  acc_q <= acc_q + 64'(active && src_bit);
+                  acc_q <= acc_q + VL_W'(active && opd_bit);
                 end else if (cmd_q.op == XOP_FIRST) begin
-                  if (active && src_bit && !found_q) begin
+                  if (active && opd_bit && !found_q) begin
                     found_q <= 1'b1;
-                    acc_q   <= 64'(idx_q);
+                    acc_q   <= idx_q;
                   end
                 end
               end
               CL_MASKOUT: begin
                 if (active) begin
                   any_active_q <= 1'b1;
-                  found_q      <= found_q || src_bit;
+                  found_q      <= found_q || opd_bit;
                 end
               end
               default: begin
@@ -522,8 +561,9 @@ module jv_vxlane
           end
         end
 
+        // The save slot is written in the cycle of completion
         ST_SAVE: begin
-          state_q <= ST_DONE;
+          state_q <= ST_IDLE;
         end
 
         ST_REDUCE: begin
@@ -552,17 +592,15 @@ module jv_vxlane
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (load_valid_q) begin
-      if (load_slot_q < dec_q.a_regs) begin
-        src_q <= read_mem;
-      end else if (load_slot_q < dec_q.a_regs + dec_q.b_regs) begin
-        b_buf_q <= read_mem;
+      if (load_slot_q < dec_q.a_regs + dec_q.b_regs) begin
+        opd_q <= read_mem;
       end else begin
-        d_buf_q <= read_mem;
+        o_buf_q <= read_mem;
       end
     end
 
     if (index_rd_q) begin
-      b_buf_q <= vrf.rd_data;
+      opd_q <= read_mem;
     end
 
     if (accept) begin
@@ -570,15 +608,17 @@ module jv_vxlane
     end
 
     if (state_q == ST_RUN && index_wait && index_cached) begin
-      b_elem_q <= truncate(index_word, dec_q.b_w);
+      b_elem_q <= index_word;
     end
 
     if (advance) begin
       if (dec_q.cls == CL_MASKOUT && active) begin
-        d_buf_q[idx_q[7:0]] <= mask_out;
+        for (int i = 0; i < VLEN; i++) begin
+          if (idx_hot[i]) o_buf_q[i] <= mask_out;
+        end
       end
       if (gather_vv && index_cached) begin
-        b_elem_q <= truncate(index_word, dec_q.b_w);
+        b_elem_q <= index_word;
       end
     end
 
@@ -597,42 +637,45 @@ module jv_vxlane
   // VRF port
   // ==========================================================================
   logic             final_write;
-  logic [ VLEN-1:0] final_mem;
+  logic             final_scalar;
   logic [VLENB-1:0] final_be;
   logic             scalar_write;
   logic [     63:0] scalar_value;
-  logic [ VLEN-1:0] scalar_field;
+  logic [     63:0] scalar_field;
+  logic [     63:0] scalar_word;
 
   // Element 0 of vd from a reduction or vmv.s.x
   assign scalar_write = (cmd_q.op == XOP_MV_SX) ? (cmd_q.vstart < cmd_q.vl)
                       : (dec_q.cls == CL_REDUCE) && (cmd_q.vl != '0);
   assign scalar_value = (cmd_q.op == XOP_MV_SX) ? truncate(cmd_q.scalar, dec_q.d_w) : reduce_result;
-  assign scalar_field = VLEN'(truncate('1, dec_q.d_w));
+  assign scalar_field = truncate('1, dec_q.d_w);
+  assign scalar_word = (o_buf_q[63:0] & ~scalar_field) | (scalar_value & scalar_field);
 
   always_comb begin
-    final_write = (o_be_q != '0);
-    final_mem   = o_buf_q;
-    final_be    = o_be_q;
+    final_write  = (o_be_q != '0);
+    final_scalar = 1'b0;
+    final_be     = o_be_q;
     // A mask result with no active element is not written, as in Spike
     if (dec_q.cls == CL_MASKOUT) begin
       final_write = any_active_q;
-      final_mem   = d_buf_q;
       final_be    = '1;
     end else if (dec_q.cls == CL_REDUCE || cmd_q.op == XOP_MV_SX) begin
-      final_write = scalar_write;
-      final_mem   = (d_buf_q & ~scalar_field) | (VLEN'(scalar_value) & scalar_field);
-      final_be    = '1;
+      final_write  = scalar_write;
+      final_scalar = 1'b1;
+      final_be     = '1;
     end
   end
 
   // One layout conversion serves every write and the save slot
   ew_e              write_w;
+  logic [     63:0] write_low;
   logic [ VLEN-1:0] write_mem;
   logic [VLENB-1:0] write_be;
   logic [ VLEN-1:0] write_lane;
 
   assign write_w    = (state_q == ST_SAVE) ? cmd_q.save_w : dec_q.d_w;
-  assign write_mem  = (state_q == ST_FLUSH) ? final_mem : o_buf_q;
+  assign write_low  = (state_q == ST_FLUSH && final_scalar) ? scalar_word : o_buf_q[63:0];
+  assign write_mem  = {o_buf_q[VLEN-1:64], write_low};
   assign write_be   = (state_q == ST_FLUSH) ? final_be : o_be_q;
   assign write_lane = mem_to_lane(write_mem, write_w);
 
@@ -652,7 +695,7 @@ module jv_vxlane
       ST_RUN: begin
         vrf.rd_en = index_read || src_read;
         vrf.rd_reg = index_read ? cmd_q.vs1 + VREG_W'(index_reg)
-                                : cmd_q.vs2 + VREG_W'(src_pos[GBIT_W-1:8]);
+                                : cmd_q.vs2 + VREG_W'(src_byte >> 5);
         vrf.wr_en = flush;
       end
       ST_SLIDE: begin
@@ -688,14 +731,14 @@ module jv_vxlane
 
   always_comb begin
     unique case (cmd_q.op)
-      XOP_MV_XS: xres = sign_extend(src_q[63:0], cmd_q.sew);
-      XOP_FIRST: xres = found_q ? acc_q : '1;
-      default:   xres = acc_q;
+      XOP_MV_XS: xres = sign_extend(opd_q[63:0], cmd_q.sew);
+      XOP_FIRST: xres = found_q ? 64'(acc_q) : '1;
+      default:   xres = 64'(acc_q);
     endcase
   end
 
   assign ctrl.cmd_ready = (state_q == ST_IDLE);
-  assign ctrl.done_valid = (state_q == ST_DONE);
+  assign ctrl.done_valid = (state_q == ST_DONE) || (state_q == ST_SAVE);
   assign ctrl.done_id = cmd_q.id;
   assign ctrl.xres_valid = (state_q == ST_DONE) &&
                            (cmd_q.op == XOP_MV_XS || cmd_q.op == XOP_CPOP ||

@@ -141,11 +141,23 @@ package jv_vxlane_pkg;
     endcase
   endfunction
 
-  // Element e of a register read in lane order, at width w, zero-extended
-  function automatic logic [63:0] lane_elem(logic [VLEN-1:0] data, logic [4:0] e, ew_e w);
+  // Element e of a register in lane order, at width w, as an index: its
+  // low VL_W bits, and above them whether any higher bit is set
+  function automatic logic [VL_W:0] lane_index(logic [VLEN-1:0] data, logic [4:0] e, ew_e w);
     logic [63:0] word;
-    word = data[{e[1:0], 6'd0}+:64] >> ({3'd0, e[4:2]} << (int'(w) + 3));
-    return truncate(word, w);
+    logic [ 7:0] elem8;
+    logic [15:0] elem16;
+    logic [31:0] elem32;
+    word   = data[{e[1:0], 6'd0}+:64];
+    elem8  = word[8*e[4:2]+:8];
+    elem16 = word[16*e[3:2]+:16];
+    elem32 = word[32*e[2]+:32];
+    case (w)
+      EW_8:    return (VL_W + 1)'(elem8);
+      EW_16:   return {|elem16[15:VL_W], elem16[VL_W-1:0]};
+      EW_32:   return {|elem32[31:VL_W], elem32[VL_W-1:0]};
+      default: return {|word[63:VL_W], word[VL_W-1:0]};
+    endcase
   endfunction
 
 endpackage

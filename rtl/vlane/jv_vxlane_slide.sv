@@ -22,6 +22,10 @@ module jv_vxlane_slide
     input  logic [            VL_W-1:0]      vlmax_i,
     input  logic [                63:0]      scalar_i,
     input  logic                             copy_i,
+    // Gather element, the read data rotated down by pick_byte_i
+    input  logic                             pick_i,
+    input  logic [                 4:0]      pick_byte_i,
+    output logic [                63:0]      pick_o,
     // Mask slot bits of the register named by mask_reg_o
     output logic [$clog2(MAX_REGS)-1:0]      mask_reg_o,
     input  logic [         N_LANES-1:0][7:0] mask_slots_i,
@@ -143,7 +147,6 @@ module jv_vxlane_slide
   pos_t               zero_q;
   pos_t               ins_lo_q;
   pos_t               ins_hi_q;
-  logic [       63:0] scalar_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -161,7 +164,6 @@ module jv_vxlane_slide
       zero_q <= down ? pos_t'(vlmax_bytes) - pos_t'(shift_bytes) : pos_t'(GROUP_B);
       ins_lo_q <= pos_t'(ins_lo_bytes);
       ins_hi_q <= pos_t'(ins_hi_bytes);
-      scalar_q <= scalar_word;
     end
   end
 
@@ -171,22 +173,41 @@ module jv_vxlane_slide
   // Step s reads the source register that gives the upper bytes of
   // destination s - 1 and the lower bytes of destination s. Sources
   // outside the group read as zero.
+  //
+  // A copy has no offset, so step s reads source s - 1 whole. It skips the
+  // set-up cycle and step 0 and runs step 1 in the start cycle, where no
+  // set-up register is valid yet, so its selects are taken as constants.
   logic                     run_q;
+  logic                     copy_q;
   logic        [STEP_W-1:0] step_q;
+  logic                     copy_start;
+  logic                     running;
+  logic                     copying;
+  logic        [STEP_W-1:0] step;
+  logic        [STEP_W-1:0] last_step;
   logic signed [ SRC_W-1:0] src;
   logic                     src_in_group;
 
-  assign src          = down_q ? SRC_W'(step_q) + SRC_W'(skip_q)
-                             : SRC_W'(step_q) - SRC_W'(skip_q) - SRC_W'(1);
-  assign src_in_group = (src >= 0) && (src < $signed(SRC_W'(regs_q)));
+  assign copy_start = start_i && copy_i;
+  assign running = run_q || copy_start;
+  assign copying = copy_start || (run_q && copy_q);
+  assign step = copy_start ? STEP_W'(1) : step_q;
+  assign last_step = copy_start ? ((regs_i == '0) ? STEP_W'(1) : STEP_W'(regs_i)) : regs_q;
+
+  assign src          = copying ? SRC_W'(step) - SRC_W'(1)
+                      : down_q  ? SRC_W'(step_q) + SRC_W'(skip_q)
+                                : SRC_W'(step_q) - SRC_W'(skip_q) - SRC_W'(1);
+  assign src_in_group = copying || ((src >= 0) && (src < $signed(SRC_W'(regs_q))));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       run_q  <= 1'b0;
+      copy_q <= 1'b0;
       step_q <= '0;
     end else if (start_i) begin
-      run_q  <= 1'b1;
-      step_q <= '0;
+      run_q  <= !copy_start || step != last_step;
+      copy_q <= copy_i;
+      step_q <= copy_start ? step + 1'b1 : '0;
     end else if (run_q) begin
       step_q <= step_q + 1'b1;
       if (step_q == regs_q) begin
@@ -195,7 +216,7 @@ module jv_vxlane_slide
     end
   end
 
-  assign rd_en_o  = run_q && src_in_group;
+  assign rd_en_o  = running && src_in_group;
   assign rd_reg_o = vs2_i + VREG_W'(src);
 
   // ==========================================================================
@@ -206,13 +227,12 @@ module jv_vxlane_slide
   logic [   VLENB-1:0] body;
   logic [   VLENB-1:0] active;
 
-  assign dst        = REGIDX_W'(step_q - 1'b1);
+  assign dst        = REGIDX_W'(step - 1'b1);
   assign mask_reg_o = dst;
   assign dst_base   = pos_t'({dst, 5'd0});
   assign body       = below(hi_q - dst_base) & ~below(lo_q - dst_base);
   assign active     = masked_q ? mask_bytes(mask_slots_i, sew_q) : '1;
 
-  logic                s1_valid_q;
   logic                s1_out_q;
   logic                s1_last_q;
   logic                s1_read_q;
@@ -223,22 +243,20 @@ module jv_vxlane_slide
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_out_q   <= 1'b0;
-      s1_last_q  <= 1'b0;
+      s1_out_q  <= 1'b0;
+      s1_last_q <= 1'b0;
     end else begin
-      s1_valid_q <= run_q;
-      s1_out_q   <= run_q && step_q != '0;
-      s1_last_q  <= run_q && step_q == regs_q;
+      s1_out_q  <= running && step != '0;
+      s1_last_q <= running && step == last_step;
     end
   end
 
   always_ff @(posedge clk_i) begin
     s1_read_q <= rd_en_o;
     s1_dst_q  <= dst;
-    s1_be_q   <= body & active;
-    s1_zero_q <= ~below(zero_q - dst_base);
-    s1_ins_q  <= below(ins_hi_q - dst_base) & ~below(ins_lo_q - dst_base);
+    s1_be_q   <= copying ? '1 : body & active;
+    s1_zero_q <= copying ? '0 : ~below(zero_q - dst_base);
+    s1_ins_q  <= copying ? '0 : below(ins_hi_q - dst_base) & ~below(ins_lo_q - dst_base);
   end
 
   // ==========================================================================
@@ -247,6 +265,9 @@ module jv_vxlane_slide
   // Each source register is rotated by the offset within its 32 bytes and
   // kept rotated. A destination byte then comes from the current or the
   // previous rotated register, chosen by its position against the offset.
+  // A source that was not read still holds old data and is zeroed at the
+  // output. prev_q loads in every cycle because only the steps of a run,
+  // which are back to back, read it.
   function automatic logic [VLEN-1:0] rotate(logic [VLEN-1:0] value, logic [SHIFT_W-2:0] bytes);
     for (int s = 0; s < SHIFT_W - 1; s++) begin
       if (bytes[s]) value = VLEN'({value, value} >> (8 << s));
@@ -254,29 +275,32 @@ module jv_vxlane_slide
     return value;
   endfunction
 
-  logic [VLEN-1:0] prev_q;
-  logic [VLEN-1:0] rotated;
-  logic [VLEN-1:0] shifted;
+  logic [ VLEN-1:0] prev_q;
+  logic             prev_read_q;
+  logic [ VLEN-1:0] rotated;
+  logic [ VLEN-1:0] shifted;
+  logic [VLENB-1:0] unread;
 
-  assign rotated = rotate(s1_read_q ? rd_mem_i : '0, rotate_q);
+  assign rotated = rotate(rd_mem_i, pick_i ? pick_byte_i : rotate_q);
+  assign pick_o  = rotated[63:0];
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      prev_q <= rotated;
-    end
+    prev_q      <= rotated;
+    prev_read_q <= s1_read_q;
   end
 
   always_comb begin
     for (int b = 0; b < VLENB; b++) begin
       shifted[8*b+:8] = from_current_q[b] ? rotated[8*b+:8] : prev_q[8*b+:8];
+      unread[b]       = from_current_q[b] ? !s1_read_q : !prev_read_q;
     end
   end
 
   always_comb begin
     for (int b = 0; b < VLENB; b++) begin
       if (s1_ins_q[b]) begin
-        out_data_o[8*b+:8] = scalar_q[8*(b%8)+:8];
-      end else if (s1_zero_q[b]) begin
+        out_data_o[8*b+:8] = scalar_word[8*(b%8)+:8];
+      end else if (s1_zero_q[b] || unread[b]) begin
         out_data_o[8*b+:8] = '0;
       end else begin
         out_data_o[8*b+:8] = shifted[8*b+:8];
