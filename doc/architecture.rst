@@ -502,7 +502,10 @@ next cycle with byte enables for the body, the mask and the offset. Source
 bytes at or past VLMAX read as zero, and the scalar of ``vslide1up`` and
 ``vslide1down`` is put in at its element. Destination registers are written
 in ascending order, each after the sources it needs have been read, so a
-``vslidedown`` whose destination is its source is correct.
+``vslidedown`` whose destination is its source is correct. A whole-register
+move or relayout has no offset, so it skips the set-up cycle of a slide and
+reads its first register in the cycle after the command is taken. Each
+destination register then comes from one source register.
 
 Integer reductions (``jv_vxlane_reduce``) read vs1 and the old destination,
 then one source register per cycle. Each lane folds its 64-bit word into an
@@ -519,9 +522,9 @@ destination that is also part of a source group needs no rearrangement of its
 own.
 
 Gathers and ``vcompress`` produce one element per cycle. The register that
-holds the source element is read in the element's cycle, and in the next
-cycle the element is taken from the read data and put into an output
-register, which is written to the VRF when a result for another destination
+holds the source element is read in the element's cycle. In the next cycle
+the byte rotator of the slide path turns the read data so that the element
+sits in its lowest bytes, and the element is put into an output register, which is written to the VRF when a result for another destination
 register arrives and at the end. ``vrgather.vv`` and ``vrgatherei16`` keep
 one index register in the unit and take the index of the next element from
 it while the current element is read. Each new index register costs three
@@ -543,9 +546,12 @@ vl, and k the number of index registers read.
      - Rate
      - Cycles
    * - ``vslideup``, ``vslidedown``, ``vslide1up``, ``vslide1down`` (all
-       operand forms), ``vmv<nr>r.v``, relayout
+       operand forms)
      - 1 register per cycle
-     - R + 6 (relayout with a save slot write: 8)
+     - R + 6
+   * - ``vmv<nr>r.v``, relayout (also with a save slot write)
+     - 1 register per cycle
+     - R + 4
    * - ``vredsum``, ``vredand``, ``vredor``, ``vredxor``, ``vredminu``,
        ``vredmin``, ``vredmaxu``, ``vredmax``, ``vwredsumu``, ``vwredsum``
      - 1 register per cycle
@@ -569,11 +575,12 @@ vl, and k the number of index registers read.
 
 The sequencer adds one cycle between two cross-lane instructions. Measured
 by ``make test`` (``vec_rate_group``, 2x2), eight ``vredsum.vs`` at LMUL 8
-and SEW 16, each reading the result of the one before, take 185 cycles and
+and SEW 16, each reading the result of the one before, take 183 cycles and
 eight such ``vslidedown.vx`` at LMUL 8 take 122 cycles, with a fence and two
-counter reads. In ``vec_rate_seg_reduce_slide`` a ``vredsum.vs`` takes 37.2
+counter reads. In ``vec_rate_seg_reduce_slide`` a ``vredsum.vs`` takes 34.9
 cycles because its timed loop also holds the relayouts of both source groups
-from SEW 8, and a ``vslidedown.vx`` takes 15.4 cycles.
+from SEW 8, one register at a time, and a ``vslidedown.vx`` takes 15.4
+cycles.
 
 5.5 Vector load-store unit and TCM
 ----------------------------------

@@ -170,12 +170,15 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 Features not complete:
 
-- A relayout occupies the cross-lane unit for seven cycles, because it
-  takes the slide path with its set-up cycle and its first read step. The
-  copy path it replaced took five. Source groups loaded at another width
-  pay this once per register, which is most of the 37.2 cycles per
-  `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 cycles in the unit by
-  the occupancy table, Julier-VPU Architecture, section 5.4).
+- A relayout occupies the cross-lane unit for five cycles, also with a
+  save slot write, and the sequencer adds one cycle before the next
+  cross-lane instruction. Source groups loaded at another width pay this
+  once per register, because the sequencer sends one register per command
+  and the unit does not overlap it with the next register's read. In
+  `vec_rate_seg_reduce_slide` the relayouts of both source groups from SEW 8
+  fall in the timed loop, which takes 34.9 cycles per `vredsum.vs` against
+  21 cycles in the unit by the occupancy table (Julier-VPU Architecture,
+  section 5.4).
 - Strided and indexed segment accesses, and unit-stride segment accesses
   that did not pass the core's range check, still move one element per
   cycle, and such segment stores one element every two cycles (a probe of
