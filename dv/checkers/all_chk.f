@@ -12,3 +12,4 @@ dv/checkers/jv_sync_chk.sv
 dv/checkers/jv_vlane_chk.sv
 dv/checkers/jv_vxlane_chk.sv
 dv/checkers/jv_vec_trace.sv
+dv/checkers/jv_node_cov.sv
