@@ -392,6 +392,12 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - Register map, reset values, W1C, SLVERR ranges
      - exists
    * - top2x2
+     - ``axil_access_corners``
+     - Reads of ``COMMIT``, ``SHADOW_LOAD`` and ``ABORT`` return zero, a
+       write of ``PART_STATUS`` is ignored, and a read and a write presented
+       in one cycle are both answered ``OKAY``
+     - exists
+   * - top2x2
      - ``vec_int_arith``, ``vec_widen_narrow``, ``vec_compare_mask``,
        ``vec_mul_mac``, ``vec_divide``, ``vec_fixed_point``,
        ``vec_permute_reduce``, ``vec_loadstore``
@@ -737,6 +743,11 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        backpressure, and a commit of another partition while a channel runs
      - exists
    * - top2x2
+     - ``dma_read_decerr``
+     - A DRAM read answered ``DECERR`` stops the channel with the AXI cause
+       and the failing offset, and the next transfer runs clean
+     - exists
+   * - top2x2
      - ``top_vec_load_behind_stores``, ``top_vec_masked_behind_stores``
      - A DRAM store and masked DRAM accesses that wait for a remote request
        slot behind 16 strided DRAM stores, followed by a TCM load into the
@@ -768,6 +779,13 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - A move of two tiles that each hold 16 one-request vector loads in
        flight (model outstanding count), after which every tile goes on
        loading and the model finds no response missing
+     - exists
+   * - top2x2
+     - ``top_gate_rsp_window``
+     - 12 clock gates and wakes of a tile that streams vector loads from a
+       bank of another node, each COMMIT written at a random delay once
+       two loads are open. No load is open at the gate, the gated tile
+       makes no progress and every wake resumes the loads
      - exists
    * - top2x2
      - ``vec_rate_seg_reduce_slide``
@@ -950,21 +968,117 @@ The table below gives the cover points the plan asks for.
      - Receive parked on empty, send parked on full, host send refused on
        full, host receive refused on empty
 
-Only part of the table is collected today. The bound checkers hold 18
-``cover property`` statements, which ``make coverage`` requires to be hit:
-a parked synchronization request withdrawn, a barrier completion, a mailbox
-refill, a host mailbox receive (synchronization unit), a DMA response held
-for buffer space, two-beat AXI reads and writes, a response on VC 1 (system
-port), a TCM bank conflict, both TCM requesters accepted in one cycle, a TCM
-AMO (TCM), a long lane operation, a divide completion, four lane micro-ops
-back to back, a saturated element, a stalled lane issue (lanes), a full VLSU
-outstanding table and a check report (VLSU). The rows for bank request kinds
-and queue occupancy, read-modify-write hazards, reservation outcomes, NI
-arbitration and reorder, AXI error responses, register accesses,
-reconfiguration kinds, the gate handshake window and commit result codes
-have no cover property yet. The reference model prints the counts of the
-reconfiguration and synchronization events at the end of every test
-(results by code, retries, errors, generations, mailbox words).
+Every point is a ``cover property`` statement in a bound checker, and ``make
+coverage`` requires each to be hit. The points of the synchronization unit,
+the TCM, the lanes, the VLSU and the system port's DMA and AXI beats sit in
+the checkers of those units: a parked synchronization request withdrawn, a
+barrier completion, a mailbox refill, a host mailbox receive, a DMA response
+held for buffer space, two-beat AXI reads and writes, a response on VC 1
+(system port), a TCM bank conflict, both TCM requesters accepted in one
+cycle, a TCM AMO, a long lane operation, a divide completion, four lane
+micro-ops back to back, a saturated element, a stalled lane issue, a full
+VLSU outstanding table and a check report.
+
+The other rows are collected by four checkers that see only the ports and
+interfaces of their unit, so they hold no internal signal and remain valid
+when a unit is rebuilt. Each point is named after its row and bin, as given
+in the table below. Points in one generate loop are merged by Verilator, so
+every bin is a statement of its own.
+
+.. list-table:: Cover points observed at unit ports
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Row
+     - Checker
+     - Points and what they observe
+   * - Request kind at a bank
+     - ``jv_smem_bank_cov``
+     - ``c_kind_<op>_<bytes>``, 36 points: the head flit of each request on
+       the bank's request link, read and write at 1 to 64 bytes, LR, SC and
+       the nine AMOs at 4 and 8 bytes
+   * - Bank queue occupancy
+     - ``jv_smem_bank_cov``
+     - ``c_queue_0`` (a head reaches a bank with nothing held),
+       ``c_queue_1_7``, ``c_queue_8_15``, ``c_queue_16`` (16 or more) count
+       the requests that have arrived and are not yet answered. The input
+       queue itself is not seen at the ports, so the count also holds up to
+       four requests in the pipeline and response queue. ``c_queue_full`` is
+       every request-link credit held by the bank
+   * - Read-modify-write hazard
+     - ``jv_smem_bank_cov``
+     - ``c_rmw_then_read``, ``_write``, ``_amo``, ``_sc``: a read or LR, a
+       write, an AMO or an SC arrives while an older write of under 64 bytes,
+       AMO or succeeding SC to its word is not yet answered
+   * - Reservation outcome
+     - ``jv_smem_bank_cov``
+     - ``c_resv_sc_success``, ``c_resv_fail_no_resv``, ``c_resv_fail_write``,
+       ``c_resv_fail_amo``, ``c_resv_fail_owner``: the SC's own answer, with
+       the cause of a failure from a reservation model fed by the request
+       heads and the bank's ``ack_epoch``. An SC after its own tile's store
+       counts in no bin
+   * - NI arbitration
+     - ``jv_ni_cov``
+     - ``c_ni_arb_two``, ``c_ni_arb_three``: requests presented on two or on
+       all three requester ports in one cycle
+   * - Reorder
+     - ``jv_ni_cov``
+     - ``c_ni_rsp_out_of_order``: a response for a tag other than the oldest
+       sent, counted only while one requester has requests open, because the
+       tag ranges of the requesters are not seen at the ports.
+       ``c_ni_rsp_in_order_bypass``: a response for the oldest tag with a
+       younger one open. ``c_ni_rsp_backpressure``: ``rsp_valid`` with
+       ``rsp_ready`` low on a requester port
+   * - AXI responses
+     - ``jv_sys_port_cov``
+     - ``c_axi_read_<code>`` and ``c_axi_write_<code>`` for ``OKAY``,
+       ``SLVERR`` and ``DECERR`` on R and B beats.
+       ``c_axi_read_behind_write`` and ``c_axi_write_behind_read``: a tile
+       read (write) reaches the system port while an AXI write (read) of its
+       64-byte word is open
+   * - Register access
+     - ``jv_sys_port_cov``
+     - ``c_reg_read_<register>`` and ``c_reg_write_<register>``, 70 points,
+       one per register of the map and direction, for an access answered
+       ``OKAY`` at any tile, partition, channel or mailbox.
+       ``c_reg_read_write_same_cycle`` (AR and AW taken in one cycle),
+       ``c_reg_read_slverr`` and ``c_reg_write_slverr``
+   * - Reconfiguration
+     - ``jv_node_cov``, ``jv_part_ctrl_cov``
+     - At each node's tile sideband: ``c_reconf_move`` (the partition of a
+       valid configuration changes), ``c_reconf_clock_gate`` (``clk_en``
+       falls), ``c_reconf_tile_reset`` (``rst`` rises without isolation) and
+       ``c_reconf_drain_timeout`` (``quiesce`` falls with the epoch of its
+       rise, which a host abort also does). At the controller's ports:
+       ``c_reconf_power_gate`` (a power request rises) and
+       ``c_reconf_power_timeout`` (a request rises again while a power-up
+       waits for its acknowledge to fall)
+   * - Gate handshake meets a response
+     - ``jv_node_cov``
+     - ``c_gate_rsp_cycle_0`` to ``c_gate_rsp_cycle_5`` and
+       ``c_gate_rsp_drain``: a response head for the node's tile enters the
+       node in cycle 0 to 5 after ``quiesce`` reaches the node, or later, in a
+       window that ends with ``clk_en`` falling
+   * - Commit result
+     - ``jv_part_ctrl_cov``
+     - ``c_result_<code>``, 7 points: the ``RESULT`` field in the answer to
+       each ``PART_STATUS`` read on the register bus
+
+The gate window is taken from ``quiesce`` to the clock stop, because the
+power handshake always follows the clock stop, when no response can reach
+the tile (Julier-VPU Partitioning and Reconfiguration, section 3). Cycles 0
+to 5 are those in which the controller still ignores the quiesced report.
+Responses from the node's own bank stay inside the node and are not counted.
+A result or a register is counted only when a test reads it. The reference
+model prints the counts of the reconfiguration and synchronization events at
+the end of every test (results by code, retries, errors, generations,
+mailbox words).
+
+The response VC row has a point only for a response on VC 1 at the system
+port, because no checker counts the VC of the responses at each tile yet.
+Points that no test hits are listed with their reasons in the known-issues
+list of the README, and ``dv/coverage/known_misses.tsv`` carries the missed
+cover point goal.
 
 5 Corner Cases
 ==============

@@ -41,8 +41,10 @@ module jv_ni_cov
 
   assign presenting = 2'(req_valid[0]) + 2'(req_valid[1]) + 2'(req_valid[2]);
 
-  c_ni_arb_two : cover property (presenting == 2'd2);
-  c_ni_arb_three : cover property (presenting == 2'd3);
+  c_ni_arb_two :
+  cover property (presenting == 2'd2);
+  c_ni_arb_three :
+  cover property (presenting == 2'd3);
 
   // ==========================================================================
   // Reorder
@@ -51,13 +53,13 @@ module jv_ni_cov
   // the oldest is out of order for its requester only when one requester
   // has requests open, because the tag ranges of the requesters are not
   // seen at the ports.
-  logic [2:0][OPEN_W-1:0] open_q;
-  logic [TAG_W-1:0]       sent_q[$];
-  logic                   rx_oldest;
-  logic                   rx_younger;
-  logic                   one_open;
-  logic [TAG_W-1:0]       rx_tag;
-  req_head_t              tx_fields;
+  logic      [      2:0][OPEN_W-1:0] open_q;
+  logic      [TAG_W-1:0]             sent_q     [$];
+  logic                              rx_oldest;
+  logic                              rx_younger;
+  logic                              one_open;
+  logic      [TAG_W-1:0]             rx_tag;
+  req_head_t                         tx_fields;
 
   assign rx_tag    = rx_payload.tag;
   assign tx_fields = req_head_t'(tx_payload.data);
@@ -101,9 +103,12 @@ module jv_ni_cov
     end
   end
 
-  c_ni_rsp_out_of_order : cover property (rx_younger && one_open);
-  c_ni_rsp_in_order_bypass : cover property (rx_oldest);
-  c_ni_rsp_backpressure : cover property ((rsp_valid & ~rsp_ready) != '0);
+  c_ni_rsp_out_of_order :
+  cover property (rx_younger && one_open);
+  c_ni_rsp_in_order_bypass :
+  cover property (rx_oldest);
+  c_ni_rsp_backpressure :
+  cover property ((rsp_valid & ~rsp_ready) != '0);
 
 endmodule
 

@@ -33,7 +33,7 @@ module jv_node_cov
 
   // Cycles after quiesce in which the controller ignores the quiesced report
   localparam int unsigned ROUND_TRIP = 6;
-  localparam int unsigned OFFSET_W   = $clog2(ROUND_TRIP + 1);
+  localparam int unsigned OFFSET_W = $clog2(ROUND_TRIP + 1);
 
   dest_t tile_dest;
   logic  rsp_here;
@@ -83,8 +83,10 @@ module jv_node_cov
 
   c_reconf_move :
   cover property (cfg.part.valid && cfg_q.part.valid && cfg.part.part != cfg_q.part.part);
-  c_reconf_clock_gate : cover property (gate);
-  c_reconf_tile_reset : cover property (rst && !rst_q && !iso);
+  c_reconf_clock_gate :
+  cover property (gate);
+  c_reconf_tile_reset :
+  cover property (rst && !rst_q && !iso);
 
   // A host abort ends the drain in the same way
   c_reconf_drain_timeout :
@@ -122,32 +124,57 @@ module jv_node_cov
     end
   end
 
-  c_gate_rsp_cycle_0 : cover property (gate && quiesce && seen_q[0]);
-  c_gate_rsp_cycle_1 : cover property (gate && quiesce && seen_q[1]);
-  c_gate_rsp_cycle_2 : cover property (gate && quiesce && seen_q[2]);
-  c_gate_rsp_cycle_3 : cover property (gate && quiesce && seen_q[3]);
-  c_gate_rsp_cycle_4 : cover property (gate && quiesce && seen_q[4]);
-  c_gate_rsp_cycle_5 : cover property (gate && quiesce && seen_q[5]);
-  c_gate_rsp_drain : cover property (gate && quiesce && seen_q[ROUND_TRIP]);
+  c_gate_rsp_cycle_0 :
+  cover property (gate && quiesce && seen_q[0]);
+  c_gate_rsp_cycle_1 :
+  cover property (gate && quiesce && seen_q[1]);
+  c_gate_rsp_cycle_2 :
+  cover property (gate && quiesce && seen_q[2]);
+  c_gate_rsp_cycle_3 :
+  cover property (gate && quiesce && seen_q[3]);
+  c_gate_rsp_cycle_4 :
+  cover property (gate && quiesce && seen_q[4]);
+  c_gate_rsp_cycle_5 :
+  cover property (gate && quiesce && seen_q[5]);
+  c_gate_rsp_drain :
+  cover property (gate && quiesce && seen_q[ROUND_TRIP]);
 
 endmodule
 
 bind jv_node jv_node_cov #(
     .MESH_COLS(MESH_COLS)
 ) u_node_cov (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .x_i      (x_i),
-    .y_i      (y_i),
-    .cfg      (tile_ctrl.cfg),
-    .quiesce  (tile_ctrl.quiesce),
-    .clk_en   (tile_ctrl.clk_en),
-    .iso      (tile_ctrl.iso),
-    .rst      (tile_ctrl.rst),
-    .rsp_valid({sync_rsp_i.valid, sys_rsp_i.valid, rsp_west_i.valid, rsp_east_i.valid,
-                rsp_south_i.valid, rsp_north_i.valid}),
-    .rsp_head ({sync_rsp_i.head, sys_rsp_i.head, rsp_west_i.head, rsp_east_i.head,
-                rsp_south_i.head, rsp_north_i.head}),
-    .rsp_dst  ({sync_rsp_i.dst, sys_rsp_i.dst, rsp_west_i.dst, rsp_east_i.dst,
-                rsp_south_i.dst, rsp_north_i.dst})
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .x_i(x_i),
+    .y_i(y_i),
+    .cfg(tile_ctrl.cfg),
+    .quiesce(tile_ctrl.quiesce),
+    .clk_en(tile_ctrl.clk_en),
+    .iso(tile_ctrl.iso),
+    .rst(tile_ctrl.rst),
+    .rsp_valid({
+      sync_rsp_i.valid,
+      sys_rsp_i.valid,
+      rsp_west_i.valid,
+      rsp_east_i.valid,
+      rsp_south_i.valid,
+      rsp_north_i.valid
+    }),
+    .rsp_head({
+      sync_rsp_i.head,
+      sys_rsp_i.head,
+      rsp_west_i.head,
+      rsp_east_i.head,
+      rsp_south_i.head,
+      rsp_north_i.head
+    }),
+    .rsp_dst({
+      sync_rsp_i.dst,
+      sys_rsp_i.dst,
+      rsp_west_i.dst,
+      rsp_east_i.dst,
+      rsp_south_i.dst,
+      rsp_north_i.dst
+    })
 );

@@ -46,8 +46,10 @@ module jv_part_ctrl_cov
     end
   end
 
-  c_reconf_power_gate : cover property ((pwr_req & ~pwr_req_q) != '0);
-  c_reconf_power_timeout : cover property ((pwr_req & ~pwr_req_q & up_wait_q) != '0);
+  c_reconf_power_gate :
+  cover property ((pwr_req & ~pwr_req_q) != '0);
+  c_reconf_power_timeout :
+  cover property ((pwr_req & ~pwr_req_q & up_wait_q) != '0);
 
   // ==========================================================================
   // Commit results
@@ -71,13 +73,20 @@ module jv_part_ctrl_cov
   assign result_valid = rsp_valid && status_read_q;
   assign result       = part_result_e'(rsp_rdata[6:4]);
 
-  c_result_ok : cover property (result_valid && result == PRES_OK);
-  c_result_invalid : cover property (result_valid && result == PRES_INVALID);
-  c_result_busy : cover property (result_valid && result == PRES_BUSY);
-  c_result_drain_timeout : cover property (result_valid && result == PRES_DRAIN_TIMEOUT);
-  c_result_pwr_timeout : cover property (result_valid && result == PRES_PWR_TIMEOUT);
-  c_result_gate_timeout : cover property (result_valid && result == PRES_GATE_TIMEOUT);
-  c_result_aborted : cover property (result_valid && result == PRES_ABORTED);
+  c_result_ok :
+  cover property (result_valid && result == PRES_OK);
+  c_result_invalid :
+  cover property (result_valid && result == PRES_INVALID);
+  c_result_busy :
+  cover property (result_valid && result == PRES_BUSY);
+  c_result_drain_timeout :
+  cover property (result_valid && result == PRES_DRAIN_TIMEOUT);
+  c_result_pwr_timeout :
+  cover property (result_valid && result == PRES_PWR_TIMEOUT);
+  c_result_gate_timeout :
+  cover property (result_valid && result == PRES_GATE_TIMEOUT);
+  c_result_aborted :
+  cover property (result_valid && result == PRES_ABORTED);
 
 endmodule
 

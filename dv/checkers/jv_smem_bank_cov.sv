@@ -9,10 +9,10 @@ module jv_smem_bank_cov
     input logic rst_ni,
 
     // Request link
-    input logic            req_valid,
-    input logic            req_head,
-    input req_pl_t         req_payload,
-    input logic [N_VC-1:0] req_credit,
+    input logic               req_valid,
+    input logic               req_head,
+    input req_pl_t            req_payload,
+    input logic    [N_VC-1:0] req_credit,
 
     // Response link
     input logic    rsp_valid,
@@ -47,11 +47,11 @@ module jv_smem_bank_cov
     resv_e                 cause;
   } held_t;
 
-  req_head_t             head;
-  logic                  head_in;
-  logic                  rsp_done;
-  logic [BANK_ROW_W-1:0] row;
-  logic [7:0]            kind;
+  req_head_t                  head;
+  logic                       head_in;
+  logic                       rsp_done;
+  logic      [BANK_ROW_W-1:0] row;
+  logic      [           7:0] kind;
 
   assign head     = req_head_t'(req_payload.data);
   assign head_in  = req_valid && req_head;
@@ -62,42 +62,78 @@ module jv_smem_bank_cov
   // ==========================================================================
   // Request kinds
   // ==========================================================================
-  c_kind_read_1 : cover property (head_in && kind == {OP_READ, SZ_1});
-  c_kind_read_2 : cover property (head_in && kind == {OP_READ, SZ_2});
-  c_kind_read_4 : cover property (head_in && kind == {OP_READ, SZ_4});
-  c_kind_read_8 : cover property (head_in && kind == {OP_READ, SZ_8});
-  c_kind_read_16 : cover property (head_in && kind == {OP_READ, SZ_16});
-  c_kind_read_32 : cover property (head_in && kind == {OP_READ, SZ_32});
-  c_kind_read_64 : cover property (head_in && kind == {OP_READ, SZ_64});
-  c_kind_write_1 : cover property (head_in && kind == {OP_WRITE, SZ_1});
-  c_kind_write_2 : cover property (head_in && kind == {OP_WRITE, SZ_2});
-  c_kind_write_4 : cover property (head_in && kind == {OP_WRITE, SZ_4});
-  c_kind_write_8 : cover property (head_in && kind == {OP_WRITE, SZ_8});
-  c_kind_write_16 : cover property (head_in && kind == {OP_WRITE, SZ_16});
-  c_kind_write_32 : cover property (head_in && kind == {OP_WRITE, SZ_32});
-  c_kind_write_64 : cover property (head_in && kind == {OP_WRITE, SZ_64});
-  c_kind_lr_4 : cover property (head_in && kind == {OP_LR, SZ_4});
-  c_kind_lr_8 : cover property (head_in && kind == {OP_LR, SZ_8});
-  c_kind_sc_4 : cover property (head_in && kind == {OP_SC, SZ_4});
-  c_kind_sc_8 : cover property (head_in && kind == {OP_SC, SZ_8});
-  c_kind_amoswap_4 : cover property (head_in && kind == {OP_AMOSWAP, SZ_4});
-  c_kind_amoswap_8 : cover property (head_in && kind == {OP_AMOSWAP, SZ_8});
-  c_kind_amoadd_4 : cover property (head_in && kind == {OP_AMOADD, SZ_4});
-  c_kind_amoadd_8 : cover property (head_in && kind == {OP_AMOADD, SZ_8});
-  c_kind_amoxor_4 : cover property (head_in && kind == {OP_AMOXOR, SZ_4});
-  c_kind_amoxor_8 : cover property (head_in && kind == {OP_AMOXOR, SZ_8});
-  c_kind_amoand_4 : cover property (head_in && kind == {OP_AMOAND, SZ_4});
-  c_kind_amoand_8 : cover property (head_in && kind == {OP_AMOAND, SZ_8});
-  c_kind_amoor_4 : cover property (head_in && kind == {OP_AMOOR, SZ_4});
-  c_kind_amoor_8 : cover property (head_in && kind == {OP_AMOOR, SZ_8});
-  c_kind_amomin_4 : cover property (head_in && kind == {OP_AMOMIN, SZ_4});
-  c_kind_amomin_8 : cover property (head_in && kind == {OP_AMOMIN, SZ_8});
-  c_kind_amomax_4 : cover property (head_in && kind == {OP_AMOMAX, SZ_4});
-  c_kind_amomax_8 : cover property (head_in && kind == {OP_AMOMAX, SZ_8});
-  c_kind_amominu_4 : cover property (head_in && kind == {OP_AMOMINU, SZ_4});
-  c_kind_amominu_8 : cover property (head_in && kind == {OP_AMOMINU, SZ_8});
-  c_kind_amomaxu_4 : cover property (head_in && kind == {OP_AMOMAXU, SZ_4});
-  c_kind_amomaxu_8 : cover property (head_in && kind == {OP_AMOMAXU, SZ_8});
+  c_kind_read_1 :
+  cover property (head_in && kind == {OP_READ, SZ_1});
+  c_kind_read_2 :
+  cover property (head_in && kind == {OP_READ, SZ_2});
+  c_kind_read_4 :
+  cover property (head_in && kind == {OP_READ, SZ_4});
+  c_kind_read_8 :
+  cover property (head_in && kind == {OP_READ, SZ_8});
+  c_kind_read_16 :
+  cover property (head_in && kind == {OP_READ, SZ_16});
+  c_kind_read_32 :
+  cover property (head_in && kind == {OP_READ, SZ_32});
+  c_kind_read_64 :
+  cover property (head_in && kind == {OP_READ, SZ_64});
+  c_kind_write_1 :
+  cover property (head_in && kind == {OP_WRITE, SZ_1});
+  c_kind_write_2 :
+  cover property (head_in && kind == {OP_WRITE, SZ_2});
+  c_kind_write_4 :
+  cover property (head_in && kind == {OP_WRITE, SZ_4});
+  c_kind_write_8 :
+  cover property (head_in && kind == {OP_WRITE, SZ_8});
+  c_kind_write_16 :
+  cover property (head_in && kind == {OP_WRITE, SZ_16});
+  c_kind_write_32 :
+  cover property (head_in && kind == {OP_WRITE, SZ_32});
+  c_kind_write_64 :
+  cover property (head_in && kind == {OP_WRITE, SZ_64});
+  c_kind_lr_4 :
+  cover property (head_in && kind == {OP_LR, SZ_4});
+  c_kind_lr_8 :
+  cover property (head_in && kind == {OP_LR, SZ_8});
+  c_kind_sc_4 :
+  cover property (head_in && kind == {OP_SC, SZ_4});
+  c_kind_sc_8 :
+  cover property (head_in && kind == {OP_SC, SZ_8});
+  c_kind_amoswap_4 :
+  cover property (head_in && kind == {OP_AMOSWAP, SZ_4});
+  c_kind_amoswap_8 :
+  cover property (head_in && kind == {OP_AMOSWAP, SZ_8});
+  c_kind_amoadd_4 :
+  cover property (head_in && kind == {OP_AMOADD, SZ_4});
+  c_kind_amoadd_8 :
+  cover property (head_in && kind == {OP_AMOADD, SZ_8});
+  c_kind_amoxor_4 :
+  cover property (head_in && kind == {OP_AMOXOR, SZ_4});
+  c_kind_amoxor_8 :
+  cover property (head_in && kind == {OP_AMOXOR, SZ_8});
+  c_kind_amoand_4 :
+  cover property (head_in && kind == {OP_AMOAND, SZ_4});
+  c_kind_amoand_8 :
+  cover property (head_in && kind == {OP_AMOAND, SZ_8});
+  c_kind_amoor_4 :
+  cover property (head_in && kind == {OP_AMOOR, SZ_4});
+  c_kind_amoor_8 :
+  cover property (head_in && kind == {OP_AMOOR, SZ_8});
+  c_kind_amomin_4 :
+  cover property (head_in && kind == {OP_AMOMIN, SZ_4});
+  c_kind_amomin_8 :
+  cover property (head_in && kind == {OP_AMOMIN, SZ_8});
+  c_kind_amomax_4 :
+  cover property (head_in && kind == {OP_AMOMAX, SZ_4});
+  c_kind_amomax_8 :
+  cover property (head_in && kind == {OP_AMOMAX, SZ_8});
+  c_kind_amominu_4 :
+  cover property (head_in && kind == {OP_AMOMINU, SZ_4});
+  c_kind_amominu_8 :
+  cover property (head_in && kind == {OP_AMOMINU, SZ_8});
+  c_kind_amomaxu_4 :
+  cover property (head_in && kind == {OP_AMOMAXU, SZ_4});
+  c_kind_amomaxu_8 :
+  cover property (head_in && kind == {OP_AMOMAXU, SZ_8});
 
   // ==========================================================================
   // Queue occupancy
@@ -106,7 +142,7 @@ module jv_smem_bank_cov
   // input queue together with the requests in the pipeline and response
   // queue. Full is every link credit held by the bank.
   logic [HELD_W-1:0] held_count_q;
-  logic [2:0]        flits_held_q;
+  logic [       2:0] flits_held_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -118,11 +154,16 @@ module jv_smem_bank_cov
     end
   end
 
-  c_queue_0 : cover property (head_in && held_count_q == '0);
-  c_queue_1_7 : cover property (held_count_q inside {[1 : 7]});
-  c_queue_8_15 : cover property (held_count_q inside {[8 : 15]});
-  c_queue_16 : cover property (held_count_q >= HELD_W'(16));
-  c_queue_full : cover property (flits_held_q == 3'(VC_DEPTH));
+  c_queue_0 :
+  cover property (head_in && held_count_q == '0);
+  c_queue_1_7 :
+  cover property (held_count_q inside {[1 : 7]});
+  c_queue_8_15 :
+  cover property (held_count_q inside {[8 : 15]});
+  c_queue_16 :
+  cover property (held_count_q >= HELD_W'(16));
+  c_queue_full :
+  cover property (flits_held_q == 3'(VC_DEPTH));
 
   // ==========================================================================
   // Reservations and read-modify-write hazards
@@ -132,14 +173,14 @@ module jv_smem_bank_cov
   // applied while an SC waits in the input queue can make the bank's
   // outcome differ from the one taken here, so the SC's own answer decides
   // success and the cause only names the failure.
-  held_t                 held_q[$];
-  resv_e                 resv_q[MAX_NODES];
-  logic [BANK_ROW_W-1:0] resv_row_q[MAX_NODES];
-  epoch_t                epoch_q;
-  logic [3:0]            behind_q;
-  logic                  sc_done_q;
-  logic                  sc_fail_q;
-  resv_e                 sc_cause_q;
+  held_t                   held_q     [        $];
+  resv_e                   resv_q     [MAX_NODES];
+  logic   [BANK_ROW_W-1:0] resv_row_q [MAX_NODES];
+  epoch_t                  epoch_q;
+  logic   [           3:0] behind_q;
+  logic                    sc_done_q;
+  logic                    sc_fail_q;
+  resv_e                   sc_cause_q;
 
   always @(posedge clk_i) begin
     held_t entry;
@@ -169,9 +210,12 @@ module jv_smem_bank_cov
             older_rmw = 1'b1;
           end
         end
-        behind_q <= {older_rmw && (head.op == OP_SC), older_rmw && is_amo(head.op),
-                     older_rmw && (head.op == OP_WRITE),
-                     older_rmw && ((head.op == OP_READ) || (head.op == OP_LR))};
+        behind_q <= {
+          older_rmw && (head.op == OP_SC),
+          older_rmw && is_amo(head.op),
+          older_rmw && (head.op == OP_WRITE),
+          older_rmw && ((head.op == OP_READ) || (head.op == OP_LR))
+        };
       end
 
       // SC answer, success as 0 in its natural lanes
@@ -236,16 +280,25 @@ module jv_smem_bank_cov
     end
   end
 
-  c_rmw_then_read : cover property (behind_q[0]);
-  c_rmw_then_write : cover property (behind_q[1]);
-  c_rmw_then_amo : cover property (behind_q[2]);
-  c_rmw_then_sc : cover property (behind_q[3]);
+  c_rmw_then_read :
+  cover property (behind_q[0]);
+  c_rmw_then_write :
+  cover property (behind_q[1]);
+  c_rmw_then_amo :
+  cover property (behind_q[2]);
+  c_rmw_then_sc :
+  cover property (behind_q[3]);
 
-  c_resv_sc_success : cover property (sc_done_q && !sc_fail_q);
-  c_resv_fail_no_resv : cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_NONE);
-  c_resv_fail_write : cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_WRITE);
-  c_resv_fail_amo : cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_AMO);
-  c_resv_fail_owner : cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_OWNER);
+  c_resv_sc_success :
+  cover property (sc_done_q && !sc_fail_q);
+  c_resv_fail_no_resv :
+  cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_NONE);
+  c_resv_fail_write :
+  cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_WRITE);
+  c_resv_fail_amo :
+  cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_AMO);
+  c_resv_fail_owner :
+  cover property (sc_done_q && sc_fail_q && sc_cause_q == RESV_OWNER);
 
 endmodule
 

@@ -65,12 +65,18 @@ module jv_sys_port_cov
   assign r_take = m_axi_rvalid && m_axi_rready;
   assign b_take = m_axi_bvalid && m_axi_bready;
 
-  c_axi_read_okay : cover property (r_take && m_axi_rresp == AXI_OKAY);
-  c_axi_read_slverr : cover property (r_take && m_axi_rresp == AXI_SLVERR);
-  c_axi_read_decerr : cover property (r_take && m_axi_rresp == AXI_DECERR);
-  c_axi_write_okay : cover property (b_take && m_axi_bresp == AXI_OKAY);
-  c_axi_write_slverr : cover property (b_take && m_axi_bresp == AXI_SLVERR);
-  c_axi_write_decerr : cover property (b_take && m_axi_bresp == AXI_DECERR);
+  c_axi_read_okay :
+  cover property (r_take && m_axi_rresp == AXI_OKAY);
+  c_axi_read_slverr :
+  cover property (r_take && m_axi_rresp == AXI_SLVERR);
+  c_axi_read_decerr :
+  cover property (r_take && m_axi_rresp == AXI_DECERR);
+  c_axi_write_okay :
+  cover property (b_take && m_axi_bresp == AXI_OKAY);
+  c_axi_write_slverr :
+  cover property (b_take && m_axi_bresp == AXI_SLVERR);
+  c_axi_write_decerr :
+  cover property (b_take && m_axi_bresp == AXI_DECERR);
 
   // ==========================================================================
   // Reads behind writes and writes behind reads
@@ -84,18 +90,17 @@ module jv_sys_port_cov
     logic [WORD_W-1:0]   last;
   } open_t;
 
-  open_t             writes_q[$];
-  open_t             reads_q[$];
-  req_head_t         head;
-  logic [WORD_W-1:0] word;
-  logic              read_behind_q;
-  logic              write_behind_q;
+  open_t                  writes_q       [$];
+  open_t                  reads_q        [$];
+  req_head_t              head;
+  logic      [WORD_W-1:0] word;
+  logic                   read_behind_q;
+  logic                   write_behind_q;
 
   assign head = req_head_t'(req_payload.data);
   assign word = head.addr[AXI_AW-1:WORD_OFS_W];
 
-  function automatic open_t span(logic [AXI_ID_W-1:0] id, logic [AXI_AW-1:0] addr,
-                                 logic [7:0] len);
+  function automatic open_t span(logic [AXI_ID_W-1:0] id, logic [AXI_AW-1:0] addr, logic [7:0] len);
     logic [AXI_AW-1:0] end_addr;
     end_addr = addr + ((AXI_AW'(len) + 1) << 5) - 1;
     return '{id: id, first: addr[AXI_AW-1:WORD_OFS_W], last: end_addr[AXI_AW-1:WORD_OFS_W]};
@@ -152,8 +157,10 @@ module jv_sys_port_cov
     end
   end
 
-  c_axi_read_behind_write : cover property (read_behind_q);
-  c_axi_write_behind_read : cover property (write_behind_q);
+  c_axi_read_behind_write :
+  cover property (read_behind_q);
+  c_axi_write_behind_read :
+  cover property (write_behind_q);
 
   // ==========================================================================
   // Register accesses
@@ -262,12 +269,12 @@ module jv_sys_port_cov
     return RC_NONE;
   endfunction
 
-  logic [AXIL_AW-1:0] rd_addr_q[$];
-  logic [AXIL_AW-1:0] wr_addr_q[$];
-  reg_class_e         rd_class_q;
-  reg_class_e         wr_class_q;
-  logic               rd_error_q;
-  logic               wr_error_q;
+  logic       [AXIL_AW-1:0] rd_addr_q  [$];
+  logic       [AXIL_AW-1:0] wr_addr_q  [$];
+  reg_class_e               rd_class_q;
+  reg_class_e               wr_class_q;
+  logic                     rd_error_q;
+  logic                     wr_error_q;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -303,80 +310,152 @@ module jv_sys_port_cov
 
   c_reg_read_write_same_cycle :
   cover property (s_axil_arvalid && s_axil_arready && s_axil_awvalid && s_axil_awready);
-  c_reg_read_slverr : cover property (rd_error_q);
-  c_reg_write_slverr : cover property (wr_error_q);
+  c_reg_read_slverr :
+  cover property (rd_error_q);
+  c_reg_write_slverr :
+  cover property (wr_error_q);
 
-  c_reg_read_id : cover property (rd_class_q == RC_ID);
-  c_reg_read_config : cover property (rd_class_q == RC_CONFIG);
-  c_reg_read_irq_status : cover property (rd_class_q == RC_IRQ_STATUS);
-  c_reg_read_irq_enable : cover property (rd_class_q == RC_IRQ_ENABLE);
-  c_reg_read_tile_start_lo : cover property (rd_class_q == RC_TILE_START_LO);
-  c_reg_read_tile_start_hi : cover property (rd_class_q == RC_TILE_START_HI);
-  c_reg_read_tile_ctrl : cover property (rd_class_q == RC_TILE_CTRL);
-  c_reg_read_tile_status : cover property (rd_class_q == RC_TILE_STATUS);
-  c_reg_read_part_ctrl : cover property (rd_class_q == RC_PART_CTRL);
-  c_reg_read_part_members : cover property (rd_class_q == RC_PART_MEMBERS);
-  c_reg_read_part_banks0 : cover property (rd_class_q == RC_PART_BANKS0);
-  c_reg_read_part_banks1 : cover property (rd_class_q == RC_PART_BANKS1);
-  c_reg_read_part_dram_lo : cover property (rd_class_q == RC_PART_DRAM_LO);
-  c_reg_read_part_dram_hi : cover property (rd_class_q == RC_PART_DRAM_HI);
-  c_reg_read_tile_cfg : cover property (rd_class_q == RC_TILE_CFG);
-  c_reg_read_commit : cover property (rd_class_q == RC_COMMIT);
-  c_reg_read_part_status : cover property (rd_class_q == RC_PART_STATUS);
-  c_reg_read_drain_timeout : cover property (rd_class_q == RC_DRAIN_TIMEOUT);
-  c_reg_read_pwr_timeout : cover property (rd_class_q == RC_PWR_TIMEOUT);
-  c_reg_read_shadow_load : cover property (rd_class_q == RC_SHADOW_LOAD);
-  c_reg_read_abort : cover property (rd_class_q == RC_ABORT);
-  c_reg_read_dma_config : cover property (rd_class_q == RC_DMA_CONFIG);
-  c_reg_read_dma_dram_ofs : cover property (rd_class_q == RC_DMA_DRAM_OFS);
-  c_reg_read_dma_shared_ofs : cover property (rd_class_q == RC_DMA_SHARED_OFS);
-  c_reg_read_dma_words : cover property (rd_class_q == RC_DMA_WORDS);
-  c_reg_read_dma_ctrl : cover property (rd_class_q == RC_DMA_CTRL);
-  c_reg_read_dma_status : cover property (rd_class_q == RC_DMA_STATUS);
-  c_reg_read_dma_err_addr : cover property (rd_class_q == RC_DMA_ERR_ADDR);
-  c_reg_read_dma_irq : cover property (rd_class_q == RC_DMA_IRQ);
-  c_reg_read_mbox_tx_hi : cover property (rd_class_q == RC_MBOX_TX_HI);
-  c_reg_read_mbox_rx_hi : cover property (rd_class_q == RC_MBOX_RX_HI);
-  c_reg_read_tile_doorbell : cover property (rd_class_q == RC_TILE_DOORBELL);
-  c_reg_read_host_doorbell : cover property (rd_class_q == RC_HOST_DOORBELL);
-  c_reg_read_mbox_data : cover property (rd_class_q == RC_MBOX_DATA);
-  c_reg_read_mbox_status : cover property (rd_class_q == RC_MBOX_STATUS);
+  c_reg_read_id :
+  cover property (rd_class_q == RC_ID);
+  c_reg_read_config :
+  cover property (rd_class_q == RC_CONFIG);
+  c_reg_read_irq_status :
+  cover property (rd_class_q == RC_IRQ_STATUS);
+  c_reg_read_irq_enable :
+  cover property (rd_class_q == RC_IRQ_ENABLE);
+  c_reg_read_tile_start_lo :
+  cover property (rd_class_q == RC_TILE_START_LO);
+  c_reg_read_tile_start_hi :
+  cover property (rd_class_q == RC_TILE_START_HI);
+  c_reg_read_tile_ctrl :
+  cover property (rd_class_q == RC_TILE_CTRL);
+  c_reg_read_tile_status :
+  cover property (rd_class_q == RC_TILE_STATUS);
+  c_reg_read_part_ctrl :
+  cover property (rd_class_q == RC_PART_CTRL);
+  c_reg_read_part_members :
+  cover property (rd_class_q == RC_PART_MEMBERS);
+  c_reg_read_part_banks0 :
+  cover property (rd_class_q == RC_PART_BANKS0);
+  c_reg_read_part_banks1 :
+  cover property (rd_class_q == RC_PART_BANKS1);
+  c_reg_read_part_dram_lo :
+  cover property (rd_class_q == RC_PART_DRAM_LO);
+  c_reg_read_part_dram_hi :
+  cover property (rd_class_q == RC_PART_DRAM_HI);
+  c_reg_read_tile_cfg :
+  cover property (rd_class_q == RC_TILE_CFG);
+  c_reg_read_commit :
+  cover property (rd_class_q == RC_COMMIT);
+  c_reg_read_part_status :
+  cover property (rd_class_q == RC_PART_STATUS);
+  c_reg_read_drain_timeout :
+  cover property (rd_class_q == RC_DRAIN_TIMEOUT);
+  c_reg_read_pwr_timeout :
+  cover property (rd_class_q == RC_PWR_TIMEOUT);
+  c_reg_read_shadow_load :
+  cover property (rd_class_q == RC_SHADOW_LOAD);
+  c_reg_read_abort :
+  cover property (rd_class_q == RC_ABORT);
+  c_reg_read_dma_config :
+  cover property (rd_class_q == RC_DMA_CONFIG);
+  c_reg_read_dma_dram_ofs :
+  cover property (rd_class_q == RC_DMA_DRAM_OFS);
+  c_reg_read_dma_shared_ofs :
+  cover property (rd_class_q == RC_DMA_SHARED_OFS);
+  c_reg_read_dma_words :
+  cover property (rd_class_q == RC_DMA_WORDS);
+  c_reg_read_dma_ctrl :
+  cover property (rd_class_q == RC_DMA_CTRL);
+  c_reg_read_dma_status :
+  cover property (rd_class_q == RC_DMA_STATUS);
+  c_reg_read_dma_err_addr :
+  cover property (rd_class_q == RC_DMA_ERR_ADDR);
+  c_reg_read_dma_irq :
+  cover property (rd_class_q == RC_DMA_IRQ);
+  c_reg_read_mbox_tx_hi :
+  cover property (rd_class_q == RC_MBOX_TX_HI);
+  c_reg_read_mbox_rx_hi :
+  cover property (rd_class_q == RC_MBOX_RX_HI);
+  c_reg_read_tile_doorbell :
+  cover property (rd_class_q == RC_TILE_DOORBELL);
+  c_reg_read_host_doorbell :
+  cover property (rd_class_q == RC_HOST_DOORBELL);
+  c_reg_read_mbox_data :
+  cover property (rd_class_q == RC_MBOX_DATA);
+  c_reg_read_mbox_status :
+  cover property (rd_class_q == RC_MBOX_STATUS);
 
-  c_reg_write_id : cover property (wr_class_q == RC_ID);
-  c_reg_write_config : cover property (wr_class_q == RC_CONFIG);
-  c_reg_write_irq_status : cover property (wr_class_q == RC_IRQ_STATUS);
-  c_reg_write_irq_enable : cover property (wr_class_q == RC_IRQ_ENABLE);
-  c_reg_write_tile_start_lo : cover property (wr_class_q == RC_TILE_START_LO);
-  c_reg_write_tile_start_hi : cover property (wr_class_q == RC_TILE_START_HI);
-  c_reg_write_tile_ctrl : cover property (wr_class_q == RC_TILE_CTRL);
-  c_reg_write_tile_status : cover property (wr_class_q == RC_TILE_STATUS);
-  c_reg_write_part_ctrl : cover property (wr_class_q == RC_PART_CTRL);
-  c_reg_write_part_members : cover property (wr_class_q == RC_PART_MEMBERS);
-  c_reg_write_part_banks0 : cover property (wr_class_q == RC_PART_BANKS0);
-  c_reg_write_part_banks1 : cover property (wr_class_q == RC_PART_BANKS1);
-  c_reg_write_part_dram_lo : cover property (wr_class_q == RC_PART_DRAM_LO);
-  c_reg_write_part_dram_hi : cover property (wr_class_q == RC_PART_DRAM_HI);
-  c_reg_write_tile_cfg : cover property (wr_class_q == RC_TILE_CFG);
-  c_reg_write_commit : cover property (wr_class_q == RC_COMMIT);
-  c_reg_write_part_status : cover property (wr_class_q == RC_PART_STATUS);
-  c_reg_write_drain_timeout : cover property (wr_class_q == RC_DRAIN_TIMEOUT);
-  c_reg_write_pwr_timeout : cover property (wr_class_q == RC_PWR_TIMEOUT);
-  c_reg_write_shadow_load : cover property (wr_class_q == RC_SHADOW_LOAD);
-  c_reg_write_abort : cover property (wr_class_q == RC_ABORT);
-  c_reg_write_dma_config : cover property (wr_class_q == RC_DMA_CONFIG);
-  c_reg_write_dma_dram_ofs : cover property (wr_class_q == RC_DMA_DRAM_OFS);
-  c_reg_write_dma_shared_ofs : cover property (wr_class_q == RC_DMA_SHARED_OFS);
-  c_reg_write_dma_words : cover property (wr_class_q == RC_DMA_WORDS);
-  c_reg_write_dma_ctrl : cover property (wr_class_q == RC_DMA_CTRL);
-  c_reg_write_dma_status : cover property (wr_class_q == RC_DMA_STATUS);
-  c_reg_write_dma_err_addr : cover property (wr_class_q == RC_DMA_ERR_ADDR);
-  c_reg_write_dma_irq : cover property (wr_class_q == RC_DMA_IRQ);
-  c_reg_write_mbox_tx_hi : cover property (wr_class_q == RC_MBOX_TX_HI);
-  c_reg_write_mbox_rx_hi : cover property (wr_class_q == RC_MBOX_RX_HI);
-  c_reg_write_tile_doorbell : cover property (wr_class_q == RC_TILE_DOORBELL);
-  c_reg_write_host_doorbell : cover property (wr_class_q == RC_HOST_DOORBELL);
-  c_reg_write_mbox_data : cover property (wr_class_q == RC_MBOX_DATA);
-  c_reg_write_mbox_status : cover property (wr_class_q == RC_MBOX_STATUS);
+  c_reg_write_id :
+  cover property (wr_class_q == RC_ID);
+  c_reg_write_config :
+  cover property (wr_class_q == RC_CONFIG);
+  c_reg_write_irq_status :
+  cover property (wr_class_q == RC_IRQ_STATUS);
+  c_reg_write_irq_enable :
+  cover property (wr_class_q == RC_IRQ_ENABLE);
+  c_reg_write_tile_start_lo :
+  cover property (wr_class_q == RC_TILE_START_LO);
+  c_reg_write_tile_start_hi :
+  cover property (wr_class_q == RC_TILE_START_HI);
+  c_reg_write_tile_ctrl :
+  cover property (wr_class_q == RC_TILE_CTRL);
+  c_reg_write_tile_status :
+  cover property (wr_class_q == RC_TILE_STATUS);
+  c_reg_write_part_ctrl :
+  cover property (wr_class_q == RC_PART_CTRL);
+  c_reg_write_part_members :
+  cover property (wr_class_q == RC_PART_MEMBERS);
+  c_reg_write_part_banks0 :
+  cover property (wr_class_q == RC_PART_BANKS0);
+  c_reg_write_part_banks1 :
+  cover property (wr_class_q == RC_PART_BANKS1);
+  c_reg_write_part_dram_lo :
+  cover property (wr_class_q == RC_PART_DRAM_LO);
+  c_reg_write_part_dram_hi :
+  cover property (wr_class_q == RC_PART_DRAM_HI);
+  c_reg_write_tile_cfg :
+  cover property (wr_class_q == RC_TILE_CFG);
+  c_reg_write_commit :
+  cover property (wr_class_q == RC_COMMIT);
+  c_reg_write_part_status :
+  cover property (wr_class_q == RC_PART_STATUS);
+  c_reg_write_drain_timeout :
+  cover property (wr_class_q == RC_DRAIN_TIMEOUT);
+  c_reg_write_pwr_timeout :
+  cover property (wr_class_q == RC_PWR_TIMEOUT);
+  c_reg_write_shadow_load :
+  cover property (wr_class_q == RC_SHADOW_LOAD);
+  c_reg_write_abort :
+  cover property (wr_class_q == RC_ABORT);
+  c_reg_write_dma_config :
+  cover property (wr_class_q == RC_DMA_CONFIG);
+  c_reg_write_dma_dram_ofs :
+  cover property (wr_class_q == RC_DMA_DRAM_OFS);
+  c_reg_write_dma_shared_ofs :
+  cover property (wr_class_q == RC_DMA_SHARED_OFS);
+  c_reg_write_dma_words :
+  cover property (wr_class_q == RC_DMA_WORDS);
+  c_reg_write_dma_ctrl :
+  cover property (wr_class_q == RC_DMA_CTRL);
+  c_reg_write_dma_status :
+  cover property (wr_class_q == RC_DMA_STATUS);
+  c_reg_write_dma_err_addr :
+  cover property (wr_class_q == RC_DMA_ERR_ADDR);
+  c_reg_write_dma_irq :
+  cover property (wr_class_q == RC_DMA_IRQ);
+  c_reg_write_mbox_tx_hi :
+  cover property (wr_class_q == RC_MBOX_TX_HI);
+  c_reg_write_mbox_rx_hi :
+  cover property (wr_class_q == RC_MBOX_RX_HI);
+  c_reg_write_tile_doorbell :
+  cover property (wr_class_q == RC_TILE_DOORBELL);
+  c_reg_write_host_doorbell :
+  cover property (wr_class_q == RC_HOST_DOORBELL);
+  c_reg_write_mbox_data :
+  cover property (wr_class_q == RC_MBOX_DATA);
+  c_reg_write_mbox_status :
+  cover property (wr_class_q == RC_MBOX_STATUS);
 
 endmodule
 

@@ -654,6 +654,40 @@ module tb_array
     if (data != JV_ID_VALUE) fail($sformatf("ID reads %h after a write", data));
   endtask
 
+  // Action registers read as zero and a write of PART_STATUS is ignored. A
+  // read and a write presented together are both taken and answered.
+  task automatic test_axil_access_corners();
+    logic [REG_AW-1:0] actions[3] = '{REG_COMMIT, REG_SHADOW_LOAD, REG_ABORT};
+    logic [31:0]       data;
+    logic [31:0]       status;
+    logic [1:0]        read_resp;
+    logic [1:0]        write_resp;
+    repeat (100) @(posedge clk);
+    foreach (actions[i]) begin
+      u_host.read_ok(actions[i], data);
+      if (data != 0) fail($sformatf("action register %h reads %h", actions[i], data));
+    end
+
+    u_host.read_ok(REG_PART_STATUS, status);
+    u_host.write_ok(REG_PART_STATUS, ~status);
+    u_host.read_ok(REG_PART_STATUS, data);
+    if (data != status) fail($sformatf("PART_STATUS reads %h after a write, %h before", data, status));
+
+    // AR and AW in the same cycle
+    u_host.no_delay = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      fork
+        u_host.read(REG_IRQ_ENABLE, data, read_resp);
+        u_host.write(REG_IRQ_ENABLE, 32'h0, write_resp);
+      join
+      if (read_resp != AXI_OKAY || write_resp != AXI_OKAY || data != 0) begin
+        fail($sformatf("read and write together: read %0d data %h, write %0d", read_resp, data,
+                       write_resp));
+      end
+    end
+    u_host.no_delay = 1'b0;
+  endtask
+
   task automatic check_slverr(logic [REG_AW-1:0] addr);
     logic [31:0] data;
     logic [1:0]  resp;
@@ -1565,6 +1599,14 @@ module tb_array
 
   initial begin
     wait (dispatched);
+    if (test_name == "axil_access_corners") begin
+      test_axil_access_corners();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
     if (test_name == "reset_array") begin
       test_reset_array();
       test_done = 1'b1;
@@ -1949,6 +1991,14 @@ module tb_array
 
   initial begin
     wait (dispatched);
+    if (test_name == "dma_read_decerr") begin
+      sys_tests::test_dma_read_decerr();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
     if (test_name inside {"top_vec_load_behind_stores", "top_vec_masked_behind_stores"}) begin
       sys_tests::test_vec_program_peak(16);
       test_done = 1'b1;
@@ -1975,6 +2025,14 @@ module tb_array
     wait (dispatched);
     if (test_name == "top_move_loads_in_flight") begin
       sys_tests::test_top_move_loads_in_flight();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_gate_rsp_window") begin
+      sys_tests::test_top_gate_rsp_window();
       test_done = 1'b1;
     end
   end
@@ -2044,6 +2102,8 @@ module tb_array
                                         "top_move_queued_divides", "top_move_loads_in_flight",
                                         "vec_rate_seg_reduce_slide", "dma_claim_no_stall",
                                         "dma_order_random"});
+    named = named || (test_name inside {"axil_access_corners", "top_gate_rsp_window",
+                                        "dma_read_decerr"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

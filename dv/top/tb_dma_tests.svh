@@ -333,6 +333,23 @@
       finish_part_test();
     endtask
 
+    // DECERR on a read in the second burst stops the channel as SLVERR does
+    static task automatic test_dma_read_decerr();
+      logic [31:0] expect_ofs;
+      logic [39:0] lo;
+      dma_begin();
+      lo = 40'h0300_0000 + 40'(12 * 64);
+      u_dram.add_error_range(lo, lo + 40'd64, AXI_DECERR);
+      if (!dma_error_burst('0, 32'h0300_0000, 40, lo, lo + 40'd64, expect_ofs)) fail("no error burst");
+      dma_fill(32'h0300_0000, 40, 1);
+      dma_run(1, 1, 1'b0, 32'h0300_0000, 32'h0, 40, CAUSE_AXI, expect_ofs);
+
+      dma_fill(32'h0330_0000, 24, 3);
+      dma_run(1, 1, 1'b0, 32'h0330_0000, 32'h4000, 24, CAUSE_NONE);
+      dma_compare_shared(1, 32'h4000, 32'h0330_0000, 24, "block after a DECERR");
+      finish_part_test();
+    endtask
+
     static task automatic test_dma_backpressure();
       logic [31:0] status;
       dma_begin();

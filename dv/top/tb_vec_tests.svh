@@ -216,6 +216,57 @@
     endtask
 
     // =========================================================================
+    // Clock gates against arriving responses
+    // =========================================================================
+    // The last tile alone loads from a bank of another node. COMMIT of the
+    // clock gate is written after a random delay once two loads are open,
+    // and the wake follows, so the responses fall in every cycle after
+    // quiesce over the rounds.
+    static task automatic test_top_gate_rsp_window();
+      localparam int          LOAD_BANK = P1_FIRST;
+      localparam int          GATED     = N_TILES - 1;
+      localparam int unsigned ROUNDS    = 12;
+      localparam int unsigned OPEN_WANT = 2;
+      logic [N_TILES-1:0] p1_tiles;
+      longint unsigned    cycles;
+      longint unsigned    start;
+      logic [63:0]        frozen;
+      p1_tiles = ~P0_TILES;
+      begin_part_test("top_move_loads_in_flight");
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P0_TILES);
+      part_define(1, 1'b1, 0, bank_run(LOAD_BANK, 1), p1_tiles);
+      part_define(2, 1'b0, 0, '0, '0);
+      for (int t = 0; t < N_TILES; t++) tile_config(t, PWR_ON);
+      commit(PRES_OK, cycles);
+      for (int t = 0; t < N_TILES; t++) set_role(t, 1);
+      start_roles(tile_bit(GATED));
+      wait_progress(tile_bit(GATED), 4, 100000, "vector loads");
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        start = cycle;
+        do begin
+          @(posedge clk);
+        end while (model_ref.outstanding(GATED, jv_ref_pkg::PORT_VLSU) < OPEN_WANT &&
+                   cycle - start < 2000);
+        repeat ($urandom_range(7)) @(posedge clk);
+        tile_config(GATED, PWR_CLOCK);
+        commit(PRES_OK, cycles);
+        if (model_ref.outstanding(GATED, jv_ref_pkg::PORT_VLSU) != 0) begin
+          fail($sformatf("round %0d: tile gated with vector loads open", round));
+        end
+        frozen = progress(GATED);
+        repeat (100) @(posedge clk);
+        if (progress(GATED) != frozen) fail($sformatf("round %0d: gated tile moves on", round));
+
+        tile_config(GATED, PWR_ON);
+        commit(PRES_OK, cycles);
+        wait_progress(tile_bit(GATED), frozen, 50000, "after the wake");
+      end
+      stop_roles();
+      finish_part_test();
+    endtask
+
+    // =========================================================================
     // Segment, reduction and slide rates
     // =========================================================================
     // Tile 1 runs the program timed and publishes the figures, tile 0 runs it

@@ -135,7 +135,7 @@ The figures below were measured by the make target named with each.
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points, on the full suite before the port cover points were added; not run on the full suite since (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
 | CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores, two and eight cores not run on this tree | `.ci/run` |
 
@@ -167,6 +167,10 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   arrives two cycles later. Reading two registers ahead, with the lane data
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
+
+- `top_gate_rsp_window` (2x2, cover points of the gate window): see the
+  cover point lines under verification gaps below. The test has not yet
+  been run in its present form.
 
 Features not complete:
 
@@ -308,14 +312,31 @@ Verification gaps:
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
-- Of the cover points of the verification plan (section 4.1) only those
-  written as `cover property` statements in the checkers are collected. The
-  rows for bank request kinds, queue occupancy, read-modify-write hazards,
-  reservation outcomes, NI arbitration and reorder, AXI error responses,
-  register accesses, reconfiguration kinds, the gate handshake window and
-  commit result codes have none. Tests that run only on the 4x4 array add
-  nothing to the coverage figures, and Verilator's line coverage has no
-  point on continuous assignments.
+- Cover points (verification plan, section 4.1): every row of the plan
+  now has `cover property` statements. The 156 added points sit in checkers
+  bound to the ports of the bank, NI, system port, partition controller and
+  node. The full suite has not been run with them. `make coverage` after
+  `dv/bin/run_tests --build build/sim --bench top2x2 --bench smem --bench
+  partctrl` on 66 tests (every bank and partition controller unit test and
+  36 tests of the 2x2 array that reach these rows) reported 163 of 180 cover
+  points hit, with 92.8% of lines and 91.4% of branches for that subset.
+  The 10 points of the synchronization, TCM and lane checkers missed there
+  belong to tests that were left out of the subset.
+- `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
+  was not hit. The order rules of the Julier-VPU Interface Specification,
+  section 5.1, keep LSU and VLSU requests apart in time, so the point may
+  be unreachable, but no test or proof has decided it.
+- `c_gate_rsp_cycle_0` to `c_gate_rsp_cycle_5` (a response for a tile
+  reaching its node in each of the six cycles after `quiesce` of a clock
+  gate) were not hit. `c_gate_rsp_drain`, a response later in the drain, was
+  hit by `top_rsp_during_gate`. `top_gate_rsp_window` was written to hit
+  the six and is marked `known-issue`. Its first version waited for eight
+  open loads before each gate, which a tile loading alone did not reach, so
+  it ran into its 120,000-cycle watchdog after five of 24 rounds. The
+  version in the tree waits for two open loads over 12 rounds and has not
+  been run.
+- Tests that run only on the 4x4 array add nothing to the coverage figures,
+  and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
   section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
   `jv_router`, `jv_mesh_stop`, `jv_tcm`, `jv_ni` and `jv_sys_port` from tree
