@@ -168,10 +168,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
 
-- `top_gate_rsp_window` (2x2, cover points of the gate window): see the
-  cover point lines under verification gaps below. The test has not yet
-  been run in its present form.
-
 Features not complete:
 
 - A relayout occupies the cross-lane unit for seven cycles, because it
@@ -317,24 +313,17 @@ Verification gaps:
   bound to the ports of the bank, NI, system port, partition controller and
   node. The full suite has not been run with them. `make coverage` after
   `dv/bin/run_tests --build build/sim --bench top2x2 --bench smem --bench
-  partctrl` on 66 tests (every bank and partition controller unit test and
-  36 tests of the 2x2 array that reach these rows) reported 163 of 180 cover
-  points hit, with 92.8% of lines and 91.4% of branches for that subset.
-  The 10 points of the synchronization, TCM and lane checkers missed there
-  belong to tests that were left out of the subset.
+  partctrl` on 66 test runs (the 34 bank and partition controller unit
+  tests and 32 runs of 31 tests of the 2x2 array that reach these rows,
+  `axil_access_corners`, `dma_read_decerr` and `top_gate_rsp_window` among
+  them) reported 169 of 180 cover points hit, 155 of the 156 new ones, with
+  92.8% of lines and 91.4% of branches for that subset. The 10 points of the
+  synchronization, TCM and lane checkers missed there belong to tests that
+  were left out of the subset.
 - `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
   was not hit. The order rules of the Julier-VPU Interface Specification,
   section 5.1, keep LSU and VLSU requests apart in time, so the point may
   be unreachable, but no test or proof has decided it.
-- `c_gate_rsp_cycle_0` to `c_gate_rsp_cycle_5` (a response for a tile
-  reaching its node in each of the six cycles after `quiesce` of a clock
-  gate) were not hit. `c_gate_rsp_drain`, a response later in the drain, was
-  hit by `top_rsp_during_gate`. `top_gate_rsp_window` was written to hit
-  the six and is marked `known-issue`. Its first version waited for eight
-  open loads before each gate, which a tile loading alone did not reach, so
-  it ran into its 120,000-cycle watchdog after five of 24 rounds. The
-  version in the tree waits for two open loads over 12 rounds and has not
-  been run.
 - Tests that run only on the 4x4 array add nothing to the coverage figures,
   and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
