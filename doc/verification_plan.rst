@@ -979,11 +979,11 @@ cycle, a TCM AMO, a long lane operation, a divide completion, four lane
 micro-ops back to back, a saturated element, a stalled lane issue, a full
 VLSU outstanding table and a check report.
 
-The other rows are collected by four checkers that see only the ports and
-interfaces of their unit, so they hold no internal signal and remain valid
-when a unit is rebuilt. Each point is named after its row and bin, as given
-in the table below. Points in one generate loop are merged by Verilator, so
-every bin is a statement of its own.
+The other rows are collected by five checkers that see only the ports and
+interfaces of their unit, so they name no internal signal and stay valid
+when the inside of a unit changes. Each point is named after its row and
+bin, as given in the table below. Points in one generate loop are merged by
+Verilator, so every bin is a statement of its own.
 
 .. list-table:: Cover points observed at unit ports
    :header-rows: 1
