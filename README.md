@@ -124,7 +124,7 @@ The figures below were measured by the make target named with each.
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
 | Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14` | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.3% (32,768 MACs in 4,392 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.1% (32,768 MACs in 4,400 cycles against 8 per cycle), 93.3% before the registered load write grant | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of two tiles with 16 vector loads in flight each | no response lost | 187 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
@@ -132,10 +132,10 @@ The figures below were measured by the make target named with each.
 | Move of four tiles, third partition's loss | at most 2% | 1.0%: 96 FIR blocks in the window with a move of 82 cycles, 97 without it | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.6% (524,288 bytes in 3,967 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 19.8, 34.9 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 157 cycles, `vsseg2e16.v` LMUL 4 175, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 60, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points, on the full suite before the port cover points were added; not run on the full suite since (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
 | CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores, two and eight cores not run on this tree | `.ci/run` |
 
@@ -158,24 +158,18 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
-- `vlsu_index_rate` (load-store unit bench, rate target): an indexed load
-  and an indexed store of 32 elements of 32 bits with 64-bit indices, four
-  elements in each 32-byte block, so each index register serves one item.
-  They take 36 and 34 cycles against the limit of 32 (one group per cycle
-  and 24 cycles of overhead), where they took 22 and 16 before the index
-  entries. The register after the one in use is read ahead, but its data
-  arrives two cycles later. Reading two registers ahead, with the lane data
-  passed to address generation in the cycle it arrives, would keep a group
-  per cycle.
 
 Features not complete:
 
-- A relayout occupies the cross-lane unit for seven cycles, because it
-  takes the slide path with its set-up cycle and its first read step. The
-  copy path it replaced took five. Source groups loaded at another width
-  pay this once per register, which is most of the 37.2 cycles per
-  `vredsum.vs` in `vec_rate_seg_reduce_slide` (21 cycles in the unit by
-  the occupancy table, Julier-VPU Architecture, section 5.4).
+- A relayout occupies the cross-lane unit for five cycles, also with a
+  save slot write, and the sequencer adds one cycle before the next
+  cross-lane instruction. Source groups loaded at another width pay this
+  once per register, because the sequencer sends one register per command
+  and the unit does not overlap it with the next register's read. In
+  `vec_rate_seg_reduce_slide` the relayouts of both source groups from SEW 8
+  fall in the timed loop, which takes 34.9 cycles per `vredsum.vs` against
+  21 cycles in the unit by the occupancy table (Julier-VPU Architecture,
+  section 5.4).
 - Strided and indexed segment accesses, and unit-stride segment accesses
   that did not pass the core's range check, still move one element per
   cycle, and such segment stores one element every two cycles (a probe of
@@ -189,13 +183,19 @@ Features not complete:
   more than its register count, and a store of one window (nf + 1
   registers in all) twice its register count. The next store does not
   overlap those cycles.
-- Index registers reach address generation through two entries in the
-  load-store unit, read one cycle after their grant. The first index
-  register of each instruction waits three cycles, which `vlsu_group_rate`
-  measures as 37 cycles for its indexed load (34 before, limit 40). Later
-  registers are read ahead while the one before is in use, which hides the
-  read only if a register lasts at least three items (see
-  `vlsu_index_rate` above).
+- A load write reaches the VRF two cycles after it leaves the return stage
+  of the load-store unit, one cycle more than when the sequencer granted it
+  in the cycle it was named, because the grant now comes from a sequencer
+  flip-flop. `fir_tcm_mac_rate` fell from 93.3% to 93.1% (4,400 cycles
+  against 4,392), in `vlsu_group_rate` the 128-element strided TCM load
+  takes 51 cycles (50 before) and the remote strided load 42 (41 before).
+  Writing the VRF from the named register in the cycle of its grant would
+  remove the cycle, but the grant would then pass a gate in the VLSU into
+  the lanes' write enable and cross two unit boundaries. Releasing the
+  registers below a write at its name rather than its grant may be needed
+  as well. Neither was built or measured. The first index register of an
+  instruction arrives two cycles after it is named, and the indexed load
+  still takes 37 cycles (limit 40).
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
@@ -215,7 +215,7 @@ Targets and budgets missed or not measured:
 - Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
   section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
   bank 45,435 against 20,000, NI 44,093 against 30,000, cross-lane unit
-  35,017 against 30,000, sequencer 47,503 against 30,000, lane 81,856
+  35,017 against 30,000, sequencer 39,974 against 30,000 (tree c2f465f), lane 81,856
   against 40,000, VLSU 175,587 and with the TCM control 195,126 against
   40,000, sync unit 26,966 against 20,000, system port 106,498 against
   40,000, partition controller 48,242 against 20,000. Each figure names its
@@ -236,11 +236,14 @@ Targets and budgets missed or not measured:
   is gone with the count in flip-flops. Synthesized alone, `jv_vlsu_addr`
   misses by 452 ps and `jv_vlsu_seg_pack` by 202 ps, on paths whose ends
   are registers of the VLSU that the unit run above predates. The
-  sequencer misses by 78 ps (`vmem.ix_reg` to `vmem.ix_gnt`) and 70 ps
-  (`vmem.lw_reg` to `vmem.lw_gnt`), both input to output through the grant
-  select, and the fix (both grants from sequencer flip-flops, each request
-  named a cycle ahead, as the store-data grant is) needs the VLSU's side of
-  `jv_vmem_if` to change. The core meets setup (+103 ps), and so do the
+  sequencer meets setup on tree c2f465f (+269 ps, `syn/run_flow.sh synth
+  build/syn/vseq jv_vseq rtl/vseq/vseq.f`) now that the load write and
+  index grants leave flip-flops, where it missed by 78 ps from
+  `vmem.ix_reg` to `vmem.ix_gnt`. Its worst path starts at a flip-flop of
+  the top level, passes the arithmetic micro-op fields into the cross-lane
+  issue check and ends at `vxl.cmd`. The VLSU
+  was not synthesized with the named load write register and the three
+  index entries. The core meets setup (+103 ps), and so do the
   cross-lane unit (+272 ps) and the bank (+318 ps). The tile with its lanes
   empty missed by 1,149 ps on tree db39871, on a path from the VLSU
   through the request estimate sum, the sequencer and the core's fetch
@@ -308,14 +311,24 @@ Verification gaps:
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
-- Of the cover points of the verification plan (section 4.1) only those
-  written as `cover property` statements in the checkers are collected. The
-  rows for bank request kinds, queue occupancy, read-modify-write hazards,
-  reservation outcomes, NI arbitration and reorder, AXI error responses,
-  register accesses, reconfiguration kinds, the gate handshake window and
-  commit result codes have none. Tests that run only on the 4x4 array add
-  nothing to the coverage figures, and Verilator's line coverage has no
-  point on continuous assignments.
+- Cover points (verification plan, section 4.1): every row of the plan
+  now has `cover property` statements. The 156 added points sit in checkers
+  bound to the ports of the bank, NI, system port, partition controller and
+  node. The full suite has not been run with them. `make coverage` after
+  `dv/bin/run_tests --build build/sim --bench top2x2 --bench smem --bench
+  partctrl` on 66 test runs (the 34 bank and partition controller unit
+  tests and 32 runs of 31 tests of the 2x2 array that reach these rows,
+  `axil_access_corners`, `dma_read_decerr` and `top_gate_rsp_window` among
+  them) reported 169 of 180 cover points hit, 155 of the 156 new ones, with
+  92.8% of lines and 91.4% of branches for that subset. The 10 points of the
+  synchronization, TCM and lane checkers missed there belong to tests that
+  were left out of the subset.
+- `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
+  was not hit. The order rules of the Julier-VPU Interface Specification,
+  section 5.1, keep LSU and VLSU requests apart in time, so the point may
+  be unreachable, but no test or proof has decided it.
+- Tests that run only on the 4x4 array add nothing to the coverage figures,
+  and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
   section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
   `jv_router`, `jv_mesh_stop`, `jv_tcm`, `jv_ni` and `jv_sys_port` from tree
