@@ -76,7 +76,7 @@ params="$(awk '$1 == "param" { printf "%s %s ", $2, $3 }' <<< "$entries")$params
 if [[ $step == sources ]]; then
   deps=$(mktemp)
   overrides=$(awk '{ for (i = 1; i < NF; i += 2) printf "-G %s=%s ", $i, $(i + 1) }' <<< "$params")
-  slang -q -D JV_ASAP7 -D SYNTHESIS --allow-toplevel-iface-ports --top "$top" $overrides \
+  slang -q -D JV_ASAP7 -D SYNTHESIS --compat=vcs --allow-toplevel-iface-ports --top "$top" $overrides \
     syn/stubs/asap7_macros.v $sources --Mmodule "$deps" --depfile-trim
   realpath --relative-to="$root" $(cat "$deps") | grep -v '^syn/stubs/asap7_macros.v$'
   rm -f "$deps"
