@@ -759,10 +759,15 @@ in its first cycle of issue. Items that need no store data skip the read
 stage unless an older item waits in it. Index registers are read into two
 entries in the VLSU, one cycle after the sequencer grants the read, and
 address generation takes its indices from these entries. While one entry
-is in use, the next register of the index group is read into the other. A
-load write leaves the VLSU from its write register one cycle after its
-grant, and the register releases of unit-stride loads (``wr_rel``) are
-delayed with it.
+is in use, the next register of the index group is read into the other.
+Address generation takes the indices of a group of four elements from an
+entry into its own queue of two groups, one group ahead of the addresses it
+forms, so the entry select and the address add fall in different cycles.
+The queue is filled without regard to the mask, and it costs each indexed
+access one cycle at its start. Address generation also keeps its own copy of
+the command it works on, loaded when the command starts. A load write
+leaves the VLSU from its write register one cycle after its grant, and the
+register releases of unit-stride loads (``wr_rel``) are delayed with it.
 
 Two open points remain. The load write and index grants (``lw_gnt``,
 ``ix_gnt``) are formed by the sequencer in the cycle in which the VLSU names

@@ -32,6 +32,20 @@ module jv_vlsu_seg_pack_chk (
   a_field_order :
   assert property (step && read |-> piece == reads_q);
 
+  // Pieces written, taken from the bottom of the full window in order
+  logic [2:0] puts_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      puts_q <= '0;
+    end else if (step && put) begin
+      puts_q <= (piece == nf) ? '0 : puts_q + 1'b1;
+    end
+  end
+
+  a_put_order :
+  assert property (step && put |-> piece == puts_q);
+
   a_field_in_window :
   assert property (step && (read || put) |-> piece <= nf);
 

@@ -47,11 +47,16 @@ module jv_vlsu_addr
   logic      [            2:0] piece_q;
   logic      [GROUP_IDX_W-1:0] window_q;
 
-  // Each stage reads only some fields of the slot
+  // Local copy of the command, loaded when it starts, so that the slot
+  // select ends in flip-flops. Synthesis drops the fields left unread.
   /* verilator lint_off UNUSEDSIGNAL */
+  slot_cmd_t                   cmd_q;
   slot_cmd_t                   cmd;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [       VLEN-1:0] mask_q;
   logic      [       VLEN-1:0] mask;
+  logic      [           63:0] stride3_q;
+  slot_cmd_t                   next_cmd;
   logic                        out_free;
   logic                        out_ready;
   logic                        step;
@@ -61,8 +66,9 @@ module jv_vlsu_addr
   logic                        seg_stream;
   logic      [            2:0] group_log2;
 
-  assign cmd           = cmds_i[slot_q];
-  assign mask          = masks_i[slot_q];
+  assign next_cmd      = cmds_i[start_slot_i];
+  assign cmd           = cmd_q;
+  assign mask          = mask_q;
   assign out_free      = out_ready;
   assign group_log2    = 3'd5 - 3'(cmd.elem_log2);
   assign seg_stream    = seg_chunked(cmd);
@@ -166,24 +172,76 @@ module jv_vlsu_addr
   assign last_field = (field_q == cmd.nf);
   assign probe_segments = cmd.store && cmd.check && (cmd.nf != '0);
 
-  // Index element read from the lane-ordered register
-  logic [63:0] index_lane;
-  logic [ 2:0] index_slot;
+  // ==========================================================================
+  // Index words
+  // ==========================================================================
+  // The indices of each group of four elements are fetched one group ahead
+  // into a queue of two, so that the index grant and the address add sit in
+  // separate cycles. The fetch asks while the queue has room by its count
+  // alone and does not look at the mask. A group leaves the queue when the
+  // elements move past it.
+  localparam int unsigned IX_DEPTH = 2;
 
-  assign ix_reg_o   = cmd.vs2 + VREG_W'(elem_q >> (3'd5 - 3'(cmd.idx_log2)));
-  assign ix_id_o    = cmd.id;
-  assign index_lane = ix_data_i[64*elem_q[1:0]+:64];
-  assign index_slot = 3'(elem_q >> 2) & 3'((8 >> cmd.idx_log2) - 1);
+  logic [    VL_W-1:0]             fetch_q;
+  logic [         1:0]             ix_count_q;
+  logic                            ix_head_q;
+  logic                            ix_tail_q;
+  logic [IX_DEPTH-1:0][ 3:0][63:0] ix_words_q;
+  logic                            ix_push;
+  logic                            ix_pop;
+  logic                            ix_ready;
+  logic [         3:0][63:0]       lane_index;
+  logic [         3:0][63:0]       fetch_index;
+  logic [         2:0]             index_slot;
+
+  assign ix_req_o   = busy_q && cmd.indexed && !cmd.empty && (fetch_q < cmd.evl) &&
+                      (ix_count_q != 2'(IX_DEPTH)) && !stop_i[slot_q];
+  assign ix_reg_o = cmd.vs2 + VREG_W'(fetch_q >> (3'd5 - 3'(cmd.idx_log2)));
+  assign ix_id_o = cmd.id;
+  assign index_slot = 3'(fetch_q >> 2) & 3'((8 >> cmd.idx_log2) - 1);
+  assign ix_push = ix_req_o && ix_gnt_i;
+  assign ix_ready = !cmd.indexed || (ix_count_q != '0);
+  assign lane_index = ix_words_q[ix_head_q];
+  assign index_value = lane_index[elem_q[1:0]];
 
   always_comb begin
-    logic [63:0] shifted;
-    shifted = index_lane >> ({3'd0, index_slot} << (3 + cmd.idx_log2));
-    unique case (cmd.idx_log2)
-      2'd0:    index_value = {56'd0, shifted[7:0]};
-      2'd1:    index_value = {48'd0, shifted[15:0]};
-      2'd2:    index_value = {32'd0, shifted[31:0]};
-      default: index_value = shifted;
-    endcase
+    for (int k = 0; k < 4; k++) begin
+      logic [63:0] shifted;
+      shifted = ix_data_i[64*k+:64] >> ({3'd0, index_slot} << (3 + cmd.idx_log2));
+      unique case (cmd.idx_log2)
+        2'd0:    fetch_index[k] = {56'd0, shifted[7:0]};
+        2'd1:    fetch_index[k] = {48'd0, shifted[15:0]};
+        2'd2:    fetch_index[k] = {32'd0, shifted[31:0]};
+        default: fetch_index[k] = shifted;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ix_count_q <= '0;
+      ix_head_q  <= 1'b0;
+      ix_tail_q  <= 1'b0;
+    end else if (start) begin
+      ix_count_q <= '0;
+      ix_head_q  <= 1'b0;
+      ix_tail_q  <= 1'b0;
+    end else begin
+      ix_count_q <= ix_count_q + 2'(ix_push) - 2'(ix_pop);
+      if (ix_push) ix_tail_q <= !ix_tail_q;
+      if (ix_pop) ix_head_q <= !ix_head_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      fetch_q <= {next_cmd.vstart[VL_W-1:2], 2'd0};
+    end else if (ix_push) begin
+      fetch_q <= fetch_q + VL_W'(4);
+    end
+    if (ix_push) begin
+      ix_words_q[ix_tail_q] <= fetch_index;
+    end
   end
 
   assign elem_addr = need_index ? (cmd.base + index_value)
@@ -211,7 +269,6 @@ module jv_vlsu_addr
   logic [     1:0]       next_lane;
   logic [    63:0]       stride_times[5];
   logic [     3:0][63:0] lane_addr;
-  logic [     3:0][63:0] lane_index;
   logic [VL_W-1:0]       first_elem;
 
   assign grouped   = !cmd.row && (cmd.nf == '0) && (cmd.layout != EW_1);
@@ -222,21 +279,8 @@ module jv_vlsu_addr
     stride_times[0] = '0;
     stride_times[1] = cmd.stride;
     stride_times[2] = cmd.stride << 1;
-    stride_times[3] = cmd.stride + (cmd.stride << 1);
+    stride_times[3] = stride3_q;
     stride_times[4] = cmd.stride << 2;
-  end
-
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      logic [63:0] shifted;
-      shifted = ix_data_i[64*k+:64] >> ({3'd0, index_slot} << (3 + cmd.idx_log2));
-      unique case (cmd.idx_log2)
-        2'd0:    lane_index[k] = {56'd0, shifted[7:0]};
-        2'd1:    lane_index[k] = {48'd0, shifted[15:0]};
-        2'd2:    lane_index[k] = {32'd0, shifted[31:0]};
-        default: lane_index[k] = shifted;
-      endcase
-    end
   end
 
   always_comb begin
@@ -295,8 +339,6 @@ module jv_vlsu_addr
   item_t item;
 
   assign finish = busy_q && out_free && (stop_i[slot_q] || (streamed ? chunk_done : elem_done));
-  assign ix_req_o = busy_q && out_free && !streamed && !finish &&
-                    (grouped ? (any_active && cmd.indexed) : (!elem_skip && need_index));
 
   always_comb begin
     emit = 1'b0;
@@ -305,18 +347,28 @@ module jv_vlsu_addr
       if (streamed) begin
         emit = 1'b1;
         step = 1'b1;
+      end else if (!ix_ready) begin
+        step = 1'b0;
       end else if (grouped) begin
-        if (!any_active) begin
-          step = 1'b1;
-        end else if (!cmd.indexed || ix_gnt_i) begin
-          emit = 1'b1;
-          step = 1'b1;
-        end
+        step = 1'b1;
+        emit = any_active;
       end else if (elem_skip) begin
         step = 1'b1;
-      end else if (!need_index || ix_gnt_i) begin
+      end else begin
         emit = 1'b1;
         step = 1'b1;
+      end
+    end
+  end
+
+  // The index group leaves the queue with the step that leaves its elements
+  always_comb begin
+    ix_pop = 1'b0;
+    if (step && cmd.indexed) begin
+      if (grouped) begin
+        ix_pop = !(any_active && rest != '0);
+      end else begin
+        ix_pop = (elem_q[1:0] == 2'd3) && (elem_skip || (last_field && !probe_q));
       end
     end
   end
@@ -387,14 +439,12 @@ module jv_vlsu_addr
   );
 
   // Chunk stream of the starting command
-  slot_cmd_t       next_cmd;
-  logic      [3:0] next_fields;
-  logic      [4:0] next_regs;
-  logic      [4:0] next_pieces;
-  logic      [4:0] next_lag;
-  logic            next_seg;
+  logic [3:0] next_fields;
+  logic [4:0] next_regs;
+  logic [4:0] next_pieces;
+  logic [4:0] next_lag;
+  logic       next_seg;
 
-  assign next_cmd    = cmds_i[start_slot_i];
   assign next_fields = {1'b0, next_cmd.nf} + 4'd1;
   assign next_seg    = seg_chunked(next_cmd);
   assign next_regs   = 5'(next_cmd.glast - next_cmd.g0) + 5'd1;
@@ -406,6 +456,9 @@ module jv_vlsu_addr
   always_ff @(posedge clk_i) begin
     if (start) begin
       slot_q <= start_slot_i;
+      cmd_q <= next_cmd;
+      mask_q <= masks_i[start_slot_i];
+      stride3_q <= next_cmd.stride + (next_cmd.stride << 1);
       field_q <= '0;
       chunk_q <= '0;
       piece_q <= '0;
@@ -415,16 +468,15 @@ module jv_vlsu_addr
       n_chunks_q    <= next_cmd.empty ? '0 :
                        next_pieces + next_lag + CHUNK_W'(next_cmd.base[4:0] != '0);
       end_q <= next_cmd.base + 64'((13'(next_cmd.evl) * 13'(next_fields)) << next_cmd.elem_log2);
-      probe_q <= cmds_i[start_slot_i].store && cmds_i[start_slot_i].check &&
-                 (cmds_i[start_slot_i].nf != '0);
-      if (cmds_i[start_slot_i].strided) begin
+      probe_q <= next_cmd.store && next_cmd.check && (next_cmd.nf != '0);
+      if (next_cmd.strided) begin
         elem_q <= '0;
-        seg_q  <= cmds_i[start_slot_i].base;
+        seg_q  <= next_cmd.base;
       end else begin
-        elem_q <= cmds_i[start_slot_i].vstart;
-        seg_q  <= cmds_i[start_slot_i].base +
-                  64'((13'(cmds_i[start_slot_i].vstart) * 13'({1'b0, cmds_i[start_slot_i].nf} + 4'd1))
-                      << cmds_i[start_slot_i].elem_log2);
+        elem_q <= next_cmd.vstart;
+        seg_q  <= next_cmd.base +
+                  64'((13'(next_cmd.vstart) * 13'({1'b0, next_cmd.nf} + 4'd1))
+                      << next_cmd.elem_log2);
       end
     end else if (step) begin
       if (streamed) begin

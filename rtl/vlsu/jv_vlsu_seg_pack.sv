@@ -50,7 +50,9 @@ module jv_vlsu_seg_pack
   // Window being written
   // ==========================================================================
   // The last field read completes the window, which the writes of the next
-  // window's reads then take piece by piece
+  // window's reads then take piece by piece. Pieces are put in order, so the
+  // window moves down by one piece with every put and the piece written
+  // leaves a flip-flop without a select.
   logic [SEG_PIECES-1:0][   VLEN-1:0] full_q;
   logic [SEG_PIECES-1:0][GROUP_B-1:0] full_be_q;
 
@@ -58,14 +60,17 @@ module jv_vlsu_seg_pack
     if (step_i && read_i) begin
       window_q    <= window_next;
       window_be_q <= window_be_next;
-      if (piece_i == nf_i) begin
-        full_q    <= window_next;
-        full_be_q <= window_be_next;
-      end
+    end
+    if (step_i && read_i && piece_i == nf_i) begin
+      full_q    <= window_next;
+      full_be_q <= window_be_next;
+    end else if (step_i && put_i) begin
+      full_q    <= {VLEN'(0), full_q[SEG_PIECES-1:1]};
+      full_be_q <= {GROUP_B'(0), full_be_q[SEG_PIECES-1:1]};
     end
   end
 
-  assign piece_o    = put_i ? full_q[piece_i] : '0;
-  assign piece_be_o = put_i ? full_be_q[piece_i] : '0;
+  assign piece_o    = put_i ? full_q[0] : '0;
+  assign piece_be_o = put_i ? full_be_q[0] : '0;
 
 endmodule

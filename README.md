@@ -161,10 +161,11 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 - `vlsu_index_rate` (load-store unit bench, rate target): an indexed load
   and an indexed store of 32 elements of 32 bits with 64-bit indices, four
   elements in each 32-byte block, so each index register serves one item.
-  They take 36 and 34 cycles against the limit of 32 (one group per cycle
+  They take 37 and 35 cycles against the limit of 32 (one group per cycle
   and 24 cycles of overhead), where they took 22 and 16 before the index
-  entries. The register after the one in use is read ahead, but its data
-  arrives two cycles later. Reading two registers ahead, with the lane data
+  entries and 36 and 34 before the index queue of address generation. The
+  register after the one in use is read ahead, but its data arrives two
+  cycles later. Reading two registers ahead, with the lane data
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
 
@@ -190,9 +191,11 @@ Features not complete:
   registers in all) twice its register count. The next store does not
   overlap those cycles.
 - Index registers reach address generation through two entries in the
-  load-store unit, read one cycle after their grant. The first index
-  register of each instruction waits three cycles, which `vlsu_group_rate`
-  measures as 37 cycles for its indexed load (34 before, limit 40). Later
+  load-store unit, read one cycle after their grant, and a queue of two
+  index groups in address generation, filled one group ahead. The first
+  index register of each instruction waits four cycles, which
+  `vlsu_group_rate` measures as 38 cycles for its indexed load (37 before
+  the queue, 34 before the entries, limit 40). Later
   registers are read ahead while the one before is in use, which hides the
   read only if a register lasts at least three items (see
   `vlsu_index_rate` above).
