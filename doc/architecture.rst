@@ -626,7 +626,7 @@ with the scalar port.
        one element every two cycles
 
 Eight back-to-back ``vlseg2e16.v`` at LMUL 4 from the TCM (64 element groups)
-take 150 cycles and eight ``vsseg2e16.v`` 161 cycles, measured by
+take 157 cycles and eight ``vsseg2e16.v`` 175 cycles, measured by
 ``vec_rate_group`` with ``make test``. A mask load that writes only some bits
 of a lane byte (``vl`` not a multiple of 32) reads the register first through
 the store data port, which adds one cycle to its last write.

@@ -133,7 +133,7 @@ The figures below were measured by the make target named with each.
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.6% (524,288 bytes in 3,967 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 157 cycles, `vsseg2e16.v` LMUL 4 175, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 64, `vsm.v` 80; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -168,6 +168,19 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   cycles later. Reading two registers ahead, with the lane data
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
+
+- `top_vec_tile_reset` (2x2, reference model): the tile is reset and
+  halted while it runs `vec_random_2`, and the host polls `PART_STATUS`
+  until the commit ends. One poll reads busy with the new epoch (`0x101`)
+  while the model, which has already seen the commit's interrupt, expects
+  `0x100`. The model compares the register when the read is answered,
+  but the register is sampled several cycles earlier, so a read that is in
+  flight while the commit ends cannot be decided. The test passes on tree
+  0f72a4a, and the command copy and index queue of address generation
+  change the program's timing around the reset. A model change that leaves
+  such a read unchecked (the count of ended commits taken when the read
+  address is accepted and compared when it is answered) was written but
+  not run, because the array testbench could not be rebuilt in time.
 
 Features not complete:
 
@@ -231,14 +244,21 @@ Targets and budgets missed or not measured:
   register-rate reductions (four 64-bit lane accumulators, 11,890 cells)
   and slides (a 256-bit byte rotator, 7,124 cells).
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
-  and 4.2): the VLSU misses by 1,570 ps from the command select of its
-  address generation (`u_addr/slot_q`) through the index entry compare and
-  the index address add to `u_addr/seg_q`. Registering the fields of the
-  command in address generation would remove it, and was not done. The
-  earlier 924 ps on the sum of request estimates into `vmem.below_limit`
-  is gone with the count in flip-flops. Synthesized alone, `jv_vlsu_addr`
-  misses by 452 ps and `jv_vlsu_seg_pack` by 202 ps, on paths whose ends
-  are registers of the VLSU that the unit run above predates. The
+  and 4.2): the VLSU missed by 1,570 ps on tree ec65d27 from the command
+  select of its address generation (`u_addr/slot_q`) through the index
+  entry compare and the index address add to `u_addr/seg_q`. Address
+  generation now keeps a copy of the command, loaded when it starts, and
+  takes its indices from a queue filled one group ahead, and the segment
+  store window gives its pieces from flip-flops. The whole VLSU has not
+  been synthesized with these changes. Synthesized alone
+  (`syn/run_flow.sh synth`), `jv_vlsu_seg_pack` now meets setup
+  (+141 ps, 51,438 cells) and `jv_vlsu_addr` misses by 42 ps
+  (39,588 cells). Every failing path of `jv_vlsu_addr` starts at its input
+  `start_slot_i` and reaches the command and mask copies through the
+  select buffering, with the flow's input budget of 1,000 ps. In the VLSU
+  that input is the flip-flop `gen_ptr_q`. The earlier 924 ps on the sum
+  of request estimates into `vmem.below_limit` is gone with the count in
+  flip-flops. The
   sequencer misses by 78 ps (`vmem.ix_reg` to `vmem.ix_gnt`) and 70 ps
   (`vmem.lw_reg` to `vmem.lw_gnt`), both input to output through the grant
   select, and the fix (both grants from sequencer flip-flops, each request
