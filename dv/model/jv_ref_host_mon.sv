@@ -65,6 +65,7 @@ module jv_ref_host_mon
       end
       if (arvalid && arready) begin
         read_addr.push_back({araddr[AXIL_AW-1:2], 2'b00});
+        model.host_read_issue();
       end
       if (rvalid && rready) begin
         if (read_addr.size() == 0) begin

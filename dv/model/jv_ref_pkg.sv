@@ -410,6 +410,9 @@ package jv_ref_pkg;
     logic [31:0]          host_data[$];
     logic [3:0]           host_strb[$];
     bit                   host_busy[$];
+    // Commits ended when each host read in flight was taken
+    int unsigned          read_ends[$];
+    int unsigned          n_ended;
     int unsigned          n_commits;
     logic [MAX_NODES-1:0] quiesce_seen;
     logic [MAX_NODES-1:0] quiesce_level;
@@ -1256,6 +1259,7 @@ package jv_ref_pkg;
       host_data.delete();
       host_strb.delete();
       host_busy.delete();
+      read_ends.delete();
       for (int t = 0; t < MAX_NODES; t++) begin
         tile_ack[t] = '0;
         bank_ack[t] = '0;
@@ -1473,12 +1477,18 @@ package jv_ref_pkg;
       endcase
     endfunction
 
+    function void host_read_issue();
+      read_ends.push_back(n_ended);
+    endfunction
+
     function void host_read(logic [15:0] addr, logic [31:0] data, logic [1:0] resp);
       kind_e       kind;
       int          index;
       logic [ 5:0] offset;
       logic [31:0] want;
       logic [31:0] care;
+      int unsigned ends_at_issue;
+      ends_at_issue = (read_ends.size() != 0) ? read_ends.pop_front() : n_ended;
       if (addr >= HMB_TX_HI && addr < HMB_END) begin
         host_mbox_read(addr, data, resp);
         return;
@@ -1505,7 +1515,9 @@ package jv_ref_pkg;
           care = 32'h0000_FFFF;
         end
         KIND_STATUS: begin
-          if (sequence_busy()) return;
+          // The register is sampled several cycles before the response, so
+          // a commit that ended in between leaves the read undecided
+          if (sequence_busy() || ends_at_issue != n_ended) return;
           want = {16'd0, epoch, 1'b0, 3'(last_result), 4'b0000};
           care = 32'h0000_FF71;
         end
@@ -1690,6 +1702,7 @@ package jv_ref_pkg;
       if (running) finish_commit(r);
       last_result = r;
       n_results[r]++;
+      n_ended++;
       $display("jv_ref: commit ended, result %s, epoch %0d", r.name(), epoch);
     endfunction
 

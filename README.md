@@ -169,19 +169,6 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
 
-- `top_vec_tile_reset` (2x2, reference model): the tile is reset and
-  halted while it runs `vec_random_2`, and the host polls `PART_STATUS`
-  until the commit ends. One poll reads busy with the new epoch (`0x101`)
-  while the model, which has already seen the commit's interrupt, expects
-  `0x100`. The model compares the register when the read is answered,
-  but the register is sampled several cycles earlier, so a read that is in
-  flight while the commit ends cannot be decided. The test passes on tree
-  0f72a4a, and the command copy and index queue of address generation
-  change the program's timing around the reset. A model change that leaves
-  such a read unchecked (the count of ended commits taken when the read
-  address is accepted and compared when it is answered) was written but
-  not run, because the array testbench could not be rebuilt in time.
-
 Features not complete:
 
 - A relayout occupies the cross-lane unit for seven cycles, because it
@@ -387,6 +374,10 @@ Verification gaps:
   after the AXI4-Lite handshake and the register block's stages. The checker
   assertion `a_status_halted_after_reset` checks every `STATUS` read of a
   tile that has not been started since its reset.
+- The reference model does not check a `PART_STATUS` read during which a
+  commit ended, because the register is sampled several cycles before the
+  read is answered and either value can be correct. `top_vec_tile_reset`
+  polls across such an end.
 - A completion and a withdrawal of a parked synchronization access in the
   same cycle (the completion wins) is built but was never hit by a test.
 - Single-tile programs run with the other tiles of the array clock-gated by
