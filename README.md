@@ -223,9 +223,10 @@ Targets and budgets missed or not measured:
   40,000, sync unit 26,966 against 20,000, system port 106,498 against
   40,000, partition controller 48,242 against 20,000. Each figure names its
   tree in the implementation document. The VLSU figure is from before the
-  segment windows, which were synthesized alone: `jv_vlsu_seg_pack` has
-  50,873 cells and `jv_vlsu_seg_unpack` 54,636, because each holds a window
-  of eight 256-bit registers with a field select at every element width.
+  segment windows. With them the VLSU has 289,403 cells on the present
+  tree, of which `jv_vlsu_seg_pack` has 51,584 and `jv_vlsu_seg_unpack`
+  54,135, because each holds a window of eight 256-bit registers with a
+  field select at every element width.
   The sequencer and VLSU grew with the pool of 16 remote requests, the
   system port with its wait buffer, and the cross-lane unit with its
   register-rate reductions (four 64-bit lane accumulators, 11,890 cells)
@@ -236,8 +237,13 @@ Targets and budgets missed or not measured:
   entry compare and the index address add to `u_addr/seg_q`. Address
   generation now keeps a copy of the command, loaded when it starts, and
   takes its indices from a queue filled one group ahead, and the segment
-  store window gives its pieces from flip-flops. The whole VLSU has not
-  been synthesized with these changes. Synthesized alone
+  store window gives its pieces from flip-flops. Synthesized on the
+  present tree with the segment windows, the VLSU misses setup by 865 ps
+  (total -70,289 ps, 289,403 cells, 28,795 flip-flops), and every one of
+  its 100 failing endpoints is an output of `jv_vmem_if` (`vmem.chk_*`,
+  `vmem.sr_*`, `vmem.lw_*`) reached from the return queue `u_ret/u_ret`
+  under the flow's output budget. Every register-to-register path of the
+  VLSU meets setup. Synthesized alone
   (`syn/run_flow.sh synth`), `jv_vlsu_seg_pack` now meets setup
   (+141 ps, 51,438 cells) and `jv_vlsu_addr` misses by 42 ps
   (39,588 cells). Every failing path of `jv_vlsu_addr` starts at its input
