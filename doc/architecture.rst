@@ -635,7 +635,7 @@ with the scalar port.
        one element every two cycles
 
 Eight back-to-back ``vlseg2e16.v`` at LMUL 4 from the TCM (64 element groups)
-take 150 cycles and eight ``vsseg2e16.v`` 161 cycles, measured by
+take 157 cycles and eight ``vsseg2e16.v`` 175 cycles, measured by
 ``vec_rate_group`` with ``make test``. A mask load that writes only some bits
 of a lane byte (``vl`` not a multiple of 32) reads the register first through
 the store data port, which adds one cycle to its last write.
@@ -778,7 +778,12 @@ data is used and is read by the lane in the cycle of its grant. An item that
 needs store data therefore spends one cycle in a read stage between the
 check and issue stages of the VLSU, and finds its data at the lane outputs
 in its first cycle of issue. Items that need no store data skip the read
-stage unless an older item waits in it.
+stage unless an older item waits in it. Address generation keeps its own
+copy of the command it works on, loaded when the command starts. It moves
+the indices of a group of four elements into its own queue of two groups,
+one group ahead of the addresses it forms, so the index select and the
+address add fall in different cycles. The queue is filled without regard
+to the mask, and it costs each indexed access one cycle at its start.
 
 Index registers are read by the lanes in the cycle after they are named,
 which is the cycle of the grant, and the data is kept only if the grant is
