@@ -196,6 +196,15 @@ Features not complete:
   as well. Neither was built or measured. The first index register of an
   instruction arrives two cycles after it is named, and the indexed load
   still takes 37 cycles (limit 40).
+- Index registers reach address generation through two entries in the
+  load-store unit, read one cycle after their grant, and a queue of two
+  index groups in address generation, filled one group ahead. The first
+  index register of each instruction waits four cycles, which
+  `vlsu_group_rate` measures as 38 cycles for its indexed load (37 before
+  the queue, 34 before the entries, limit 40). Later
+  registers are read ahead while the one before is in use, which hides the
+  read only if a register lasts at least three items (see
+  `vlsu_index_rate` above).
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
@@ -220,30 +229,39 @@ Targets and budgets missed or not measured:
   40,000, sync unit 26,966 against 20,000, system port 106,498 against
   40,000, partition controller 48,242 against 20,000. Each figure names its
   tree in the implementation document. The VLSU figure is from before the
-  segment windows, which were synthesized alone: `jv_vlsu_seg_pack` has
-  50,873 cells and `jv_vlsu_seg_unpack` 54,636, because each holds a window
-  of eight 256-bit registers with a field select at every element width.
+  segment windows. With them the VLSU has 289,403 cells on the present
+  tree, of which `jv_vlsu_seg_pack` has 51,584 and `jv_vlsu_seg_unpack`
+  54,135, because each holds a window of eight 256-bit registers with a
+  field select at every element width.
   The sequencer and VLSU grew with the pool of 16 remote requests, the
   system port with its wait buffer, and the cross-lane unit with its
   register-rate reductions (four 64-bit lane accumulators, 11,890 cells)
   and slides (a 256-bit byte rotator, 7,124 cells).
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
-  and 4.2): the VLSU misses by 1,570 ps from the command select of its
-  address generation (`u_addr/slot_q`) through the index entry compare and
-  the index address add to `u_addr/seg_q`. Registering the fields of the
-  command in address generation would remove it, and was not done. The
-  earlier 924 ps on the sum of request estimates into `vmem.below_limit`
-  is gone with the count in flip-flops. Synthesized alone, `jv_vlsu_addr`
-  misses by 452 ps and `jv_vlsu_seg_pack` by 202 ps, on paths whose ends
-  are registers of the VLSU that the unit run above predates. The
-  sequencer meets setup on tree c2f465f (+269 ps, `syn/run_flow.sh synth
-  build/syn/vseq jv_vseq rtl/vseq/vseq.f`) now that the load write and
-  index grants leave flip-flops, where it missed by 78 ps from
-  `vmem.ix_reg` to `vmem.ix_gnt`. Its worst path starts at a flip-flop of
-  the top level, passes the arithmetic micro-op fields into the cross-lane
-  issue check and ends at `vxl.cmd`. The VLSU
-  was not synthesized with the named load write register and the three
-  index entries. The core meets setup (+103 ps), and so do the
+  and 4.2): the VLSU missed by 1,570 ps on tree ec65d27 from the command
+  select of its address generation (`u_addr/slot_q`) through the index
+  entry compare and the index address add to `u_addr/seg_q`. Address
+  generation now keeps a copy of the command, loaded when it starts, and
+  takes its indices from a queue filled one group ahead, and the segment
+  store window gives its pieces from flip-flops. Synthesized on the
+  present tree with the segment windows, the VLSU misses setup by 865 ps
+  (total -70,289 ps, 289,403 cells, 28,795 flip-flops), and every one of
+  its 100 failing endpoints is an output of `jv_vmem_if` (`vmem.chk_*`,
+  `vmem.sr_*`, `vmem.lw_*`) reached from the return queue `u_ret/u_ret`
+  under the flow's output budget. Every register-to-register path of the
+  VLSU meets setup. Synthesized alone
+  (`syn/run_flow.sh synth`), `jv_vlsu_seg_pack` now meets setup
+  (+141 ps, 51,438 cells) and `jv_vlsu_addr` misses by 42 ps
+  (39,588 cells). Every failing path of `jv_vlsu_addr` starts at its input
+  `start_slot_i` and reaches the command and mask copies through the
+  select buffering, with the flow's input budget of 1,000 ps. In the VLSU
+  that input is the flip-flop `gen_ptr_q`. The earlier 924 ps on the sum
+  of request estimates into `vmem.below_limit` is gone with the count in
+  flip-flops. That VLSU run predates the named load write register and the
+  three index entries. The sequencer meets setup on tree c2f465f (+269 ps,
+  `syn/run_flow.sh synth build/syn/vseq jv_vseq rtl/vseq/vseq.f`) now that
+  the load write and index grants leave flip-flops, where it missed by 78 ps
+  from `vmem.ix_reg` to `vmem.ix_gnt`. The core meets setup (+103 ps), and so do the
   cross-lane unit (+272 ps) and the bank (+318 ps). The tile with its lanes
   empty missed by 1,149 ps on tree db39871, on a path from the VLSU
   through the request estimate sum, the sequencer and the core's fetch
@@ -377,6 +395,10 @@ Verification gaps:
   after the AXI4-Lite handshake and the register block's stages. The checker
   assertion `a_status_halted_after_reset` checks every `STATUS` read of a
   tile that has not been started since its reset.
+- The reference model does not check a `PART_STATUS` read during which a
+  commit ended, because the register is sampled several cycles before the
+  read is answered and either value can be correct. `top_vec_tile_reset`
+  polls across such an end.
 - A completion and a withdrawal of a parked synchronization access in the
   same cycle (the completion wins) is built but was never hit by a test.
 - Single-tile programs run with the other tiles of the array clock-gated by
