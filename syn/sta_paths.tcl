@@ -57,10 +57,11 @@ if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
 # ============================================================================
 # Paths into macro pins
 # ============================================================================
-# MACROS reports the worst path to any input pin of a macro and the worst
-# path from rst_ni to one.
+# MACROS reports the worst path to any input pin of a macro, the worst path
+# from rst_ni to one and the worst path from a macro output.
 if {[info exists ::env(MACROS)] && $::env(MACROS) ne ""} {
   set macro_pins [get_pins -hierarchical *u_macro/*_in*]
   report_checks -path_delay max -to $macro_pins -digits 0
   report_checks -path_delay max -from [get_ports rst_ni] -to $macro_pins -digits 0
+  report_checks -path_delay max -from [get_cells -hierarchical *u_macro] -digits 0
 }
