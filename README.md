@@ -195,16 +195,14 @@ Features not complete:
   registers below a write at its name rather than its grant may be needed
   as well. Neither was built or measured. The first index register of an
   instruction arrives two cycles after it is named, and the indexed load
-  still takes 37 cycles (limit 40).
-- Index registers reach address generation through two entries in the
-  load-store unit, read one cycle after their grant, and a queue of two
-  index groups in address generation, filled one group ahead. The first
-  index register of each instruction waits four cycles, which
-  `vlsu_group_rate` measures as 38 cycles for its indexed load (37 before
-  the queue, 34 before the entries, limit 40). Later
-  registers are read ahead while the one before is in use, which hides the
-  read only if a register lasts at least three items (see
-  `vlsu_index_rate` above).
+  takes 38 cycles (limit 40).
+- The first index register of an indexed access reaches address generation
+  four cycles after the access starts: it is named, granted, read by the
+  lanes, and then moved into the queue of two index groups that address
+  generation fills one group ahead. `vlsu_group_rate` measures its indexed
+  load at 38 cycles (34 before the index entries, limit 40). Later index
+  registers are read two ahead, and `vlsu_index_rate` takes 26 and 20
+  cycles against its limit of 32.
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
