@@ -1,6 +1,7 @@
 # ============================================================================
 # vec_rate_group.S : Segment, mask, slide and reduction rate limits
 # ============================================================================
+# spike-harts: 0
 # march: zve64x
 
 #include "vec_test.h"
