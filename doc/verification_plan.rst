@@ -804,10 +804,34 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - exists
    * - top2x2
      - ``vec_seg_fault_store``
-     - The same for segment stores. Seed 804 runs without Spike and checks
-       every stored byte after the resume against the operand table with
-       scalar loads. Seed 805 runs the same program compared with Spike
-       (section 7.2)
+     - The same for segment stores, after which every stored byte is checked
+       against the operand table with scalar loads. Seeds 804 and 805 run the
+       same program from two random initial states, both compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_stride_e8_e64``, ``vec_seg_stride_e16_e32``,
+       ``vec_seg_index_e8_e64``, ``vec_seg_index_e16_e32``
+     - One strided (or indexed) segment load and one store at every LMUL
+       and nf (nf times EMUL at most 8) of the two SEWs in the name, masked
+       and unmasked, from ``vstart`` 0 to 3 or higher, tail undisturbed,
+       with positive, negative, zero and one-element strides, indices in
+       reverse, repeated in pairs and scattered at every legal index EEW,
+       ordered and unordered, on the TCM, shared memory and DRAM. A scalar
+       reference in the program copies every active field between memory
+       and an image of the registers, and the field registers with the one
+       above them (loads) or a window around every byte the store may write
+       (stores) must equal it. At most 32 field elements of each access are
+       active, so ``vstart`` is raised where vl times nf is larger. Compared
+       with Spike
+     - exists
+   * - top2x2
+     - ``vec_seg_fault_fields``
+     - Strided, indexed and unit-stride segment stores in U-mode whose
+       segment k reaches a no-access NAPOT region at field 0 or at a later
+       field, masked and unmasked, on the TCM, shared memory and DRAM. At the
+       trap ``vstart`` must be k, and memory must hold the active segments
+       below k and nothing of segment k or later. After the resume it must
+       hold the whole store. Not compared with Spike (section 7.2)
      - exists
    * - top2x2
      - ``vec_slide``
@@ -837,7 +861,13 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
    * - top2x2
      - ``vec_rate_group``
      - Cycles of eight back-to-back segment, reduction, slide and mask
-       instructions against the limits of section 6 (self-checking)
+       instructions against the limits of section 6, compared with Spike
+     - exists
+   * - top2x2
+     - ``vec_rate_seg_stride``, ``vec_rate_seg_index``
+     - Cycles of eight back-to-back strided and indexed segment loads and
+       stores against the limits of section 6, and of two unit-stride segment
+       store streams, compared with Spike
      - exists
    * - top2x2
      - ``dma_claim_no_stall``
@@ -1013,7 +1043,8 @@ covers each.
 =========
 
 The targets of the requirements, and the vector rates of the architecture
-marked as such, are measured by the tests below, all run by ``make test``.
+and the segment rates marked as such, are measured by the tests below, all
+run by ``make test``.
 The table after them gives the cycle counts that are measured without a
 limit.
 
@@ -1074,6 +1105,27 @@ limit.
      - 166 cycles for 8
      - ``vec_rate_group``
      - ``make test``
+   * - ``vlsseg2e16.v`` at LMUL 1 and 4 and ``vlsseg4e32.v`` at LMUL 1 from the
+       TCM, 32, 128 and 32 field elements each (segment rate)
+     - 222, 414 and 222 cycles for 8
+     - ``vec_rate_seg_stride``
+     - ``make test``
+   * - ``vssseg2e16.v`` at LMUL 1 and 4 and ``vssseg4e32.v`` at LMUL 1 to the
+       TCM, 32, 128 and 32 field elements each (segment rate)
+     - 222, 414 and 222 cycles for 8
+     - ``vec_rate_seg_stride``
+     - ``make test``
+   * - ``vluxseg2ei16.v`` at SEW 16 and LMUL 1 and 4 and ``vluxseg4ei16.v`` at
+       SEW 32 and LMUL 1 and 2 from the TCM, 32, 128, 32 and 64 field
+       elements each (segment rate)
+     - 222, 414, 222 and 286 cycles for 8
+     - ``vec_rate_seg_index``
+     - ``make test``
+   * - ``vsuxseg2ei16.v`` and ``vsuxseg4ei16.v`` of the same shapes to the TCM
+       (segment rate)
+     - 222, 414, 222 and 286 cycles for 8
+     - ``vec_rate_seg_index``
+     - ``make test``
 
 ``top_perf_move`` runs the same layout twice, separated by an array reset:
 P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7 and banks 4 to 7,
@@ -1097,6 +1149,18 @@ instruction, 16 cycles of start-up per instruction and 30 cycles per block
 for the fences and the counter reads. Figure i of the test is the cycle
 count of block i over its limit. The reductions and slides are chained
 through their results, so their start-up is not hidden by overlap.
+
+The rows marked as segment rates hold strided and indexed segment accesses,
+loads and stores alike, to the rate of strided and indexed accesses with one
+field: four field elements per cycle from the TCM. The limit adds the
+overhead of ``vec_rate_group`` (16 cycles per instruction, 30 per block).
+The segments lie 96 bytes apart (three banks), so every four segments in a
+row sit in four different TCM banks. The architecture's rate table still
+gives one element per cycle for these accesses and one every two cycles for
+their stores, so the unit misses these limits (README, section 5).
+``vec_rate_seg_stride`` also times two unit-stride segment store streams and
+prints them against one register per cycle plus nf + 1 cycles of reads and
+16 cycles of start-up per instruction, without judging them.
 
 ``fir_tcm_mac_rate`` runs the 64-tap FIR on one tile with samples, taps and
 results in the TCM. It times eight blocks of 64 outputs with ``mcycle``,
@@ -1132,6 +1196,10 @@ The rates below have no limit in the requirements. They are printed as
      - ``make test``
    * - ``vslidedown.vx`` at LMUL 8, cycles per instruction
      - ``vec_rate_seg_reduce_slide``
+     - ``make test``
+   * - ``vsseg2e16.v`` at LMUL 4 and ``vsseg4e32.v`` at LMUL 2 to the TCM, 8
+       registers each, cycles for 8 back to back (figures 6 and 7)
+     - ``vec_rate_seg_stride``
      - ``make test``
 
 7 Vector Unit
@@ -1195,7 +1263,20 @@ mask programs (``vec_seg_unit`` to ``vec_mask_ldst``) skip that step to keep
 their run time down. Their register results are compared through the vector
 trace only, and every block they store is read back with vector loads.
 Element addresses and vector store data are compared only through these
-read-backs and the later loads of the stored memory.
+read-backs and the later loads of the stored memory. For strided and
+indexed segments, the four programs ``vec_seg_stride_e8_e64`` to
+``vec_seg_index_e16_e32`` close that gap. Their scalar reference reads every
+loaded register and every stored byte back with scalar loads and fails the
+program on a difference, so the values also reach the core trace.
+
+A program that reads ``mcycle`` or ``cycle`` can still be compared.
+``dv/bin/compare_trace`` marks the register such a read writes, and every
+register an ALU instruction computes from a marked one. The values written to
+marked registers and the data of stores from them are not compared, and the
+count is printed. Addresses, control flow and all other values are, so a
+branch that goes another way on a cycle count, or a load of a stored count,
+is a mismatch. ``vec_rate_group``, ``vec_rate_seg_stride`` and
+``vec_rate_seg_index`` are compared this way.
 
 7.2 Limits of the comparison
 ----------------------------
@@ -1221,8 +1302,14 @@ The points below are not covered by the Spike comparison.
 * Spike logs every vector store that traps, with its memory writes and the
   ``vstart`` it leaves, and a trapped load only when it wrote a register. The
   vector trace prints faulting accesses by the same rule. Memory writes of a
-  vector store are not compared, so seed 804 of ``vec_seg_fault_store``
-  checks the stored bytes itself.
+  vector store are not compared, so ``vec_seg_fault_store`` checks the
+  stored bytes itself with scalar loads, which are compared.
+* RVV 1.0 lets a segment store that faults inside a segment write some fields
+  of that segment first. Spike writes the fields below the faulting one, and
+  the design writes none (architecture, section 5.5).
+  ``vec_seg_fault_fields`` checks the design's rule with scalar loads at the
+  trap, so it is not compared with Spike. It fails on Spike at its first
+  check of a segment that faults at field 1 or later.
 
 7.3 Lane testbench
 ------------------

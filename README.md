@@ -134,6 +134,8 @@ The figures below were measured by the make target named with each.
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
+| Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
+| Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -167,6 +169,16 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   arrives two cycles later. Reading two registers ahead, with the lane data
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
+
+- `vec_rate_seg_stride` and `vec_rate_seg_index` (2x2, segment rate
+  target): eight strided or indexed segment loads or stores back to back
+  from the TCM, at four field elements per cycle plus 16 cycles per
+  instruction and 30 per block. Every block misses, by 2.5 to 5.4 times
+  (for example 2,082 cycles for eight `vlsseg2e16.v` at LMUL 4 against
+  414, and 2,232 for eight `vsuxseg2ei16.v` against 414), because these
+  accesses move one element per cycle and their stores one every two
+  cycles (below). Both programs end with exit code 2 before their Spike
+  comparison.
 
 Features not complete:
 
@@ -301,10 +313,23 @@ Verification gaps:
 - The segment, slide, reduction and mask programs (`vec_seg_unit`,
   `vec_seg_stride_index`, `vec_seg_fault`, `vec_slide`, `vec_reduce`,
   `vec_mask_ldst`) compare register results through the vector trace only
-  and do not read them back into scalar registers. `vec_seg_fault_store`
-  seed 804 checks the stored bytes of a trapped and resumed store with
-  scalar loads but is not compared with Spike, and `vec_rate_group` is not
-  compared with Spike because it reads `mcycle`.
+  and do not read them back into scalar registers. For strided and indexed
+  segments, `vec_seg_stride_e8_e64`, `vec_seg_stride_e16_e32`,
+  `vec_seg_index_e8_e64` and `vec_seg_index_e16_e32` read every result
+  back with scalar loads and check it against a scalar reference, with at
+  most 32 active field elements per access (`vstart` is raised for larger
+  ones). Unit-stride segments, slides, reductions and mask accesses
+  have no such check.
+- `vec_seg_fault_fields` is not compared with Spike. RVV 1.0 lets a segment
+  store that faults inside a segment write some of its fields, and Spike
+  writes the fields below the faulting one, where the design writes none.
+  The program checks the design's rule at the trap with scalar loads. Loads
+  that fault inside a segment have no such memory or register check at the
+  trap beyond the Spike comparison of `vec_seg_fault`.
+- Programs that read `mcycle` are compared with Spike without the values
+  computed from the counter (`dv/bin/compare_trace`). A cycle count that is
+  stored and loaded again, or that feeds an address, is reported as a
+  mismatch, not skipped.
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
