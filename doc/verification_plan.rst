@@ -826,12 +826,15 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - exists
    * - top2x2
      - ``vec_seg_fault_fields``
-     - Strided, indexed and unit-stride segment stores in U-mode whose
-       segment k reaches a no-access NAPOT region at field 0 or at a later
-       field, masked and unmasked, on the TCM, shared memory and DRAM. At the
-       trap ``vstart`` must be k, and memory must hold the active segments
-       below k and nothing of segment k or later. After the resume it must
-       hold the whole store. Not compared with Spike (section 7.2)
+     - Strided, indexed and unit-stride segment loads and stores in U-mode
+       whose segment k reaches a no-access NAPOT region at field 0 or at a
+       later field, masked and unmasked, on the TCM, shared memory and DRAM.
+       At the trap ``vstart`` must be k. For a store, memory must hold the
+       active segments below k and nothing of segment k or later. For a
+       load, the registers must hold the active segments below k, and every
+       element not active or below ``vstart`` its old value. After the
+       resume the whole access must be done. Not compared with Spike
+       (section 7.2)
      - exists
    * - top2x2
      - ``vec_slide``

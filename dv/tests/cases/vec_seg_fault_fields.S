@@ -1,5 +1,5 @@
 # ============================================================================
-# vec_seg_fault_fields.S : Memory of segment stores that fault inside a segment
+# vec_seg_fault_fields.S : Segment accesses that fault inside a segment
 # ============================================================================
 # march: zve64x
 
@@ -24,6 +24,8 @@
 #define TRAP_COUNT   (TRAP_WORDS + 24)
 #define NEXT_FAULT   (TRAP_WORDS + 32)
 #define NEXT_ECALL   (TRAP_WORDS + 40)
+#define IMAGE_EXPECT 0x00015800
+#define ZERO_FIELDS  0x00015a00
 
 # ============================================================================
 # Helpers
@@ -184,6 +186,157 @@ fault_patch_\code:
   csrw  pmpcfg0, t0
 .endm
 
+# The same for a load \op into v8 upward, with its source also at \mirror
+# in the TCM. At the trap vstart must be \segment, the active segments from
+# \start below it must be in their registers, and every element that is not
+# active or lies below vstart must keep its value. Active elements from the
+# faulting segment on are not compared, because RVV 1.0 lets a trapped load
+# write them. After the resume the whole load must be in the registers.
+# The field registers and the one above them are compared.
+.macro fault_load code, guard, mirror, base, step, table, index_log, tval, start, segment, vl, sew, lmul, nf, masked, config, op
+  seg_logs \sew, \lmul
+  .set checked_, \nf * regs_ + 1
+  .if checked_ > 8
+    .set checked_, 8
+  .endif
+  li    t0, ((\guard) >> 2) | 0x1F
+  csrw  pmpaddr0, t0
+  li    t0, PMP_CLOSED
+  csrw  pmpcfg0, t0
+  li    a5, IMAGE_OLD
+  vs8r.v v8, (a5)
+  li    t0, TRAP_WORDS
+  sd    zero, 24(t0)
+  la    t1, 2f
+  sd    t1, 32(t0)
+  la    t1, 4f
+  sd    t1, 40(t0)
+
+  # Load in U-mode
+  la    t0, 1f
+  csrw  mepc, t0
+  li    t0, 0x1800
+  csrc  mstatus, t0
+  mret
+1:
+  \config
+  li    t1, \start
+  csrw  vstart, t1
+  li    a1, \base
+  li    t2, \step
+3:
+  \op
+  ecall
+
+  # Trap at the segment: cause, address, vstart and registers
+2:
+  li    s1, TRAP_WORDS
+  li    a0, \code
+  ld    t0, 24(s1)
+  li    t1, 1
+  bne   t0, t1, fail
+  ld    t0, 0(s1)
+  li    t1, CAUSE_LOAD_ACCESS
+  bne   t0, t1, fail
+  li    a0, \code + 1
+  ld    t0, 8(s1)
+  li    t1, \tval
+  bne   t0, t1, fail
+  li    a0, \code + 2
+  ld    t0, 16(s1)
+  li    t1, \segment
+  bne   t0, t1, fail
+  csrw  vstart, zero
+  li    a5, IMAGE_NEW
+  vs8r.v v8, (a5)
+  li    a0, IMAGE_OLD
+  li    a1, IMAGE_EXPECT
+  li    a2, 32
+  call  copy_dwords
+  li    a0, \mirror
+  li    a1, \step
+  li    a2, \table
+  li    a3, \start
+  li    a4, \segment
+  li    s9, IMAGE_EXPECT
+  call  fault_lpatch_\code
+  li    a0, ZERO_FIELDS
+  li    a1, 0
+  li    a2, 0
+  li    a3, \segment
+  li    a4, \vl
+  li    s9, IMAGE_EXPECT
+  call  fault_lpatch_\code
+  li    a0, ZERO_FIELDS
+  li    a1, 0
+  li    a2, 0
+  li    a3, \segment
+  li    a4, \vl
+  li    s9, IMAGE_NEW
+  call  fault_lpatch_\code
+  li    a0, IMAGE_EXPECT
+  li    a1, IMAGE_NEW
+  li    a2, 4 * checked_
+  call  same_dwords
+  beqz  a0, 5f
+  li    a0, \code + 3
+  j     fail
+5:
+  li    a0, \mirror
+  li    a1, \step
+  li    a2, \table
+  li    a3, \start
+  li    a4, \vl
+  li    s9, IMAGE_OLD
+  call  fault_lpatch_\code
+
+  # Resume at the segment in U-mode with the region open
+  li    t0, PMP_OPEN
+  csrw  pmpcfg0, t0
+  li    t0, \segment
+  csrw  vstart, t0
+  la    t0, 3b
+  csrw  mepc, t0
+  li    t0, 0x1800
+  csrc  mstatus, t0
+  li    a1, \base
+  li    t2, \step
+  mret
+
+  # Whole load
+4:
+  li    a5, IMAGE_NEW
+  vs8r.v v8, (a5)
+  li    a0, IMAGE_OLD
+  li    a1, IMAGE_NEW
+  li    a2, 4 * checked_
+  call  same_dwords
+  beqz  a0, 5f
+  li    a0, \code + 4
+  j     fail
+
+  # Reference: segments a3 to a4 - 1 from a0 (stride a1, table a2) into the
+  # image at s9
+fault_lpatch_\code:
+  mv    s1, ra
+  li    t5, \index_log
+  .if \masked
+    li    a5, MASK_BYTES
+  .else
+    li    a5, 0
+  .endif
+  li    a6, sew_log_ - 3
+  li    a7, \nf
+  li    s8, 32 * regs_
+  li    s10, 0
+  call  seg_patch
+  mv    ra, s1
+  ret
+5:
+  li    t0, PMP_OPEN
+  csrw  pmpcfg0, t0
+.endm
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -210,6 +363,38 @@ main:
   csrw  pmpaddr2, t0
   li    t0, PMP_SMEM
   csrw  pmpaddr3, t0
+  li    t0, ZERO_FIELDS
+  .rept 8
+    sd    zero, 0(t0)
+    addi  t0, t0, 8
+  .endr
+
+  # Loads come first, while the three guard blocks still hold the same
+  # bytes, so the TCM block serves as the source of the reference.
+
+  # Strided load, fault on field 2 of segment 5 (e16, nf 3)
+  fault_load 90, GUARD_TCM, GUARD_TCM - 5 * 10 - 4, GUARD_TCM - 5 * 10 - 4, 10, 0, 0, \
+             GUARD_TCM, 0, 5, 9, 16, m1, 3, 0, \
+             "vsetivli t0, 9, e16, m1, tu, mu", "vlsseg3e16.v v8, (a1), t2"
+
+  # Indexed ordered load, masked, from vstart 1, fault on field 3 of
+  # segment 6 (e8, nf 5, LMUL 1/2, index EEW 16), from shared memory
+  index_offsets 16, m1, 12, 6, 0
+  fault_load 100, GUARD_SMEM, GUARD_TCM - 6 * 6 - 3, GUARD_SMEM - 6 * 6 - 3, 0, INDEX_WORDS, 1, \
+             GUARD_SMEM, 1, 6, 12, 8, mf2, 5, 1, \
+             "vsetivli t0, 12, e8, mf2, tu, mu", "vloxseg5ei16.v v8, (a1), v24, v0.t"
+
+  # Strided load downwards onto the top of the guard, fault on field 0 of
+  # segment 4 (e64, nf 3, LMUL 2), from DRAM
+  fault_load 110, GUARD_DRAM, GUARD_TCM + 256 - 8 + 4 * 32, GUARD_DRAM + 256 - 8 + 4 * 32, -32, 0, 0, \
+             GUARD_DRAM + 256 - 8, 1, 4, 7, 64, m2, 3, 0, \
+             "vsetivli t0, 7, e64, m2, tu, mu", "vlsseg3e64.v v8, (a1), t2"
+
+  # Unit-stride load across the guard, fault on field 3 of segment 9
+  # (e16, nf 4)
+  fault_load 120, GUARD_TCM, GUARD_TCM - 9 * 8 - 6, GUARD_TCM - 9 * 8 - 6, 8, 0, 0, \
+             GUARD_TCM, 0, 9, 14, 16, m1, 4, 0, \
+             "vsetivli t0, 14, e16, m1, tu, mu", "vlseg4e16.v v8, (a1)"
 
   # Strided, fault on field 2 of segment 5 (e16, nf 3, gap of 4 bytes)
   fault_store 10, GUARD_TCM, GUARD_TCM - 5 * 10 - 4, 10, 0, 0, GUARD_TCM, \

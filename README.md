@@ -323,9 +323,8 @@ Verification gaps:
 - `vec_seg_fault_fields` is not compared with Spike. RVV 1.0 lets a segment
   store that faults inside a segment write some of its fields, and Spike
   writes the fields below the faulting one, where the design writes none.
-  The program checks the design's rule at the trap with scalar loads. Loads
-  that fault inside a segment have no such memory or register check at the
-  trap beyond the Spike comparison of `vec_seg_fault`.
+  The program checks the design's rule at the trap with scalar loads, and
+  the registers of four loads that fault inside a segment.
 - Programs that read `mcycle` are compared with Spike without the values
   computed from the counter (`dv/bin/compare_trace`). A cycle count that is
   stored and loaded again, or that feeds an address, is reported as a
