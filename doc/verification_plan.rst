@@ -873,6 +873,12 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        store streams, compared with Spike
      - exists
    * - top2x2
+     - ``vec_rate_seg_unchecked``
+     - Cycles of eight back-to-back unit-stride segment loads and stores
+       across two locked PMP entries of the TCM, so that they fail the core's
+       range check, against the limits of section 6, compared with Spike
+     - exists
+   * - top2x2
      - ``dma_claim_no_stall``
      - A store that waits on a DMA channel's claim in one partition while the
        tiles of the others stream DRAM loads and stores, each of which must
@@ -1129,6 +1135,12 @@ limit.
      - 222, 414, 222 and 286 cycles for 8
      - ``vec_rate_seg_index``
      - ``make test``
+   * - ``vlseg2e16.v`` at LMUL 1 and 4 and ``vlseg4e32.v`` at LMUL 1 from the
+       TCM without the range check, and ``vsseg2e16.v`` and ``vsseg4e32.v``
+       of the same shapes (segment rate)
+     - 222, 414 and 222 cycles for 8
+     - ``vec_rate_seg_unchecked``
+     - ``make test``
 
 ``top_perf_move`` runs the same layout twice, separated by an array reset:
 P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7 and banks 4 to 7,
@@ -1154,11 +1166,13 @@ count of block i over its limit. The reductions and slides are chained
 through their results, so their start-up is not hidden by overlap.
 
 The rows marked as segment rates hold strided and indexed segment accesses,
-loads and stores alike, to the rate of strided and indexed accesses with one
-field: four field elements per cycle from the TCM. The limit adds the
+and unit-stride segment accesses that fail the core's range check, loads and
+stores alike, to the rate of strided and indexed accesses with one field:
+four field elements per cycle from the TCM. The limit adds the
 overhead of ``vec_rate_group`` (16 cycles per instruction, 30 per block).
-The segments lie 96 bytes apart (three banks), so every four segments in a
-row sit in four different TCM banks. The architecture's rate table still
+The strided and indexed segments lie 96 bytes apart (three banks), so every
+four segments in a row sit in four different TCM banks. The unit-stride ones
+cross the boundary of two locked PMP entries, which bind M-mode as well. The architecture's rate table still
 gives one element per cycle for these accesses and one every two cycles for
 their stores, so the unit misses these limits (README, section 5).
 ``vec_rate_seg_stride`` also times two unit-stride segment store streams and
@@ -1279,7 +1293,7 @@ marked registers and the data of stores from them are not compared, and the
 count is printed. Addresses, control flow and all other values are, so a
 branch that goes another way on a cycle count, or a load of a stored count,
 is a mismatch. ``vec_rate_group``, ``vec_rate_seg_stride`` and
-``vec_rate_seg_index`` are compared this way.
+``vec_rate_seg_index`` and ``vec_rate_seg_unchecked`` are compared this way.
 
 7.2 Limits of the comparison
 ----------------------------

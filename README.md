@@ -135,6 +135,7 @@ The figures below were measured by the make target named with each.
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 18.9, 37.2 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 150 cycles, `vsseg2e16.v` LMUL 4 168, `vredsum.vs` LMUL 8 SEW 16 185, `vwredsum.vs` LMUL 4 SEW 16 145, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 178, `vlm.v` 57, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
+| Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlseg4e32.v` LMUL 1 546, `vsseg2e16.v` LMUL 1 798, LMUL 4 3,006, `vsseg4e32.v` LMUL 1 782; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
 | Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
@@ -170,15 +171,17 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   passed to address generation in the cycle it arrives, would keep a group
   per cycle.
 
-- `vec_rate_seg_stride` and `vec_rate_seg_index` (2x2, segment rate
-  target): eight strided or indexed segment loads or stores back to back
-  from the TCM, at four field elements per cycle plus 16 cycles per
-  instruction and 30 per block. Every block misses, by 2.5 to 5.4 times
-  (for example 2,082 cycles for eight `vlsseg2e16.v` at LMUL 4 against
-  414, and 2,232 for eight `vsuxseg2ei16.v` against 414), because these
-  accesses move one element per cycle and their stores one every two
-  cycles (below). Both programs end with exit code 2 before their Spike
-  comparison.
+- `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
+  (2x2, segment rate target): eight strided, indexed or unit-stride segment
+  loads or stores back to back from the TCM, the unit-stride ones across
+  two PMP entries so that they fail the core's range check, at four field
+  elements per cycle plus 16 cycles per instruction and 30 per block. Every
+  block misses, by 2.5 to 7.3 times (for example 2,082 cycles for eight
+  `vlsseg2e16.v` at LMUL 4 against 414, 2,232 for eight `vsuxseg2ei16.v`
+  against 414 and 3,006 for eight `vsseg2e16.v` at LMUL 4 against 414),
+  because these accesses move one element per cycle and their stores one
+  every two cycles (below). The programs end with exit code 2 before their
+  Spike comparison.
 
 Features not complete:
 
