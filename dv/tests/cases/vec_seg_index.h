@@ -92,9 +92,9 @@
 # vl), with a gap of one element after each segment, and odd cases take the
 # ordered form. Even cases store unordered with the segments in reverse, and
 # odd ones ordered with every offset twice, so the later active segment of
-# a pair must win. Even cases mask the load, every third the store. Every
-# fourth load reads shared memory or DRAM and every eighth store writes
-# there, the rest use the TCM. The reference reads the TCM copy of the
+# a pair must win. Cases 2 and 3 modulo 4 mask the load, every third case
+# the store. Every fourth load reads shared memory or DRAM and every eighth
+# store writes there, the rest use the TCM. The reference reads the TCM copy of the
 # source, which holds the same bytes.
 .set case_, 0
 
