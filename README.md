@@ -87,10 +87,10 @@ runs the single-tile programs, the vector programs and the reconfiguration,
 sync and DMA tests. All benches compile through one make job server, and
 ccache (installed by `.ci/run`) lets each mutant recompile only the files its
 line changes. CI (`.ci/run`) starts the test builds, proofs, lint and
-elaboration at once, the unit-bench mutants once their benches are built, the
-array mutants once the array benches are built and coverage after the tests,
-and prints each log whole with the test summary last. Section 1 of the
-verification plan gives the watchdog rule and which check finds which
+elaboration at once, the mutants of each unit bench as soon as that bench is
+built, the array mutants once the array benches are built and coverage after
+the tests, and prints each log whole with the test summary last. Section 1
+of the verification plan gives the watchdog rule and which check finds which
 structural fault.
 
 The repository holds `rtl/` (one folder and file list per unit, plus
