@@ -137,7 +137,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores, two and eight cores not run on this tree | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores on an earlier tree; on two cores beside other work not finished after 74 minutes (section 5); eight cores not run | `.ci/run` |
 
 ## 5 Known issues
 
@@ -261,15 +261,20 @@ Targets and budgets missed or not measured:
   violation of 26 ps into its buffer macro before clock tree synthesis,
   the bank one of 49 ps into its macros and the cross-lane unit one of
   13 ps (fast corner, ideal clock). Clock tree synthesis has not been run.
-- CI was measured with `.ci/run` on a clean clone with an empty home on a
-  machine of six cores with no other work: 1,945 s, every target passed
-  (209 tests, 27 mutants killed and two waived, 8 of 8 proofs), with
-  165 CPU minutes. The tests took 1,591 s, the 4x4 bench build 1,335 s of
-  them. It was not run pinned to two cores on this tree. An earlier tree
-  took 4,043 s on two cores (`taskset -c 0,1 bash .ci/run`) and 1,474 s on
-  six with other work beside it. This tree adds tests and mutant runs, so
-  its two-core time is expected to be longer than 4,043 s and is not
-  measured against the 100-minute limit. A run on eight cores was not made.
+- The CI time on two cores is not yet shown to be within the 100-minute
+  limit. `.ci/run` on a clean clone with an empty home, pinned to two cores
+  (`taskset -c 0,1 bash .ci/run`) while other work kept the machine's other
+  four cores busy and shared its memory, had passed lint, elaboration, 8 of 8
+  proofs and all 131 tests of the 2x2 bench after 4,430 s (74 minutes), and
+  was still running the 4x4 tests and the mutants. The 4x4 bench build took
+  4,127 s of that time and 1,507 CPU seconds, the 2x2 bench build 667 CPU
+  seconds. An array mutant whose line changes a header of the generated
+  model recompiles the whole 2x2 model, because every C++ file that
+  Verilator writes includes every header of the model. The row of
+  `jv_sys_dma_regs.sv` line 375 does so, while the rows of `jv_ni_req.sv`,
+  `jv_sys_dram.sv`, `jv_sys_rsp_tx.sv` and `jv_core_icache.sv` recompile four
+  to six files each. On six cores with no other work an earlier tree took
+  1,945 s. A run on eight cores was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
