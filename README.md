@@ -273,8 +273,12 @@ Targets and budgets missed or not measured:
   Verilator writes includes every header of the model. The row of
   `jv_sys_dma_regs.sv` line 375 does so, while the rows of `jv_ni_req.sv`,
   `jv_sys_dram.sv`, `jv_sys_rsp_tx.sv` and `jv_core_icache.sv` recompile four
-  to six files each. On six cores with no other work an earlier tree took
-  1,945 s. A run on eight cores was not made.
+  to six files each. Each of the two mesh rows recompiles the whole mesh
+  model (443 CPU seconds for one), because Verilator writes the code of each
+  router and stop instance separately. The unit rows run bench by bench, so
+  those of the other unit benches waited 1,585 s behind the mesh rows. On
+  six cores with no other work an earlier tree took 1,945 s. A run on eight
+  cores was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
