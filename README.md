@@ -87,10 +87,10 @@ runs the single-tile programs, the vector programs and the reconfiguration,
 sync and DMA tests. All benches compile through one make job server, and
 ccache (installed by `.ci/run`) lets each mutant recompile only the files its
 line changes. CI (`.ci/run`) starts the test builds, proofs, lint and
-elaboration at once, the unit-bench mutants once their benches are built, the
-array mutants once the array benches are built and coverage after the tests,
-and prints each log whole with the test summary last. Section 1 of the
-verification plan gives the watchdog rule and which check finds which
+elaboration at once, the mutants of each unit bench as soon as that bench is
+built, the array mutants once the array benches are built and coverage after
+the tests, and prints each log whole with the test summary last. Section 1
+of the verification plan gives the watchdog rule and which check finds which
 structural fault.
 
 The repository holds `rtl/` (one folder and file list per unit, plus
@@ -134,10 +134,13 @@ The figures below were measured by the make target named with each.
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 19.8, 34.9 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 157 cycles, `vsseg2e16.v` LMUL 4 175, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 60, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
+| Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
+| Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlseg4e32.v` LMUL 1 546, `vsseg2e16.v` LMUL 1 798, LMUL 4 3,006, `vsseg4e32.v` LMUL 1 782; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
+| Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points, on the full suite before the port cover points were added; not run on the full suite since (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores, two and eight cores not run on this tree | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores on an earlier tree; on two cores beside other work not finished after 74 minutes (section 5); eight cores not run | `.ci/run` |
 
 ## 5 Known issues
 
@@ -158,6 +161,17 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
+- `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
+  (2x2, segment rate target): eight strided, indexed or unit-stride segment
+  loads or stores back to back from the TCM, the unit-stride ones across
+  two PMP entries so that they fail the core's range check, at four field
+  elements per cycle plus 16 cycles per instruction and 30 per block. Every
+  block misses, by 2.5 to 7.3 times (for example 2,082 cycles for eight
+  `vlsseg2e16.v` at LMUL 4 against 414, 2,232 for eight `vsuxseg2ei16.v`
+  against 414 and 3,006 for eight `vsseg2e16.v` at LMUL 4 against 414),
+  because these accesses move one element per cycle and their stores one
+  every two cycles (below). The programs end with exit code 2 before their
+  Spike comparison.
 
 Features not complete:
 
@@ -195,16 +209,14 @@ Features not complete:
   registers below a write at its name rather than its grant may be needed
   as well. Neither was built or measured. The first index register of an
   instruction arrives two cycles after it is named, and the indexed load
-  still takes 37 cycles (limit 40).
-- Index registers reach address generation through two entries in the
-  load-store unit, read one cycle after their grant, and a queue of two
-  index groups in address generation, filled one group ahead. The first
-  index register of each instruction waits four cycles, which
-  `vlsu_group_rate` measures as 38 cycles for its indexed load (37 before
-  the queue, 34 before the entries, limit 40). Later
-  registers are read ahead while the one before is in use, which hides the
-  read only if a register lasts at least three items (see
-  `vlsu_index_rate` above).
+  takes 38 cycles (limit 40).
+- The first index register of an indexed access reaches address generation
+  four cycles after the access starts: it is named, granted, read by the
+  lanes, and then moved into the queue of two index groups that address
+  generation fills one group ahead. `vlsu_group_rate` measures its indexed
+  load at 38 cycles (34 before the index entries, limit 40). Later index
+  registers are read two ahead, and `vlsu_index_rate` takes 26 and 20
+  cycles against its limit of 32.
 - `below_limit` counts an upper bound of the requests, not their exact
   number, and a sent request or the rest of an issued instruction leaves the
   count one cycle late. A TCM store with two partial groups in one row waits
@@ -282,15 +294,24 @@ Targets and budgets missed or not measured:
   violation of 26 ps into its buffer macro before clock tree synthesis,
   the bank one of 49 ps into its macros and the cross-lane unit one of
   13 ps (fast corner, ideal clock). Clock tree synthesis has not been run.
-- CI was measured with `.ci/run` on a clean clone with an empty home on a
-  machine of six cores with no other work: 1,945 s, every target passed
-  (209 tests, 27 mutants killed and two waived, 8 of 8 proofs), with
-  165 CPU minutes. The tests took 1,591 s, the 4x4 bench build 1,335 s of
-  them. It was not run pinned to two cores on this tree. An earlier tree
-  took 4,043 s on two cores (`taskset -c 0,1 bash .ci/run`) and 1,474 s on
-  six with other work beside it. This tree adds tests and mutant runs, so
-  its two-core time is expected to be longer than 4,043 s and is not
-  measured against the 100-minute limit. A run on eight cores was not made.
+- The CI time on two cores is not yet shown to be within the 100-minute
+  limit. `.ci/run` on a clean clone with an empty home, pinned to two cores
+  (`taskset -c 0,1 bash .ci/run`) while other work kept the machine's other
+  four cores busy and shared its memory, had passed lint, elaboration, 8 of 8
+  proofs and all 131 tests of the 2x2 bench after 4,430 s (74 minutes), and
+  was still running the 4x4 tests and the mutants. The 4x4 bench build took
+  4,127 s of that time and 1,507 CPU seconds, the 2x2 bench build 667 CPU
+  seconds. An array mutant whose line changes a header of the generated
+  model recompiles the whole 2x2 model, because every C++ file that
+  Verilator writes includes every header of the model. The row of
+  `jv_sys_dma_regs.sv` line 375 does so, while the rows of `jv_ni_req.sv`,
+  `jv_sys_dram.sv`, `jv_sys_rsp_tx.sv` and `jv_core_icache.sv` recompile four
+  to six files each. Each of the two mesh rows recompiles the whole mesh
+  model (443 CPU seconds for one), because Verilator writes the code of each
+  router and stop instance separately. The unit rows run bench by bench, so
+  those of the other unit benches waited 1,585 s behind the mesh rows. On
+  six cores with no other work an earlier tree took 1,945 s. A run on eight
+  cores was not made.
 - The full 4x4 array was synthesized in levels only: the tile once with its
   lanes empty, each node class once with its tile empty, and the array with
   its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
@@ -322,10 +343,22 @@ Verification gaps:
 - The segment, slide, reduction and mask programs (`vec_seg_unit`,
   `vec_seg_stride_index`, `vec_seg_fault`, `vec_slide`, `vec_reduce`,
   `vec_mask_ldst`) compare register results through the vector trace only
-  and do not read them back into scalar registers. `vec_seg_fault_store`
-  seed 804 checks the stored bytes of a trapped and resumed store with
-  scalar loads but is not compared with Spike, and `vec_rate_group` is not
-  compared with Spike because it reads `mcycle`.
+  and do not read them back into scalar registers. For strided and indexed
+  segments, `vec_seg_stride_e8_e64`, `vec_seg_stride_e16_e32`,
+  `vec_seg_index_e8_e64` and `vec_seg_index_e16_e32` read every result
+  back with scalar loads and check it against a scalar reference, with at
+  most 32 active field elements per access (`vstart` is raised for larger
+  ones). Unit-stride segments, slides, reductions and mask accesses
+  have no such check.
+- `vec_seg_fault_fields` is not compared with Spike. RVV 1.0 lets a segment
+  store that faults inside a segment write some of its fields, and Spike
+  writes the fields below the faulting one, where the design writes none.
+  The program checks the design's rule at the trap with scalar loads, and
+  the registers of four loads that fault inside a segment.
+- Programs that read `mcycle` are compared with Spike without the values
+  computed from the counter (`dv/bin/compare_trace`). A cycle count that is
+  stored and loaded again, or that feeds an address, is reported as a
+  mismatch, not skipped.
 - `vec_overlap_eew` was not run on the design before its overlap fix, so it
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
