@@ -33,7 +33,12 @@ case $unit in
   *) echo "unit_model.sh: unknown unit $unit" >&2; exit 2 ;;
 esac
 
-BLACKBOXES=$boxes KEEP_MODULES=$unit NETLIST_ONLY=1 syn/run_flow.sh synth "$build/$unit" "$top" "$filelist"
+# The NI's own logic is below the flow's size limit, so inside the tile it
+# would be merged into its parent. It is kept, and the flow then flattens
+# every module below it, because keep_hierarchy stops at a kept module.
+keep=''
+[[ $unit == jv_ni ]] && keep=$unit
+BLACKBOXES=$boxes KEEP_MODULES=$keep NETLIST_ONLY=1 syn/run_flow.sh synth "$build/$unit" "$top" "$filelist"
 
 work="$build/$unit/$top"
 pattern=$(python3 -c 'import re, sys; print("^" + re.escape(sys.argv[1]) + "$")' "$module")
