@@ -1,6 +1,8 @@
 // Forty routers and twenty stops give about 80 MB of C++. Split functions
-// and no unrolling bound the compile, which runs at the default optimization
-// because the simulation at -O0 was five times slower.
+// and no unrolling bound the compile. It runs without optimization, which
+// halves the build (209 CPU s against 419 at -O1) and the rebuild of each
+// mesh mutant, while the six tests take 25 s of CPU instead of 9.
+-CFLAGS -O0
 --output-split-cfuncs 3000
 --unroll-count 4
 -f rtl/common/common.f
