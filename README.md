@@ -207,9 +207,18 @@ Features not complete:
   remove the cycle, but the grant would then pass a gate in the VLSU into
   the lanes' write enable and cross two unit boundaries. Releasing the
   registers below a write at its name rather than its grant may be needed
-  as well. Neither was built or measured. The first index register of an
-  instruction arrives two cycles after it is named, and the indexed load
-  takes 38 cycles (limit 40).
+  as well. Neither was built or measured.
+- The TCM's scalar ready comes from a flip-flop, set for the next cycle
+  only when no bank will be held by a read-modify-write and no vector
+  request waits after losing its bank to the scalar port. Any
+  read-modify-write, on either port and in any bank, therefore holds the
+  scalar port for two cycles. In the TCM unit tests the scalar requests
+  accepted fell from 17,481 to 10,448 (`tcm_random`), from 6,346 to 3,661
+  (`tcm_amo`) and from 8,038 to 6,231 (`tcm_conflict`). The FIR kernel
+  makes no partial writes and keeps its rate. A skid register on the
+  scalar request would avoid the cost, but it would change the fixed
+  two-cycle scalar latency that the TCM checker and the unit testbench
+  assume.
 - The first index register of an indexed access reaches address generation
   four cycles after the access starts: it is named, granted, read by the
   lanes, and then moved into the queue of two index groups that address
@@ -382,18 +391,15 @@ Verification gaps:
   and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
   section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
-  `jv_router`, `jv_mesh_stop`, `jv_tcm`, `jv_ni` and `jv_sys_port` from tree
-  db39871. It was not run on the core, VLSU, sequencer, lane, cross-lane
-  unit, bank or the array levels. It requires reset flip-flops and the ports
-  defined at reset to be known in reset and 16 idle cycles, and lets
-  flip-flops without reset stay unknown. Five units pass. `jv_ni` fails
-  because Icarus leaves bit 2 of the VC 1 response FIFO count unknown in
-  reset, and 162 reset flip-flops and four outputs follow it while idle. A
-  Yosys `sat` proof on the netlist shows the bit is 0 in reset, so this is
-  simulator pessimism. `jv_sys_port` fails because `rsp_rdata_q` and
-  `rsp_err_q` of `jv_sys_dma_regs.sv` (lines 193 and 194) load data decoded
-  from the unreset `acc_addr_q` in every idle cycle. The RTL fix, loading
-  them only with a valid request, is not applied.
+  `jv_router` and `jv_mesh_stop` from tree db39871, and of `jv_tcm`, `jv_ni`
+  and `jv_sys_port` after their changes on this tree. All seven pass. It
+  was not run on the core, VLSU, sequencer, lane, cross-lane unit, bank or
+  the array levels. It requires reset flip-flops and the ports defined at
+  reset to be known in reset and 16 idle cycles, and lets flip-flops
+  without reset stay unknown. `jv_ni` passes since its response FIFO
+  select is gated by reset, which keeps the FIFO pops known low in reset,
+  where Icarus had left bit 2 of the VC 1 count unknown. `jv_sys_port`
+  passes since its DMA register answer is loaded only with a request.
 - 29 mutant rows are in the table. Two survivors (one in the stop, one in
   the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
   other row is listed as a survivor. Rows 26 and 33 left the table when
