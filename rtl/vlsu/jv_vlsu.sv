@@ -668,6 +668,7 @@ module jv_vlsu
   // so a granted read is at rd_data one cycle after its grant. A merge read
   // is not named again while it is granted or its data returns, so that the
   // store read behind it loses no cycle.
+  logic [ VID_W-1:0] lw_id;
   logic              old_named_q;
   logic              old_granted_q;
   logic              st_rd_q;
@@ -704,7 +705,6 @@ module jv_vlsu
   // Responses and write-back
   // ==========================================================================
   logic               lw_req;
-  logic [  VID_W-1:0] lw_id;
   logic [ VREG_W-1:0] lw_reg;
   logic               lw_light;
   logic               lw_take;
