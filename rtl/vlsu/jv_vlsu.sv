@@ -768,7 +768,6 @@ module jv_vlsu
   // return stage hands over the next one only when the named register
   // empties. Its name in the meantime is not taken.
   logic               nm_valid_q;
-  logic [  VID_W-1:0] nm_id_q;
   logic [ VREG_W-1:0] nm_reg_q;
   logic [   VLEN-1:0] nm_data_q;
   logic [GROUP_B-1:0] nm_be_q;
@@ -790,7 +789,6 @@ module jv_vlsu
 
   always_ff @(posedge clk_i) begin
     if (lw_req && lw_take) begin
-      nm_id_q   <= lw_id;
       nm_reg_q  <= lw_reg;
       nm_data_q <= lw_data;
       nm_be_q   <= lw_be;
