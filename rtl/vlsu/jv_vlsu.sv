@@ -668,6 +668,7 @@ module jv_vlsu
   // so a granted read is at rd_data one cycle after its grant. A merge read
   // is not named again while it is granted or its data returns, so that the
   // store read behind it loses no cycle.
+  logic [ VID_W-1:0] lw_id;
   logic              old_named_q;
   logic              old_granted_q;
   logic              st_rd_q;
@@ -704,7 +705,6 @@ module jv_vlsu
   // Responses and write-back
   // ==========================================================================
   logic               lw_req;
-  logic [  VID_W-1:0] lw_id;
   logic [ VREG_W-1:0] lw_reg;
   logic               lw_light;
   logic               lw_take;
@@ -768,7 +768,6 @@ module jv_vlsu
   // return stage hands over the next one only when the named register
   // empties. Its name in the meantime is not taken.
   logic               nm_valid_q;
-  logic [  VID_W-1:0] nm_id_q;
   logic [ VREG_W-1:0] nm_reg_q;
   logic [   VLEN-1:0] nm_data_q;
   logic [GROUP_B-1:0] nm_be_q;
@@ -790,7 +789,6 @@ module jv_vlsu
 
   always_ff @(posedge clk_i) begin
     if (lw_req && lw_take) begin
-      nm_id_q   <= lw_id;
       nm_reg_q  <= lw_reg;
       nm_data_q <= lw_data;
       nm_be_q   <= lw_be;
