@@ -93,8 +93,10 @@ with interface ports, so ``syn/blackbox.tcl`` empties the elaborated module
 instead and gives it a gate cost of zero for the flow's ``keep_hierarchy``.
 Every instance of a named module is emptied, whatever its parameters. An
 entry of the form ``MODULE:TEXT`` empties only the instances whose path
-contains ``TEXT`` (for example ``jv_vlane:g_lane[1]``). ``LANE_MODEL`` names
-the Liberty model of a lane for the tile run (section 4.2).
+contains ``TEXT`` (for example ``jv_vlane:g_lane[1]``). ``MODELS`` lists the
+Liberty models that stand in for the units of the tile (section 4.2.1), and
+``KEEP_MODULES`` names modules that keep their own netlist whatever their
+size.
 
 The ``synth`` step runs the flow's ``synth`` and ``synth-report`` targets. The
 cell counts are read from ``synth_stat.txt`` and the timing from
@@ -102,8 +104,8 @@ cell counts are read from ``synth_stat.txt`` and the timing from
 boxes, or with ``NETLIST_ONLY=1``, stops at the netlist (``1_2_yosys.v``),
 because the flow's database step needs a LEF view of every cell. Its timing
 is then taken by ``syn/sta_paths.tcl`` at the slow corner with the same
-constraints and written to ``sta_paths.txt`` in the same folder. The two
-reports give the same worst slack on the same netlist.
+constraints and written to ``sta_paths.txt`` in the same folder. On the bank
+netlist of section 3 both reports give the same worst slack (+318 ps).
 
 The ``sources`` step lists the files that a block reads, as slang reports
 them for its top module (``--Mmodule`` with ``--depfile-trim``), followed by
@@ -185,15 +187,35 @@ otherwise be timed as if they could change in every cycle.
 The table below gives the result of the ``synth`` step of each unit. Cells
 are ASAP7 standard cells of the whole hierarchy after synthesis, macros
 excluded, and flip-flops are counted among them. The slack is the worst setup
-slack at the slow corner (WC, 0.63 V, 100 C) at 400 MHz, taken from the flow's
-post-synthesis report. It is measured before placement, with an ideal clock
-and without wire load, so it is optimistic for long nets. The time and memory
-are the wall time and peak resident memory of the whole ``synth`` step, as
-measured by ``/usr/bin/time -v``, where they were recorded.
+slack at the slow corner (WC, 0.63 V, 100 C) at 400 MHz, from the flow's
+post-synthesis report or from ``syn/sta_paths.tcl`` (section 1.2). It is
+measured before placement, with an ideal clock and without wire load, so it
+is optimistic for long nets. The time and memory are the wall time and peak
+resident memory of the command in the row, as measured by
+``/usr/bin/time -v`` with ``NUM_CORES=1`` on the shared machine, which ran
+other work at the same time.
+
+Every row holds for tree ``62dec81``, the head of this branch after main
+``ce27bb9`` was merged. Each row was run on the tree that the column "Run on"
+gives. A row holds for ``62dec81`` when none of the RTL files that the unit
+reads differs between the tree it was run on and ``62dec81``. The files were
+listed on ``62dec81`` with ``syn/run_flow.sh sources`` and compared with
+``git diff --name-only TREE 62dec81 -- FILES``. Between ``0f72a4a`` and
+``62dec81`` the core, lane, router, mesh stop, bank and sync unit, and the
+three node classes of section 4.2, read no changed file. ``f8ca3f5`` and
+``e9ec5eb`` differ from ``62dec81`` only in ``rtl/vlsu/jv_vlsu.sv``, which only the VLSU and the tile
+read. The flow files differ between the trees only in the handling of boxes,
+models and kept modules and in the reports (``MODELS``, ``KEEP_MODULES``,
+``MODULE:TEXT``, ``NETLIST_ONLY``, ``MACROS`` and the ``sources`` step), and
+the rows run on ``0f72a4a`` use none of them except ``NETLIST_ONLY``. The
+lane, the VLSU, the NI and the TCM are the instances of the tile, synthesized
+inside their parent as described in section 4.2.1, because a unit run alone
+takes the default width of its interface ports, which is not the width in
+the tile.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
-   :widths: 10 7 8 7 6 7 8 17 20 10
+   :widths: 9 7 7 7 5 6 7 15 21 8 8
 
    * - Unit
      - Cells
@@ -204,592 +226,343 @@ measured by ``/usr/bin/time -v``, where they were recorded.
      - Time, memory
      - Worst endpoint (start)
      - Command
+     - Run on
      - Tree
    * - ``jv_core``
-     - 101,714
+     - 101,711
      - 60,000
      - 7,323
      - 3
      - +103
-     - not recorded
-     - Tag macro address (``tcm.rsp_valid``)
-     - ``syn/run_flow.sh synth build/syn/core jv_core rtl/core/core.f``
-     - ``faaba97``
-   * - ``jv_ni``
-     - 44,093
+     - 62 min, 0.86 GB
+     - macro ``u_fetch/u_icache/u_tag`` (``tcm.rsp_valid``)
+     - ``make synth TOP=jv_core FILELIST=rtl/core/core.f``
+     - ``0f72a4a``
+     - ``62dec81``
+   * - ``jv_ni``, in the tile
+     - 42,217
      - 30,000
      - 7,738
      - 1
-     - +329
-     - 6 min, 0.54 GB
-     - ``req_out.valid`` (``rst_ni``)
-     - ``syn/run_flow.sh synth build/syn/ni jv_ni rtl/ni/ni.f``
-     - ``db39871``
-   * - ``jv_tcm``
-     - 19,539
+     - +230
+     - 5 min, 0.32 GB
+     - ``rsp_in.credit[1]`` (``rst_ni``)
+     - ``make unit-model UNIT=jv_ni``
+     - ``f8ca3f5``
+     - ``62dec81``
+   * - ``jv_tcm``, in the tile
+     - 24,037
      - see ``jv_vlsu``
-     - 888
+     - 1,321
      - 8
-     - +205
-     - 3 min, 0.41 GB
-     - ``scalar.req_ready`` (``scalar.req_addr[7]``)
-     - ``syn/run_flow.sh synth build/syn/tcm jv_tcm rtl/vlsu/vlsu.f``
-     - ``db39871``
+     - +119
+     - 0.8 min, 0.32 GB
+     - ``vector.req_ready`` (``vector.req_addr[7]``)
+     - ``make unit-model UNIT=jv_tcm``
+     - ``e9ec5eb``
+     - ``62dec81``
    * - ``jv_vseq``
-     - 47,503
+     - 39,974
      - 30,000
-     - 3,795
+     - 3,810
      - 0
-     - -78
-     - not recorded
-     - ``vmem.ix_gnt`` (``vmem.ix_reg[0]``)
-     - ``syn/run_flow.sh synth build/syn/vseq jv_vseq rtl/vseq/vseq.f``
-     - ``faaba97``
-   * - ``jv_vlane``, run A
-     - 79,411
+     - +269
+     - 3 min, 0.27 GB
+     - ``vxl.cmd[10]`` (a flip-flop of the top)
+     - ``make unit-model UNIT=jv_vseq``
+     - ``e9ec5eb``
+     - ``62dec81``
+   * - ``jv_vlane``, in ``jv_vec``
+     - 79,726
      - 40,000
-     - 4,090
+     - 4,691
      - 0
-     - +113
-     - not recorded
-     - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
-     - ``syn/run_flow.sh synth build/h_vlane/flow_a jv_vlane rtl/vlane/vlane.f``
-     - older tree
+     - +374
+     - 46 min, 0.37 GB
+     - ``u_mac/part_q[1][99]`` (``sew[2]``)
+     - ``make unit-model UNIT=jv_vlane``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_vxlane``
-     - 35,017
+     - 29,257
      - 30,000
-     - 2,549
+     - 1,810
      - 0
-     - +272
-     - not recorded
-     - ``u_reduce/acc_q[85]`` (``vrf.rd_data[95]``)
-     - ``syn/run_flow.sh synth build/syn/vxlane_final jv_vxlane rtl/vlane/vlane.f``
-     - ``a42df00``
-   * - ``jv_vlsu``
-     - 175,587
+     - +325
+     - 3 min, 0.23 GB
+     - ``u_reduce/acc_q[70]`` (``vrf.rd_data[71]``)
+     - ``make unit-model UNIT=jv_vxlane``
+     - ``e9ec5eb``
+     - ``62dec81``
+   * - ``jv_vlsu``, in the tile
+     - 290,248
      - 40,000 with ``jv_tcm``
-     - 18,904
+     - 29,397
      - 0
-     - -1,570
-     - 25 min, 1.5 GB
-     - ``u_addr/seg_q[6]`` (``u_addr/slot_q[0]``)
-     - ``syn/run_flow.sh synth build/syn/vlsu jv_vlsu rtl/jv_array_4x4.f``
-     - ``ec65d27``
+     - -792
+     - not recorded
+     - ``vmem.chk_valid`` (a flip-flop of ``u_ret/u_ret``)
+     - ``make unit-model UNIT=jv_vlsu``
+     - ``62dec81``
+     - ``62dec81``
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
      - 5,600
      - 0
      - +284
-     - 4 min, 0.45 GB
-     - Input 4 ``count_q[1]`` (``north_i.dst[5]``)
-     - ``syn/run_flow.sh synth build/syn/router jv_router rtl/router/router.f``
-     - ``db39871``
+     - 1.5 min, 0.22 GB
+     - ``g_input[4].g_on.u_input/count_q[1]`` (``north_i.dst[5]``)
+     - ``NETLIST_ONLY=1 make synth TOP=jv_router FILELIST=rtl/router/router.f``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
      - 43,404
      - none
      - 8,183
      - 0
      - +35
-     - 6 min, 0.54 GB
+     - 17 min, 0.54 GB
      - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
-     - ``syn/run_flow.sh synth build/syn/mesh_stop jv_mesh_stop rtl/router/router.f "HAS_SYS 1"``
-     - ``db39871``
+     - ``make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_smem_bank``
      - 45,435
      - 20,000
      - 7,042
      - 16
      - +318
-     - not recorded
+     - 7 min, 0.55 GB
      - ``rsp_out.valid`` (``rst_ni``)
-     - ``syn/run_flow.sh synth build/syn/bank jv_smem_bank rtl/jv_array_4x4.f``
-     - ``08f91e1``
+     - ``make synth TOP=jv_smem_bank``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_part_ctrl``
      - 48,242
      - 20,000
      - 6,840
      - 0
      - +858
-     - 7 min, 0.85 GB
+     - 2 min, 0.85 GB
      - ``u_regs/shadow_part_o[321]`` (``reg_bus.req_addr[15]``)
-     - ``syn/run_flow.sh synth build/syn/part_ctrl jv_part_ctrl rtl/partctrl/partctrl.f``
-     - ``db39871``
+     - ``NETLIST_ONLY=1 make synth TOP=jv_part_ctrl FILELIST=rtl/partctrl/partctrl.f``
+     - ``f8ca3f5``
+     - ``62dec81``
    * - ``jv_sync``
      - 26,966
      - 20,000
      - 3,094
      - 1
      - +296
-     - 3 min, 0.45 GB
+     - 5 min, 0.21 GB
      - ``req_in.credit[0]`` (``rst_ni``)
-     - ``syn/run_flow.sh synth build/syn/sync jv_sync rtl/sync/sync.f``
-     - ``db39871``
+     - ``NETLIST_ONLY=1 make synth TOP=jv_sync FILELIST=rtl/sync/sync.f``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_sys_port``
-     - 106,498
+     - 103,189
      - 40,000
-     - 15,731
+     - 15,795
      - 1
-     - +20
-     - 25 min, 0.90 GB
-     - ``u_dma_regs/after_q[6]`` (``ctrl.part[246]``)
-     - ``syn/run_flow.sh synth build/syn/sys_port jv_sys_port rtl/sysport/sysport.f``
-     - ``db39871``
+     - -35
+     - 3 min, 0.44 GB
+     - ``u_dma_regs/after_q[3]`` (``ctrl.part[251]``)
+     - ``NETLIST_ONLY=1 make synth TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
+     - ``f8ca3f5``
+     - ``62dec81``
 
-The last column names the tree of each row. The NI, TCM, router, mesh stop,
-partition controller, sync unit and system port were run on ``db39871``, one
-after another with at most two runs at once on the shared machine, each with
-``NUM_CORES=1`` and under ``/usr/bin/time -v``, which gives the time and the
-peak memory of the whole ``synth`` step. A row on that tree holds for a later
-tree as long as every file that the unit reads is unchanged, together with
-``syn/config.mk``, ``syn/constraint.sdc`` and ``syn/run_flow.sh``. The files
-that a unit reads are those that slang lists for its top module with
-``--Mmodule FILE --depfile-trim``.
+The core meets setup with +103 ps. Its worst path runs from the input
+``tcm.rsp_valid`` through the load-store unit and the fetch stage to the
+address of the tag macro. A TCM load in M takes ``vstore_unsent`` as it
+arrives, in the last gate of its stall, because a register there costs the
+FIR kernel one cycle for every block (93.1% against 93.3%). The largest parts
+of the core are the fetch stage with the instruction cache (19,310 cells),
+the multiplier (18,902) and the register file (14,126).
 
-The other rows are from older trees, and their units have changed since. The
-core row was run after its instruction cache tags moved into a RAM. The
-earlier core run gave 101,998 cells, 12,042 flip-flops, two macros and
-+107 ps. Each of these rows was run on the tree as it stood at the time of
-the run, except the lane row, which is described below. The sources of the
-sequencer and the bank were edited again after their runs, and those of the
-core and the cross-lane unit after their earlier runs, so a repeat run of
-these units can differ.
+The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. It
+meets setup with +374 ps on a path from the element width register ``sew``
+of the pipeline to the partial products of the multiplier
+(``u_mac/part_q``). Its cells by module are listed below.
 
-On ``db39871`` the router, TCM and system port gave the cells, flip-flops and
-worst paths of their earlier rows again, and the sync unit one cell fewer. The
-partition controller fell from 48,518 to 48,242 cells with the same 6,840
-flip-flops. The NI grew from 38,861 cells and 6,966 flip-flops, measured
-before its request slices, to 44,093 and 7,738. The router row was run with
-all five ports and the position on its straps, and the mesh stop row is its
-first run alone on the RTL of section 3.3.
-
-A unit top keeps its interface ports, and each of them takes the default
-parameters of its interface, which are not always those of the instance in the
-array. The vector port of ``jv_tcm`` and the VLSU port of ``jv_ni`` are 64
-bits wide in their unit runs, against 256 and 512 bits in the tile, and every
-response link (``jv_link_if``) of the stop, the sync unit and the system port
-carries a request payload of 144 bits instead of a response payload of 137
-bits. In the tile run the TCM takes 23,970 cells and 1,320 flip-flops, against
-19,539 and 888 in its unit run. The submodules of the NI take 43,652 cells in
-the tile run and 43,218 in the unit run. In the array level run the system
-port takes 105,803 cells and the sync unit 26,491. The budgets of section 3.1
-are compared with the unit rows.
-
-The second area attempt changed the units below. The earlier figures are
-those of the runs named in the last column, and the later ones those of the
-first runs after the attempt, on older trees.
-
-.. list-table:: Cells before and after the second area attempt
+.. list-table:: Lane cells by module
    :header-rows: 1
-   :widths: 14 10 10 10 10 46
-
-   * - Unit
-     - Cells before
-     - Cells after
-     - Flip-flops before
-     - Flip-flops after
-     - Earlier command
-   * - ``jv_vseq``
-     - 57,762
-     - 39,026
-     - 3,792
-     - 3,800
-     - ``syn/run_flow.sh synth build/flow jv_vseq rtl/vseq/vseq.f``
-   * - ``jv_vlane``
-     - not finished
-     - 79,411
-     - not finished
-     - 4,090
-     - ``syn/run_flow.sh synth build/flow jv_vlane rtl/vlane/vlane.f``
-   * - ``jv_router``
-     - 43,949
-     - 27,607
-     - 7,870
-     - 5,600
-     - ``syn/run_flow.sh synth build/flow jv_router rtl/router/router.f "X 1 Y 1"``
-   * - ``jv_mesh_stop`` (after: inside the system node run)
-     - 56,411
-     - 43,240
-     - 10,049
-     - 8,183
-     - ``syn/run_flow.sh synth build/flow jv_mesh_stop rtl/router/router.f "NODE 0 HAS_SYS 1"``
-   * - ``jv_smem_bank``
-     - 58,941
-     - 58,650
-     - 7,615
-     - 7,583
-     - ``syn/run_flow.sh synth build/flow jv_smem_bank rtl/smem/smem.f``
-   * - ``jv_part_ctrl``
-     - 52,618
-     - 48,518
-     - 7,816
-     - 6,840
-     - ``syn/run_flow.sh synth build/flow jv_part_ctrl rtl/partctrl/partctrl.f``
-   * - ``jv_sync``
-     - 30,651
-     - 26,967
-     - 3,606
-     - 3,094
-     - ``syn/run_flow.sh synth build/flow jv_sync rtl/sync/sync.f``
-   * - ``jv_sys_port``
-     - 86,199
-     - 82,167
-     - 13,018
-     - 12,401
-     - ``syn/run_flow.sh synth build/flow jv_sys_port rtl/sysport/sysport.f``
-
-The sequencer was reduced in two steps. In the first, ``disp.ready`` is
-driven by a flip-flop in front of a two-entry dispatch buffer, and the
-scoreboard keeps only the fields that hazard checks need. The operands of
-arithmetic and cross-lane instructions and those of memory instructions wait
-in program order in two four-entry FIFOs. That step gave 54,348 cells and
-3,288 flip-flops (``syn/run_flow.sh synth build/h_vseq/flow jv_vseq
-rtl/vseq/vseq.f``), of which the scoreboard (``u_sb``) took 30,126. In the
-second step every scoreboard entry holds its pending read and write registers
-in flip-flops. They are set at allocation and cleared by one group mask per
-event (write-back, lane issue and load grant) that all entries share, where
-before eight group masks were formed again for every entry in every cycle.
-The scoreboard fell to 14,622 cells. The rest is the instruction queue
-(``u_queue``, 7,697 with 1,338 in the decoder), the top with the arithmetic
-operand FIFO (5,771), the memory operand FIFO (5,125) and ``u_mem`` (4,473).
-The largest items left are the 8 by 8 by 32 busy matrices of ``u_sb``, the
-64-bit pc, rs1 and rs2 of each dispatch buffer entry, and the 64-bit base,
-stride and pc fields of the memory operand FIFO.
-
-The remote request pool (Julier-VPU Architecture, section 5.3) raised the
-sequencer from 39,026 to 48,924 cells and 3,935 flip-flops. The run was made
-before loads from the TCM were kept on the grant path, which adds a compare
-of the base address and one signal from ``u_mem`` to ``u_sb``, and was not
-repeated. Identifiers grew
-to five bits, 32 of them share the eight entries, and the scoreboard keeps a
-valid bit per identifier and a pending-write bit per register for the loads
-that gave up their entry. The scoreboard now takes 19,419 cells, ``u_mem``
-5,281, the queue 9,359 and the top level with the arithmetic operand FIFO
-9,740. The top level selects the busy masks, relayout masks and counts of the
-arithmetic instruction from 32 identifier views of the eight entries.
-
-The lane now synthesizes. Its row is run A, which was made on a copy of
-``rtl/`` with the changes below and the earlier divider. The earlier run grew
-to 8.7 GiB (9,167,032 KiB) within 7 minutes and was stopped during the
-technology mapping of the fine stage, because the limit for one run on the
-shared machine is about 8 GB. The growth came from dividers. The function ``simd_add`` of ``jv_vlane_pkg`` and
-the element compare of the ALU located each element with ``/`` and ``%`` by a
-byte count that depends on the element width, so every call elaborated
-32-bit dividers. Generic Yosys runs of the submodules, made outside the flow,
-found ``$div`` and ``$mod`` cells in the coarse netlists of ``jv_vlane_alu``,
-``jv_vlane_fxp`` and ``jv_vlane_mac``. Both are now written as cases on the
-element width with constant loops, after which ``jv_vlane_fxp`` elaborated
-without a divider. The ALU and the fixed-point unit also share one
-adder and one logarithmic shifter. Yosys peaked at 316,316 KB in run A
-(``1_2_yosys.log``).
-
-The RTL in the tree is that of run A with a reworked divider, in which each
-element moves down ``a_q`` and ``b_q`` and no shift has a variable index. This
-combination has not been synthesized. Run B
-(``syn/run_flow.sh synth build/h_vlane/flow_b jv_vlane rtl/vlane/vlane.f``)
-used the reworked divider together with a register file that selects its read
-ports by a one-hot AND-OR and merges its writes by OR. That register file is
-not in the tree, because it has not been simulated in the array. The table
-below compares the two runs by module. Both ran on a loaded machine.
-
-.. list-table:: Lane runs by module
-   :header-rows: 1
-   :widths: 46 27 27
+   :widths: 50 25 25
 
    * - Module
-     - Run A
-     - Run B
+     - Cells
+     - Flip-flops
    * - ``jv_vlane_vrf``, register file slice
-     - 39,452
-     - 21,583
+     - 37,053
+     - 2,240
    * - ``jv_vlane_mac``
-     - 21,479
-     - 22,033
+     - 22,317
+     - 551
+   * - ``jv_vlane``, pipeline and save slots
+     - 7,901
+     - 1,336
    * - ``jv_vlane_alu``
-     - 6,120
-     - 6,170
-   * - ``jv_vlane``, pipeline
-     - 6,005
-     - 6,005
+     - 6,054
+     - 0
    * - ``jv_vlane_div``
-     - 4,599
      - 4,665
+     - 474
    * - ``jv_vlane_fxp``
-     - 1,756
-     - 1,756
-   * - Cells
-     - 79,411
-     - 62,212
-   * - Flip-flops
-     - 4,090
-     - 4,090
-   * - Slack (ps)
-     - +113
-     - +74
-   * - Worst endpoint (start)
-     - ``vlsu_ix.rd_data[10]`` (``vlsu_ix.rd_reg[0]``)
-     - ``vxl.rd_data[50]`` (``vxl.rd_reg[1]``)
-   * - Yosys peak memory
-     - 316,316 KB
-     - 344,792 KB
-   * - Yosys time
-     - 46 min
-     - 42 min
+     - 1,736
+     - 90
+   * - Lane
+     - 79,726
+     - 4,691
 
-The reworked divider saves nothing (4,665 cells against 4,599), so the tree
-is expected to come close to run A. The whole saving of run B is in the
-register file. The worst path of both runs goes from an input to an output of
-the lane without a register.
+The register file slice holds 32 registers of 64 bits and the three
+registered read ports of 64 bits (2,240 flip-flops). The library has no
+flip-flop with an enable, so every stored bit also costs a multiplexer, and
+every read port selects one of 32 registers.
 
-The partition controller no longer keeps its own copy of the start addresses
-for ``TILE_START`` (``start_pc_q``, 16 by 64 flip-flops). ``start_pc`` is
-driven from the start address register, bits 1 and 0 of the register address
-are ignored, and isolation is held by the reset hold of the power
-acknowledge. Of the 48,242 cells on ``db39871`` the sequencer
-(``jv_part_seq``) takes 24,542, the registers (``jv_part_regs``) 16,471 and
-the validation (``jv_part_check``) 6,414. The budget is still missed.
+The sequencer meets setup with +269 ps. Its load write and index read grants
+now leave flip-flops, with the VLSU naming each request a cycle ahead, so the
+input-to-output paths from ``vmem.ix_reg`` to ``vmem.ix_gnt`` and from
+``vmem.lw_reg`` to ``vmem.lw_gnt`` that failed before are gone. The worst path
+runs from a flip-flop of the sequencer top to the cross-lane command output
+(``vxl.cmd``). The sequencer stays above its budget with 39,974 cells and
+3,810 flip-flops.
 
-The bank no longer gates the link valid with ``rst_ni`` ahead of the bypass
-into issue, which takes the reset off the worst path. Ownership is decided
-when a head flit arrives, and one bit per header entry replaces the 3-bit
-partition field. The bank stays far above its budget. Its 7,583 flip-flops
-hold the request, write data and response queues that the link protocol and
-the bank throughput need, and every stored bit also costs a multiplexer
-(section 3.3). The ingress (``jv_smem_ingress``, with two VC flit buffers, a
-16-entry header queue and a four-entry 576-bit write data queue) takes 25,426
-cells, the egress response FIFO (four entries of 526 bits) 10,931, and the
-bank top 10,024, most of them for the 512-bit read and write-back words.
+The cross-lane unit meets its budget with 29,257 cells and 1,810
+flip-flops, and meets setup with +325 ps on a path from the VRF read data
+(``vrf.rd_data``) to a lane accumulator of the reductions
+(``u_reduce/acc_q``). The run reads only the cross-lane files of
+``rtl/vlane/vlane.f``.
 
-The sync unit has lost its 512 barrier arrival flip-flops. A tile has arrived
-exactly while its entry in the pending table is parked on the barrier, so
-arrivals are now decoded from that table, and the withdraw decode is no
-longer needed. The endpoint of the earlier worst path
-(``u_exec/u_barrier/arrived_q``) no longer exists. The credits and the host
-register handshake are gated with ``rst_ni``, so the new worst path starts
-at the reset.
+The VLSU row is the tile's instance, whose TCM port is 256 bits and whose
+network port is 512 bits wide. It has 290,248 cells and 29,397 flip-flops, and
+with the TCM 314,285 cells against the budget of 40,000. It misses setup by
+792 ps (total -63,813 ps) on 98 endpoints, all of them outputs of
+``jv_vmem_if`` under the flow's output budget (``vmem.chk_*``, ``vmem.lw_*``
+and ``vmem.sr_*``). The worst path starts in the return queue
+(``u_ret/u_ret``) and reaches ``vmem.chk_valid`` through the check stage of
+``u_ret``. Every path from a register to a register of the VLSU meets setup
+(+148 ps).
 
-The DMA burst buffers of the system port have moved from 16,384 flip-flops
-into one 64 by 256 RAM (``jv_sys_dma_bank``, ``fakeram7_64x256``). On
-``db39871`` the mover and its buffer take 22,198 cells, where the mover alone
-took 38,844 before the move. The DMA registers (``jv_sys_dma_regs``) take
-21,765 cells, up from 9,179, because the transfer order logic (channel claims
-and predecessor checks) was added there. The DRAM table (``u_dram``) takes
-46,063 cells, of which 21,111 are its wait buffer (``u_wait``), and also
-compares channel claims. The request receiver takes 8,513 cells and the
-response sender 4,916.
+The NI and the TCM rows are the tile's instances, with a VLSU port of 512
+bits (NI) and 256 bits (TCM). The NI's own logic is below the flow's size
+limit, so ``syn/unit_model.sh`` keeps it as a module inside the tile, and the
+flow then flattens every module below it. The NI row is therefore a flat
+synthesis of the NI, where every other row keeps each module above 1,000 gate
+equivalents. The NI meets setup with +230 ps on a path from ``rst_ni`` to the
+credit output of its response link.
+The TCM meets setup with +119 ps on a path from the vector request address to
+``vector.req_ready``, and its scalar ready now comes from a flip-flop set a
+cycle ahead of the banks.
 
-The router and the stop were reduced by the changes of section 3.3. The mesh
-stop row is a run of the stop alone with ``HAS_SYS 1``, which builds all of
-its endpoints except the sync unit. Its 43,404 cells compare with 43,240 for
-the four parts of the stop in the system node run of section 3.3. Its worst
+The router row was run with all five ports and the position on its straps.
+Its worst path (+284 ps) runs from the destination field of the north input
+to the flit count of input 4. The mesh stop row is the stop alone with
+``HAS_SYS 1``, which builds every endpoint except the sync unit. Its worst
 path (+35 ps) runs from the level input ``tile_iso_i`` through the response
-ejection to ``tile_rsp_o``, a through path with 450 ps. The run is timed with
-the exception of section 2.1, and without it the ejection path misses setup
-by 111 ps, as described in section 3.2. No budget is given for the mesh stop.
+ejection to ``tile_rsp_o``, a through path with 450 ps. The run is timed
+with the exception of section 2.1, and without it the ejection path misses
+setup by 111 ps (section 3.2). No budget is given for the mesh stop.
 
-The VLSU row is from older RTL. The VLSU has not been synthesized since its
-latest changes: registered TCM and network requests, a PMP stage of its own
-with one PMP check per lane, element groups of up to four, a 36-entry return
-queue and a five-row TCM data queue. Its present area and slack are therefore
-not known. The new registers are expected to raise the flip-flop count. The
-VLSU budget covers the VLSU together with the TCM control. ``jv_tcm`` is a
-separate instance in the tile and is not part of ``jv_vlsu``, so the two rows
-are added and give 92,502 cells against 40,000. The VLSU was run with the
-full array file list because ``rtl/vlsu/vlsu.f`` does not contain
-``jv_pmp_check``.
+The bank meets setup with +318 ps on a path from ``rst_ni`` to
+``rsp_out.valid``. It stays far above its budget. The ingress
+(``jv_smem_ingress``, with the VC 0 flit buffer, a 16-entry header queue and
+a four-entry 576-bit write data queue) takes 19,091 cells, the egress with
+its response FIFO of four 526-bit entries 12,561, the macro array with its
+access register 3,568, and the bank top 6,946, most of them for the 512-bit
+read and write-back words. Its 7,042 flip-flops hold the request, write data
+and response queues that the link protocol and the bank throughput need
+(section 3.4).
 
-The cross-lane unit was synthesized twice. The first netlist had 39,376 cells
-and missed setup by 321 ps on a path from the mask input through the output
-flush to the VRF write port. Latching the mask with the command and reading
-gather indices from the VRF one cycle ahead of each element, instead of
-holding the whole index group in flip-flops, gave the figure above. Both runs
-read only the two cross-lane files of ``rtl/vlane/vlane.f``.
+The sync unit meets setup with +296 ps on a path from ``rst_ni`` to the
+credit of its request input, because the credits are gated with the reset.
+The partition controller meets setup with +858 ps on a path from the register
+address to the shadow partition table (``u_regs/shadow_part_o``).
+
+The system port has 103,189 cells and 15,795 flip-flops, and its worst setup
+slack is -35 ps on a path from ``ctrl.part[251]`` to
+``u_dma_regs/after_q[3]``. Both failing endpoints are bits of the predecessor
+mask ``u_dma_regs/after_q``, reached from the input ``ctrl.part`` under the
+flow's input budget of 1,000 ps through the bounds and overlap checks of a
+channel being accepted. In the array level ``ctrl.part`` leaves a register of
+the partition controller, and the same endpoints have +795 ps.
 
 3.1 Known Failures
 ------------------
 
-The failures below are open. A budget miss counts every cell above the
-budget, and a setup failure is any negative slack. Every result is taken
-from the runs of section 3 and section 4.2. The last column gives the area
-attempt that the result follows.
+The failures below are open on tree ``62dec81``. A budget miss counts every
+cell above the budget, and a setup failure is any negative slack. Every
+result is taken from the runs of section 3 and section 4.2.
 
 .. list-table:: Open synthesis failures
    :header-rows: 1
-   :widths: 22 18 16 16 28
+   :widths: 22 18 34 26
 
    * - Unit
      - Check
      - Result
      - Target
-     - Attempt
    * - ``jv_core``
      - Cells
-     - 101,714
+     - 101,711
      - 60,000
-     - Second, in earlier runs
    * - ``jv_ni``
      - Cells
-     - 44,093
+     - 42,217
      - 30,000
-     - None, first run after the request slices
    * - ``jv_vseq``
      - Cells
-     - 47,503
+     - 39,974
      - 30,000
-     - Second, then the remote request pool and the operand queues
-   * - ``jv_vseq``
-     - Setup slack at WC
-     - -78 ps
-     - 0 ps or more
-     - Second, grant select rewritten five ways
    * - ``jv_vlane``
      - Cells
-     - 79,411
+     - 79,726
      - 40,000
-     - Second, run A
-   * - ``jv_vxlane``
-     - Cells
-     - 35,017
-     - 30,000
-     - Register-rate slides and reductions
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 195,126
+     - 314,285
      - 40,000
-     - Remote request pool and registered VRF ports, without the segment
-       windows (105,509 cells synthesized alone)
    * - ``jv_vlsu``
      - Setup slack at WC
-     - -1,570 ps
+     - -792 ps, a flip-flop of ``u_ret/u_ret`` to ``vmem.chk_valid``
      - 0 ps or more
-     - Second, the below_limit sum removed
    * - ``jv_router``
      - Cells
      - 27,607
      - 20,000
-     - Second
    * - ``jv_smem_bank``
      - Cells
      - 45,435
      - 20,000
-     - Third, VC 1 buffer and second write-data read port removed
    * - ``jv_part_ctrl``
      - Cells
      - 48,242
      - 20,000
-     - Second
    * - ``jv_sync``
      - Cells
      - 26,966
      - 20,000
-     - Second
    * - ``jv_sys_port``
      - Cells
-     - 106,498
+     - 103,189
      - 40,000
-     - Third
-   * - ``jv_tile``, lanes empty
+   * - ``jv_sys_port``
      - Setup slack at WC
-     - -1,149 ps
+     - -35 ps, ``ctrl.part[251]`` to ``u_dma_regs/after_q[3]``
      - 0 ps or more
-     - First, NI part of the earlier path removed (section 4.2)
+   * - ``jv_tile``, units as models
+     - Setup slack at WC
+     - -991 ps, ``u_vec.u_vlsu`` (``vmem.chk_valid``) to ``u_core``
+       (``vdisp.mem_done``), 17 endpoints
+     - 0 ps or more
    * - ``jv_node``, all classes
      - Macro output to a register through one multiplexer level
-     - Row select and response multiplexers to the stop, +1,612 ps
+     - Row select and response multiplexers to the stop, +1,578 to +1,694 ps
      - One multiplexer level
-     - Enables moved to flip-flops, which keeps the 40-cycle
-       farthest-bank read only without the output register (section 4.2)
 
-The core meets setup with +103 ps on ``faaba97``. Its earlier worst path
-(-99 ps) ran from the input ``vdisp.vstore_unsent`` through the LSU stall and
-the fetch control to the instruction cache ``valid_q``. The W-stage order
-hold of scalar accesses now uses registered copies of ``vload_unsent`` and
-``vstore_unsent``. A TCM load in M still takes ``vstore_unsent`` as it
-arrives, in the last gate of its stall, because a register there costs the
-FIR kernel one cycle for every block (93.1% against 93.3%). The worst path
-now runs from ``tcm.rsp_valid`` to the address of the tag macro.
-
-The sequencer misses by 78 ps (total -148 ps) on two paths from input to
-output, ``vmem.ix_reg[0]`` to ``vmem.ix_gnt`` and ``vmem.lw_reg[4]`` to
-``vmem.lw_gnt`` (-70 ps). Synthesis builds the select of the named register's
-busy state as a chain, and five ways of writing it gave -13 to -102 ps on
-almost the same logic. Every path that starts at a flip-flop passes
-(+283 ps), so the earlier ``arith.valid`` failure is gone. Both grants must
-come from flip-flops, with the load-store unit naming each load write and
-index read a cycle ahead as it does for store data. The operand FIFOs became
-queues with their head in a fixed register (``jv_vseq_opq``), the oldest
-unissued instruction of each group comes from two small identifier FIFOs
-instead of the age matrix, and the pc left the dispatch buffer, which
-saved 4,037 cells and 338 flip-flops against a run on ``db39871``.
-
-The order-table path of the system port is gone from the failing paths. It
-ran from the DRAM table read ``u_dram/tbl_rd_out_o[7]`` through the
-outstanding count, the DMA read request, the AXI merge and the tile issue to
-the receive buffer (-200 ps). The merge now gives the tile source a ready
-that depends on flip-flops only, so the DMA lookup ends at the merge
-registers. The tile order check itself still runs from the table to the
-receive buffer in one cycle, and it is not among the failing paths.
-
-The system port now meets 400 MHz at the slow corner with a worst setup slack
-of +20 ps and no negative slack, and the run on ``db39871`` gave the same
-figures. The 40 endpoints that failed in the run before (worst -59 ps, total
--1,421 ps) all started at the input ``ctrl.dma_hold`` under its 1,000 ps input
-budget and passed the step choice of ``u_dma_regs`` to the burst spans
-``u_dma_move/span_o`` and to ``u_dma_regs/claim_first_o``. ``dma_hold`` is now
-registered in ``u_dma_regs``, and ``dma_idle`` stays low in the first cycle of
-a hold, so an idle report still means that the channel can start no further
-burst (Julier-VPU System Port, section 4.1). The second input path, from
-``m_axi_rdata`` to the burst buffer macro (-27 ps before), ends in a beat
-register in front of the macro. The worst path now runs from the input
-``ctrl.part`` through the bounds and overlap checks of a channel being
-accepted to the predecessor mask ``u_dma_regs/after_q``.
-
-The post-synthesis report also lists a hold violation of -26 ps at the fast
-corner from ``u_dma_move/u_bank/r_row_q`` to the address pins of the buffer
-macro. It is measured with an ideal clock and the 50 ps hold time of the
-macro model, and the run before had the same violation (-27 ps) from
-``m_axi_rdata``. Hold is repaired after clock tree synthesis, which has not
-been run on the port.
-
-The cells rose from 104,924 to 106,498 and the flip-flops from 15,464 to
-15,731, of which 263 hold the R beat and 4 the hold. The flow does not give
-the same count twice. A run on the same sources with only the declaration
-of the hold register placed elsewhere gave 105,577 cells and +12 ps, and
-the unchanged wait buffer ``u_dram/u_wait`` took 20,818 cells there and
-21,111 here. Before this run the cells had risen from 82,167 to 104,924
-with the wait buffer, which takes 3,008 flip-flops. Its four entries hold
-whole request packets (704 bits each), and each entry evaluates the order
-conditions of its line against the table and the claims in every cycle. No structural
-reduction was made in this run, so the budget of 40,000 cells is missed by
-the same causes as before plus the wait buffer.
-
-The VLSU run on ``ec65d27`` gave 175,587 cells and 18,904 flip-flops
-(``u_issue`` 37,674, ``u_addr`` 37,698, ``u_ret`` 27,877 and the top level
-33,604 with 8,464 flip-flops) and misses setup by 1,570 ps (total
--285,176 ps). The request estimates of the 16 held instructions are now
-kept as a count in flip-flops, so the earlier worst path (-924 ps) into
-``vmem.below_limit`` is gone. The new worst path starts at the 16-way
-command select of address generation (``cmds_i[slot_q]``), which settles at
-1,962 ps, and runs through the index entry compare and the index address add
-to ``u_addr/seg_q``. The index data used to enter from the lanes on this
-path, where a unit run did not time it. Registering the fields of the
-command that address generation works on would remove it and would also
-keep the masks, bases and strides only for the instructions in address
-generation. Neither was done. Other failing endpoints are
-``u_addr/u_out.storage_q`` (-1,350 ps), the outputs ``vmem.ix_reg`` and
-``vmem.ix_req`` (-919 ps, the same cause) and ``vmem.chk_addr`` (-183 ps).
-
-The segment windows were added after that run. Synthesized alone with the
-flow's port budgets, ``jv_vlsu_seg_unpack`` has 54,636 cells and
-4,152 flip-flops (+366 ps), ``jv_vlsu_seg_pack`` 50,873 cells and 4,608
-flip-flops (-202 ps from ``piece_i`` to ``piece_be_o``, whose ends are
-registers of the issue stage), and ``jv_vlsu_addr`` 39,619 cells (-452 ps
-from its command input to ``ix_req_o``). Each window holds eight 256-bit
-registers, and the field select at every element width accounts for most
-of the cells. The whole VLSU was not synthesized with the windows.
-
-The failures of the tile and the node classes are described
-in section 4.2.
+The tile misses setup on the path from the VLSU through the sequencer into the
+core that section 4.2.2 describes. The VLSU misses against its output budget
+on the same path. The system port misses by 35 ps against its input budget
+only, as described in section 3, and meets setup in the array level.
 
 3.2 Mesh Stop Ejection Path
 ---------------------------
@@ -802,17 +575,14 @@ buffer, the credit check and the VC arbiter. It takes 561 ps against the
 450 ps of a through path. The ejection links come from the router's output
 flip-flops inside the same node, so the input budget of 1,000 ps does not
 describe them. With the exception of section 2.1 the same path has +639 ps.
-Both figures come from the unit netlist of the stop in section 3 (tree
-``db39871``):
+Both figures come from the unit netlist of the stop in section 3, run on
+``0f72a4a``:
 
 .. code-block:: sh
 
    TOP=jv_mesh_stop FROM='req_eject_i.* rsp_eject_i.*' \
-     RESULTS=build/syn/mesh_stop/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
+     RESULTS=build/flow/jv_mesh_stop/results/asap7/jv_mesh_stop/jv \
      sta -exit syn/sta_paths.tcl
-
-An earlier netlist of the stop gave 541 ps for the same kind of path, -91 ps
-without the exception and +659 ps with it.
 
 3.3 Router and Mesh Stop Area
 -----------------------------
@@ -861,8 +631,9 @@ injection, ``a_no_drop`` on ejection).
 
 The table below compares the two blocks before and after these changes in
 the system node class, as counted by ``syn/synth_stat.py`` in the node runs
-of section 4. Both runs used the same flow and file lists. The earlier run
-is that of ``build/h_impl/node_sys`` on the RTL before the changes.
+of section 4. The earlier run is that of ``build/h_impl/node_sys`` on the
+RTL before the changes, and the later one the system node row of section 4.2
+on tree ``62dec81``.
 
 .. list-table:: Router and stop of the system node
    :header-rows: 1
@@ -875,7 +646,7 @@ is that of ``build/h_impl/node_sys`` on the RTL before the changes.
      - Flip-flops after
    * - Request router, three ports
      - 24,769
-     - 14,213
+     - 14,171
      - 4,707
      - 3,345
    * - Response router, three ports
@@ -885,7 +656,7 @@ is that of ``build/h_impl/node_sys`` on the RTL before the changes.
      - 3,198
    * - Mesh stop, four parts
      - 56,132
-     - 43,240
+     - 44,160
      - 10,049
      - 8,183
 
@@ -1095,7 +866,7 @@ The tile keeps each of its units (``jv_core``, ``jv_ni``, ``jv_tcm``,
 ``jv_vseq``, ``jv_vlsu``, ``jv_vxlane`` and the four ``jv_vlane``) as a cell
 of a Liberty model, so that every path between units is timed against the
 delays inside both units instead of a port budget. A flat run of the tile
-with its lanes does not finish in the time available on the shared machine.
+did not finish in the time available on the shared machine (section 6).
 The model of a unit is written by the command below.
 
 .. code-block:: sh
@@ -1136,18 +907,74 @@ Each model is checked against the netlist it was written from.
 ports of the unit (``syn/model_check.py``), times the wrapper under the same
 constraints, and compares the worst setup slack through every port bit with
 that of the netlist (``syn/sta_port_slacks.tcl``). The script fails if a port
-differs by more than 1 ps or is timed on one side only. @@MODELCHECK@@
+differs by more than 1 ps or is timed on one side only.
+
+The table below gives the check of every model that the tile run of section 4.2.2 reads.
+
+.. list-table:: Unit model checks
+   :header-rows: 1
+   :widths: 22 20 20 20 18
+
+   * - Unit
+     - Port bits
+     - Bits timed
+     - Largest difference (ps)
+     - Bits beyond 1 ps
+   * - ``jv_core``
+     - 2,165
+     - 1,838
+     - 0.01
+     - 0
+   * - ``jv_ni``
+     - 1,957
+     - 1,858
+     - 0.00
+     - 0
+   * - ``jv_tcm``
+     - 733
+     - 723
+     - 0.01
+     - 0
+   * - ``jv_vseq``
+     - 2,093
+     - 1,293
+     - 0.01
+     - 0
+   * - ``jv_vlsu``
+     - not run
+     - 
+     - 
+     - 
+   * - ``jv_vxlane``
+     - 1,276
+     - 1,276
+     - 0.01
+     - 0
+   * - ``jv_vlane``
+     - 885
+     - 657
+     - 0.01
+     - 0
+
+To show that the check can fail, a copy of the lane model was edited outside
+the repository, with 100 ps added to the setup constraint of ``lane_i[1]``.
+The compare then fails on that one port bit, with 484 ps through the netlist
+and 384 ps through the model.
+
 
 4.2.2 Level Results
 ^^^^^^^^^^^^^^^^^^^
 
-The table below gives each level. Cells, flip-flops and macros exclude the
-empty boxes. The time and memory are those of the whole ``synth`` step as
-measured by ``/usr/bin/time``.
+The table below gives each level on tree ``62dec81``. Cells, flip-flops and
+macros of a node or of the array exclude the empty boxes. The tile row adds
+the rows of its units in section 3, four lanes and the tile's own logic,
+which is 4 cells, and its slack is that of the tile netlist with
+every unit bound to its model. Its time and memory are those of the tile run
+itself, and the unit runs are given in section 3.
 
 .. list-table:: Array levels at 400 MHz
    :header-rows: 1
-   :widths: 14 8 8 6 7 8 20 21 8
+   :widths: 12 8 7 5 6 7 17 22 8 8
 
    * - Level
      - Cells
@@ -1157,62 +984,67 @@ measured by ``/usr/bin/time``.
      - Time, memory
      - Worst endpoint (start)
      - Command
+     - Run on
      - Tree
-   * - ``jv_tile``, lanes empty
-     - 424,353
-     - 41,816
+   * - ``jv_tile``, units as models
+     - 846,352
+     - 70,163
      - 12
-     - -1,149
-     - 72 min, 2.2 GB
-     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
-       (``u_vec.u_vlsu/issued_q[1]``)
-     - ``BLACKBOXES=jv_vlane syn/run_flow.sh synth build/syn/tile jv_tile rtl/jv_array_4x4.f``
-     - ``db39871``
+     - -991
+     - 0.2 min, 0.32 GB (tile run)
+     - ``u_core`` at ``vdisp.mem_done`` (``u_vec.u_vlsu`` at
+       ``vmem.chk_valid``)
+     - ``make synth TOP=jv_tile MODELS="..."``
+     - ``62dec81``
+     - ``62dec81``
    * - ``jv_node``, system class, tile empty
      - 116,985
      - 21,768
      - 16
      - +90
-     - not recorded
+     - 5 min, 0.48 GB
      - ``sys_rsp_o.payload[100]`` (``sys_rsp_o.credit[1]``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sys jv_node syn/node_level.f "HAS_SYS 1"``
-     - ``08f91e1``
+     - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f PARAMS="HAS_SYS 1"``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_node``, sync class, tile empty
-     - 121,514
-     - 20,507
+     - 107,503
+     - 19,958
      - 16
-     - +292
-     - 6 min, 0.6 GB
+     - +235
+     - 9 min, 0.46 GB
      - ``sync_req_o.valid`` (``sync_req_o.credit[0]``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_sync jv_node syn/node_level.f "HAS_SYNC 1"``
-     - ``9787c3d``
+     - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f PARAMS="HAS_SYNC 1"``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_node``, plain class, tile empty
-     - 135,932
-     - 23,109
+     - 122,289
+     - 22,560
      - 16
-     - +252
-     - 9 min, 0.6 GB
-     - ``u_req_router/g_input[4].g_on.u_input/route_q[0]``
-       (``req_north_i.dst[3]``)
-     - ``BLACKBOXES=jv_tile syn/run_flow.sh synth build/syn/node_plain jv_node syn/node_level.f``
-     - ``9787c3d``
+     - +247
+     - 7 min, 0.50 GB
+     - ``u_req_router/g_input[4].g_on.u_input/route_q[2]`` (``req_north_i.dst[3]``)
+     - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f``
+     - ``0f72a4a``
+     - ``62dec81``
    * - ``jv_array``, nodes empty
-     - 180,236
-     - 25,667
+     - 178,896
+     - 25,731
      - 2
-     - +354
-     - 17 min, 1.2 GB
-     - ``u_sys_port/u_dma_axi.m_arlen[7]``
-       (``u_sys_port/u_dram/tbl_rd_out_o[1]``)
-     - ``BLACKBOXES=jv_node syn/run_flow.sh synth build/syn/array jv_array syn/array_level.f``
-     - ``db39871``
+     - +249
+     - 18 min, 1.15 GB
+     - ``u_sys_port/u_dma_axi.m_arlen[7]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
+     - ``BLACKBOXES=jv_node make synth TOP=jv_array FILELIST=syn/array_level.f``
+     - ``f8ca3f5``
+     - ``62dec81``
 
-The ten worst endpoints of each level were listed with ``PATHS=10``, for
+The ten worst endpoints of each level were listed with ``PATHS=10``, which
+``syn/run_flow.sh`` sets for every run that stops at the netlist, for
 example:
 
 .. code-block:: sh
 
-   TOP=jv_node PATHS=10 RESULTS=build/syn/node_sync/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node PATHS=10 RESULTS=build/flow/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
 They are summarized in the table below.
@@ -1225,186 +1057,85 @@ They are summarized in the table below.
      - Endpoints
      - Slack (ps)
    * - Tile
-     - ``u_core/u_fetch/u_icache/valid_q``, ten bits of way 1
-     - -1,149
+     - The core's inputs ``vdisp.mem_done``, ``vdisp.mem_trim``,
+       ``vdisp.mem_fault`` and ``vdisp.mem_fault_cause``, and the sequencer's
+       ``vmem.sr_id`` and ``vmem.sr_reg``
+     - -991 to -11
    * - System node
-     - ``sys_rsp_o``, destination, tail and payload bits
-     - +85 to +87
+     - ``sys_rsp_o.payload``, bits 100 to 109
+     - +90
    * - Sync node
      - ``sync_req_o.valid`` and the ``tile_ctrl`` outputs ``ack_epoch``,
        ``quiesced`` and ``stopped``
-     - +292 to +413
+     - +235 to +413
    * - Plain node
      - ``route_q`` and ``count_q`` of request router input 4 and response
        router input 1
-     - +252 to +285
+     - +247 to +286
    * - Array
-     - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 3 to 7 and five bits of
+     - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 1 to 7 and three bits of
        ``m_araddr``
-     - +354 to +386
+     - +249 to +330
 
-The tile row is from tree ``db39871``, with the lanes as empty boxes. The tile
-misses setup by 1,149 ps (total -5,132,895 ps) on paths that no unit run can
-see. The worst starts at the issue count of the VLSU
-(``u_vec.u_vlsu/issued_q``) and runs without a register through the request
-estimate sum into ``vmem.below_limit``, through the sequencer into the core's
-``vdisp.remote_below_limit``, and on through the fetch redirect and the refill
-start of the instruction cache to its ``valid_q``, which it reaches at
-3,591 ps against 2,442 ps. Each unit run sees only its own part of this path
-against a port budget (section 3.1). The 3,000 worst endpoints, down to
--803 ps, are all reached from the bits of ``issued_q``, as listed by
-``syn/sta_worst.tcl``:
-
-.. code-block:: sh
-
-   TOP=jv_tile RESULTS=build/syn/tile/jv_tile/results/asap7/jv_tile/jv \
-     COUNT=3000 OUT=paths.json sta -exit syn/sta_worst.tcl
-   syn/worst_paths.py paths.json 10 registers
-
-``syn/sta_unit_pairs.tcl`` finds the worst path between each pair of units of
-the tile, and the table below gives the eight worst of those that leave the
-unit they start in. A
-unit is a top-level instance of the tile (``u_core``, ``u_ni``, ``u_tcm``,
-``u_vec.u_vlsu``, ``u_vec.u_vseq`` and ``u_vec.u_vxlane``) or the tile's own
-logic. The route names each unit that the path enters.
+The tile misses setup by 991 ps (total -4,274 ps) with every unit bound to its
+model, on 17 endpoints that no unit run sees whole. The worst path leaves a
+register of the VLSU and takes 2,199 ps inside it to ``vmem.chk_valid``, 51 ps
+through the sequencer to ``disp.mem_done``, and enters the core at
+``vdisp.mem_done``, whose path through the fetch stage and the instruction
+cache to the address of the tag macro needs 1,191 ps before the clock edge.
+Inside the VLSU the path starts in the return queue (``u_ret/u_ret``). The
+failing endpoints are the core's inputs ``vdisp.mem_done``,
+``vdisp.mem_trim``, ``vdisp.mem_fault``, ``vdisp.mem_fault_cause`` and
+``vdisp.mem_fault_addr``, and the sequencer's inputs ``vmem.sr_id`` and
+``vmem.sr_reg``, all driven from the VLSU's check and store-data outputs
+through the sequencer without a register. The model path lists the pins of
+each unit that it crosses, and the registers inside a unit are those of the
+unit's own worst path through these pins (sections 3 and 4.2.1). The tile run
+is timed with:
 
 .. code-block:: sh
 
-   TOP=jv_tile RESULTS=build/syn/tile/jv_tile/results/asap7/jv_tile/jv \
-     OUT=pairs.json UNITS="u_core u_ni u_tcm u_vec.u_vlsu u_vec.u_vseq u_vec.u_vxlane u_vec" \
-     sta -exit syn/sta_unit_pairs.tcl
-   syn/worst_paths.py pairs.json 10 crossing
+   TOP=jv_tile PATHS=10 MODELS="build/models/jv_core.lib ... build/models/jv_vlane.lib" \
+     RESULTS=build/flow/jv_tile/results/asap7/jv_tile/jv sta -exit syn/sta_paths.tcl
 
-.. list-table:: Worst path between units of the tile
-   :header-rows: 1
-   :widths: 8 22 22 48
+which ``syn/run_flow.sh`` runs at the end of the tile run. The tile run took
+13 s for the tile's own logic and stopped at this step, because the VLSU
+model was not yet written, so the step was run again with the same command
+once it was. Every other path between units, among them those between the
+core and the TCM and those into and out of the lanes, meets setup.
 
-   * - Slack (ps)
-     - Start
-     - End
-     - Route (net entering each unit)
-   * - -1,149
-     - ``u_vec.u_vlsu/issued_q[1]``
-     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
-     - ``u_vec.u_vlsu`` (``issued_q[1]``), ``u_vec.u_vseq``
-       (``vmem.below_limit``), ``u_core`` (``vdisp.remote_below_limit``),
-       ``u_core/u_fetch`` (``redirect_i``), ``u_core/u_fetch/u_icache``
-       (``refill_start_i``)
-   * - -369
-     - ``u_vec.u_vlsu/issued_q[1]``
-     - ``u_vec.u_vseq/u_queue/disp_ready_o``
-     - ``u_vec.u_vlsu`` (``issued_q[1]``), ``u_vec.u_vseq``
-       (``vmem.below_limit``), ``u_core`` (``vdisp.remote_below_limit``),
-       ``u_vec.u_vseq/u_queue`` (``disp_valid_i``)
-   * - -292
-     - ``u_vec.u_vlsu/u_addr/slot_q[0]``
-     - ``u_vec.u_vlsu/u_addr/seg_q[57]``
-     - ``u_vec.u_vlsu/u_addr`` (``item[146]``), ``u_vec.u_vseq/u_mem``
-       (``vmem.ix_id[0]``), ``u_vec.u_vlsu/u_addr`` (``ix_gnt_i``)
-   * - -159
-     - ``u_vec.u_vseq/u_sb/done_q[6]``
-     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
-     - ``u_vec.u_vseq/u_sb`` (``done_q[6]``), ``u_vec.u_vseq/u_mem``
-       (``busy_w_i[899]``), ``u_vec.u_vlsu/u_ret`` (``lw_gnt_i``),
-       ``u_vec.u_vlsu`` (``late_valid``), ``u_vec.u_vseq``
-       (``vmem.chk_valid``), ``u_core`` (``vdisp.mem_done``),
-       ``u_core/u_fetch`` (``redirect_i``), ``u_core/u_fetch/u_icache``
-       (``refill_start_i``)
-   * - -81
-     - ``u_core/vdisp.instr[25]``
-     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
-     - ``u_core`` (``vdisp.instr[25]``), ``u_core/u_csr`` (``addr_i[5]``),
-       ``u_core`` (``csr_illegal``), ``u_core/u_lsu`` (``w_go_i``), ``u_tcm``
-       (``scalar.req_addr[5]``), ``u_core/u_lsu`` (``tcm.req_ready``),
-       ``u_core`` (``lsu_done``), ``u_core/u_fetch`` (``redirect_i``),
-       ``u_core/u_fetch/u_icache`` (``refill_start_i``)
-   * - -7
-     - ``rst_ni``
-     - ``u_core/u_fetch/u_icache/valid_q[1][45]``
-     - ``port``, ``u_tcm`` (``rst_ni``), ``u_core/u_lsu`` (``tcm.rsp_valid``),
-       ``u_core`` (``lsu_done``), ``u_core/u_fetch`` (``redirect_i``),
-       ``u_core/u_fetch/u_icache`` (``refill_start_i``)
-   * - +58
-     - ``u_vec.u_vseq/u_sb/entry_taken_o[1]``
-     - ``u_vec.u_vseq/u_mem/sr_free_q``
-     - ``u_vec.u_vseq/u_sb`` (``entry_taken_o[1]``), ``u_vec.u_vseq``
-       (``entry_sent[25]``), ``u_core`` (``vdisp.vstore_unsent``),
-       ``u_core/u_lsu`` (``w_go_i``), ``u_tcm`` (``scalar.req_addr[6]``),
-       ``u_vec.u_vlsu/u_issue`` (``tcm_ready_i``), ``u_vec.u_vlsu``
-       (``sr_id[0]``), ``u_vec.u_vseq/u_mem`` (``vmem.sr_id[0]``)
-   * - +125
-     - ``u_core/vdisp.instr[25]``
-     - ``u_vec.u_vseq/u_mem/sr_free_q``
-     - ``u_core`` (``vdisp.instr[25]``), ``u_core/u_csr`` (``addr_i[5]``),
-       ``u_core`` (``csr_illegal``), ``u_core/u_lsu`` (``w_go_i``), ``u_tcm``
-       (``scalar.req_addr[6]``), ``u_vec.u_vlsu/u_issue`` (``tcm_ready_i``),
-       ``u_vec.u_vlsu`` (``sr_id[0]``), ``u_vec.u_vseq/u_mem``
-       (``vmem.sr_id[0]``)
-
-The RTL changed after this run, and the tile was not run again. The first
-two paths are cut twice since: the VLSU keeps its request count in
-flip-flops and drives ``vmem.below_limit`` from a register (``ec65d27``), and
-the sequencer drives ``vdisp.remote_below_limit`` from a register
-(``24115c1``). The third and fourth paths still pass the sequencer's
-combinational grants (``ix_gnt``, ``lw_gnt``) and return to the VLSU, and
-the fourth goes on through ``vdisp.mem_done`` into the core. The fifth and
-sixth still pass the TCM's ``scalar.req_ready``, which depends on the
-request address and on ``rst_ni`` without a register. The tile row of
-section 3.1 stays open until a run on the present tree.
-
-An earlier tile run on an older tree missed setup by 1,443 ps (total
--6,276,107 ps) on a path from the VLSU return stage through the sequencer
-memory stage, the VLSU issue stage, the NI request path, the core LSU and the
-fetch stage to the instruction cache ``valid_q``. The NI part of that path is
-gone. Every requester port now enters the NI through a skid buffer whose
-ready is a flip-flop (architecture section 5.7), which ends every requester
-path at a register inside the NI. The tile grew from 347,372 to 424,353
-cells, of which the VLSU now takes 172,823. The lanes cannot
-be kept in the tile run within the time of one run, because a lane alone
-took 46 minutes (section 3).
-
-Every node class now meets setup. In the earlier runs every failing path of
-a node started at ``rst_ni``, which gated the credit that the bank returns to
-the stop. The stop spends a credit in the cycle it arrives, so the reset
-reached the ejection of a request into the bank, issue and the write enables
-of the 16 bank macros. The credit now comes straight from its flip-flop. A
-credit left in the first reset cycle reaches a stop that is reset in the
-same cycle, and the bank checker allows a credit only in that cycle. No path
-from ``rst_ni`` to a macro pin is left in any of the three classes, as
-reported by ``MACROS=1``, which times the paths into the macro pins:
+Every node class meets setup. No path from ``rst_ni`` to a macro pin is left
+in any of the three classes, and every pin of the bank macros is driven by a
+flip-flop, as reported by ``MACROS=1``, which times the paths into the macro
+pins and the worst path from a macro output:
 
 .. code-block:: sh
 
-   TOP=jv_node MACROS=1 RESULTS=build/syn/node_sys/jv_node/results/asap7/jv_node/jv \
+   TOP=jv_node MACROS=1 RESULTS=build/flow/jv_node/results/asap7/jv_node/jv \
      sta -exit syn/sta_paths.tcl
 
-Every pin of the bank macros is driven by a flip-flop on ``08f91e1``. The
-bank holds one enable per macro row, the write enable, the address and the
-512-bit word in an access register, and the system class run gives its
-worst macro-pin path from ``u_bank/u_array/we_q`` to ``we_in`` at 232 ps
-(+2,168 ps). To keep the farthest-bank read at 40 cycles, the read data goes
-from the macro output through the row select and the response multiplexers
-to the stop's injection register without a bank register (828 ps,
-+1,612 ps, measured with a script outside the repository). This breaks the
-rule of the architecture that a macro output drives at most one multiplexer
-level before a register, and is listed in section 3.1. ``latency_far_bank``
-measures 40 cycles on the 4x4 testbench of ``make test``. The sync and plain
-classes were not run again with the new bank.
+The worst path into a macro pin runs from ``u_bank/u_array/we_q`` to
+``we_in`` (+2,168 ps in the system class). To keep the farthest-bank read at
+40 cycles, the read data goes from the macro output through the row select
+and the response multiplexers to the stop's injection register without a
+bank register. This path takes 828 ps in the system class (+1,612 ps), and
+has +1,578 ps in the sync class and +1,694 ps in the plain class. It breaks
+the rule of the architecture that a macro output drives at most one
+multiplexer level before a register, and is listed in section 3.1.
+``latency_far_bank`` measures 40 cycles on the 4x4 testbench of
+``make test``.
 
-The array level meets setup on ``db39871`` with +354 ps. Its worst path runs
-inside the system port from the DRAM table read
-(``u_sys_port/u_dram/tbl_rd_out_o``) through the DMA mover to the AXI read
-address register (``u_sys_port/u_dma_axi``, ``m_arlen``). An earlier run on an
-older tree missed setup by 267 ps on a path from the same table read to the
-request receiver (``u_sys_port/u_req_rx/pkt_o``), which is now cut at the AXI
-merge. The partition controller and the sync unit meet timing at this level.
+The array level meets setup with +249 ps. Its worst path runs inside the
+system port from the DRAM table read (``u_sys_port/u_dram/tbl_rd_out_o``)
+through the DMA mover to the AXI read address register
+(``u_sys_port/u_dma_axi``, ``m_arlen``). The partition controller and the sync
+unit meet timing at this level.
 
 4.3 Array Total
 ---------------
 
-The table below adds the measured levels for the 4x4 array. It is not a
-single synthesis run. It is low because the 64 lanes are missing. The tile
-and array rows are from tree ``db39871`` and the node rows from ``9787c3d``.
+The table below adds the measured levels for the 4x4 array on tree
+``62dec81``. It is not a single synthesis run.
 
 .. list-table:: Array count from measured levels
    :header-rows: 1
@@ -1414,33 +1145,33 @@ and array rows are from tree ``db39871`` and the node rows from ``9787c3d``.
      - Cells
      - Flip-flops
      - Macros
-   * - Tile with its lanes empty, 16 times
-     - 6,789,648
-     - 669,056
+   * - Tile with its units, 16 times
+     - 13,541,632
+     - 1,122,608
      - 192
-   * - Vector lanes, 64
-     - not measured
-     - not measured
-     - not measured
+   * - of which vector lanes, 64
+     - 5,102,464
+     - 300,224
+     - 0
    * - System node with its tile empty, once
-     - 129,731
-     - 22,309
+     - 116,985
+     - 21,768
      - 16
    * - Sync node with its tile empty, once
-     - 121,464
-     - 20,499
+     - 107,503
+     - 19,958
      - 16
    * - Plain node with its tile empty, 14 times
-     - 1,903,314
-     - 323,526
+     - 1,712,046
+     - 315,840
      - 224
    * - Array with its nodes empty
-     - 180,236
-     - 25,667
+     - 178,896
+     - 25,731
      - 2
    * - Sum
-     - 9,124,393
-     - 1,061,057
+     - 15,657,062
+     - 1,505,905
      - 450
 
 The parts of one node, taken from the same runs, are listed below. Each
@@ -1455,9 +1186,9 @@ router count includes its input ports.
      - Sync class
      - Plain class
    * - Request router
-     - 14,213
-     - 14,249
-     - 27,322
+     - 14,171
+     - 14,233
+     - 27,308
    * - Response router
      - 13,662
      - 13,645
@@ -1467,13 +1198,14 @@ router count includes its input ports.
      - 3,761
      - 3,763
    * - Stop (four parts)
-     - 43,240
-     - 34,861
-     - 23,751
+     - 44,160
+     - 34,661
+     - 23,752
    * - Bank
-     - 58,588
-     - 58,681
-     - 58,689
+     - 44,964
+     - 44,936
+     - 45,040
+
 
 4.4 Layout Partition
 --------------------
@@ -1485,8 +1217,10 @@ below about 60,000 cells. A larger block is laid out as the sub-units named
 below, each in its own ``make pnr`` run, for example
 ``make pnr TOP=jv_ni FILELIST=rtl/ni/ni.f``. The flow has no step that places
 the sub-unit layouts inside their parent, so the glue logic of a parent and
-its top-level routing are not covered. The cell counts are those of sections
-3 and 4, each from the tree given there.
+its top-level routing are not covered. A sub-unit laid out alone takes the
+default widths of its interface ports, which for the lane, the VLSU, the NI
+and the TCM are not those of the tile (section 4.2.1). The cell counts are
+those of sections 3 and 4 on tree ``62dec81``.
 
 .. list-table:: Layout of each block
    :header-rows: 1
@@ -1497,50 +1231,53 @@ its top-level routing are not covered. The cell counts are those of sections
      - Taken
      - Sub-units
    * - ``jv_tile``
-     - 424,353 without lanes
+     - 846,352
      - As sub-units
-     - ``jv_core`` (split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``,
-       ``jv_vxlane``, ``jv_vlsu`` and ``jv_vlane`` (both split as below)
+     - ``jv_core`` and ``jv_vlsu`` (both split as below), ``jv_ni``,
+       ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``, and the four ``jv_vlane``
+       (split as below)
    * - ``jv_core``
-     - 101,578
+     - 101,711
      - As sub-units
-     - ``jv_core_fetch`` with the instruction cache, ``jv_core_lsu``,
-       ``jv_core_csr``, ``jv_core_vdecode``, ``jv_core_mul``,
-       ``jv_core_div``
+     - ``jv_core_fetch`` with the instruction cache (19,310),
+       ``jv_core_mul`` (18,902), ``jv_core_regfile`` (14,126),
+       ``jv_core_vrange``, ``jv_core_lsu``, ``jv_core_csr``, ``jv_core_alu``,
+       ``jv_core_div``, ``jv_core_decode`` and the core's own logic
    * - ``jv_vlsu``
-     - 172,437
+     - 290,248
      - As sub-units
-     - ``jv_vlsu_issue``, ``jv_vlsu_addr``, ``jv_vlsu_ret``
+     - ``jv_vlsu_issue`` without its window (53,403), ``jv_vlsu_seg_pack``
+       (51,438), ``jv_vlsu_ret`` without its window (56,635),
+       ``jv_vlsu_seg_unpack`` (55,098), ``jv_vlsu_addr`` (38,155) and the
+       VLSU's own logic (35,519)
    * - ``jv_vlane``
-     - 79,411
+     - 79,726
      - As sub-units
-     - ``jv_vlane_vrf`` (39,452), ``jv_vlane_mac`` (21,479),
-       ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp``
+     - ``jv_vlane_vrf`` (37,053), ``jv_vlane_mac`` (22,317),
+       ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp`` and the lane's own
+       logic
    * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
-     - 19,539 to 48,924
+     - 24,037 to 42,217
      - Whole
      -
    * - ``jv_node``, each class, tile empty
-     - 121,514 to 135,932
+     - 107,503 to 122,289
      - As sub-units
      - ``jv_smem_bank``, two ``jv_router``, ``jv_mesh_stop``
-   * - ``jv_smem_bank``
-     - 58,645
-     - Whole
-     - Just below the limit, taken from the plain node run
-   * - ``jv_router``, ``jv_mesh_stop``
-     - 13,645 to 43,404
+   * - ``jv_smem_bank``, ``jv_router``, ``jv_mesh_stop``
+     - 27,607 to 45,435
      - Whole
      -
    * - ``jv_array``, nodes empty
-     - 180,236
+     - 178,896
      - As sub-units
      - ``jv_sys_port`` (split as below), ``jv_part_ctrl``, ``jv_sync``
    * - ``jv_sys_port``
-     - 106,498
+     - 103,189
      - As sub-units
-     - ``jv_sys_dram``, ``jv_sys_dma_regs``, the DMA mover with its buffer
-       (``jv_sys_dma_move``), ``jv_sys_req_rx``, ``jv_sys_rsp_tx``
+     - ``jv_sys_dram`` with its wait buffer, ``jv_sys_dma_regs``, the DMA
+       mover with its buffer (``jv_sys_dma_move``), ``jv_sys_req_rx``,
+       ``jv_sys_rsp_tx``
    * - ``jv_part_ctrl``, ``jv_sync``
      - 26,966 to 48,242
      - Whole
@@ -1802,33 +1539,31 @@ The RTL has not been changed.
 
 The following has not been run, so no figure is given for it:
 
-* Synthesis of the tile, the unit rows and the levels on the tree that
-  follows ``db39871``. The rows on ``db39871`` hold for a later tree only
-  while the files that the unit reads are unchanged, together with
-  ``syn/config.mk``, ``syn/constraint.sdc``, ``syn/run_flow.sh`` and, for a
-  level, the port shell of the level below.
-* Synthesis of the tile with its lanes. A lane alone takes 46 minutes.
-* Place and route of every unit (``pnr``). A layout of ``jv_tcm`` completed
-  floorplan, macro placement, tap cells and the power grid and was stopped
-  during global placement, so no layout result exists.
+* A flat synthesis of the tile with its lanes. A run with only the lanes as
+  model cells was started on ``0f72a4a`` and stopped after 43 minutes, in
+  which it had used 8 minutes of processor time on the shared machine and
+  was still in coarse synthesis. The tile is measured through the models of
+  its units (section 4.2.1).
+* Place and route of every unit (``pnr``). A layout of ``jv_tcm`` on an
+  earlier tree completed floorplan, macro placement, tap cells and the power
+  grid and was stopped during global placement, so no layout result exists.
 * Hold at the fast corner. The post-synthesis report has no clock tree, so
-  its minimum-delay figure is not a hold check and is not given.
+  its minimum-delay figure is not a hold check and is not given. The unit
+  models contain hold constraints, but the tile was not timed for hold.
 * Synthesis of the whole 4x4 array in one run, and of the 2x2 array. The
   array is measured only as the sum of its levels (section 4.3).
-* Timing across the level boundaries, from a tile into its node and from a
-  node into the array top or a neighbouring node.
-* A separate run of ``jv_vec``. Its cells are read from the hierarchy of the
-  tile run, where its lanes are empty.
-* A run of ``jv_vlane`` on the RTL in the tree, which is that of run A with
-  the reworked divider (section 3).
-* A run of ``jv_vlsu`` with its segment windows. The VLSU row is from
-  ``ec65d27``, and the windows and the address generation of the segment
-  streams were synthesized alone (section 3.1).
-* Runs of the core, sequencer, cross-lane unit, VLSU and bank on the landed
-  tree. Each was run on the commit in its row, which was made in parallel
-  with the others, and the landed tree joins them. The lane's VRF read
-  registers of the landed tree are in no lane run.
-* The sync and plain node classes with the bank of ``08f91e1``.
-* The gate-level reset check (section 5) of the core, VLSU, sequencer, lane,
-  cross-lane unit and bank, and of the levels, whose netlists hold empty
-  boxes.
+* Timing across the boundaries of the node and array levels, from a tile
+  into its node and from a node into the array top or a neighbouring node.
+  Inside the tile every path between units is timed through the models.
+* A separate run of ``jv_vec``. Its cells are the sum of the sequencer, the
+  lanes, the cross-lane unit and the VLSU in the tile.
+* A comparison of the netlists of the core, the sequencer and the
+  cross-lane unit alone with those of their instances in the tile. Their
+  models come from unit runs, which stand for the instances because the
+  elaborated port lists are equal and the tile sets no parameter of these
+  units.
+* The gate-level reset check (section 5) on the netlists of sections 3
+  and 4 of tree ``62dec81``, and on the core, VLSU, sequencer, lane,
+  cross-lane unit and bank at all. The results of section 5 are those of
+  tree ``db39871``.
+

@@ -70,7 +70,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make coverage` | Line, branch and cover point coverage of the tests that passed in the last `make test`, against the goal of 90% (section 4 of the verification plan) |
 | `make mutants` | Deliberate one-line test bugs from `dv/mutants/mutants.tsv`, each run against its test |
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
-| `make synth`, `make pnr` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f` |
+| `make synth`, `make pnr`, `make unit-model` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f`. `make unit-model UNIT=jv_vlane` writes the timing model of one unit of the tile, and `make synth TOP=jv_tile MODELS="..."` times the tile with its units as those models |
 | `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown, and reset flip-flops and the ports defined at reset must be known in reset and 16 idle cycles |
 
 The test command is `make test`. Each testbench is verilated once and shared
@@ -242,67 +242,51 @@ Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
   51.6% of peak against 70% (`smem_bw_uniform`, above).
-- Cell budgets after synthesis (`make synth`, Julier-VPU Implementation,
-  section 3.1): core 101,714 against 60,000, router 27,607 against 20,000,
-  bank 45,435 against 20,000, NI 44,093 against 30,000, cross-lane unit
-  35,017 against 30,000, sequencer 39,974 against 30,000 (tree c2f465f), lane 81,856
-  against 40,000, VLSU 175,587 and with the TCM control 195,126 against
-  40,000, sync unit 26,966 against 20,000, system port 106,498 against
-  40,000, partition controller 48,242 against 20,000. Each figure names its
-  tree in the implementation document. The VLSU figure is from before the
-  segment windows. With them the VLSU has 289,403 cells on the present
-  tree, of which `jv_vlsu_seg_pack` has 51,584 and `jv_vlsu_seg_unpack`
-  54,135, because each holds a window of eight 256-bit registers with a
-  field select at every element width.
-  The sequencer and VLSU grew with the pool of 16 remote requests, the
-  system port with its wait buffer, and the cross-lane unit with its
-  register-rate reductions (four 64-bit lane accumulators, 11,890 cells)
-  and slides (a 256-bit byte rotator, 7,124 cells).
+- Cell budgets after synthesis (`make synth` and `make unit-model`,
+  Julier-VPU Implementation, section 3.1), every figure on tree 62dec81:
+  core 101,711 against 60,000, NI 42,217 against 30,000, sequencer 39,974
+  against 30,000, lane 79,726 against 40,000, VLSU 290,248 and with the
+  TCM control 314,285 against 40,000, router 27,607 against 20,000, bank
+  45,435 against 20,000, sync unit 26,966 against 20,000, system port
+  103,189 against 40,000, partition controller 48,242 against 20,000. The
+  cross-lane unit meets its budget (29,257 against 30,000). The lane,
+  VLSU, NI and TCM figures are those of the instances in the tile, whose
+  ports are wider than those of a unit synthesized alone. Of the VLSU, the
+  segment windows `jv_vlsu_seg_pack` and `jv_vlsu_seg_unpack` take 51,438
+  and 55,098 cells, because each holds a window of eight 256-bit registers
+  with a field select at every element width.
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
-  and 4.2): the VLSU missed by 1,570 ps on tree ec65d27 from the command
-  select of its address generation (`u_addr/slot_q`) through the index
-  entry compare and the index address add to `u_addr/seg_q`. Address
-  generation now keeps a copy of the command, loaded when it starts, and
-  takes its indices from a queue filled one group ahead, and the segment
-  store window gives its pieces from flip-flops. Synthesized on the
-  present tree with the segment windows, the VLSU misses setup by 865 ps
-  (total -70,289 ps, 289,403 cells, 28,795 flip-flops), and every one of
-  its 100 failing endpoints is an output of `jv_vmem_if` (`vmem.chk_*`,
-  `vmem.sr_*`, `vmem.lw_*`) reached from the return queue `u_ret/u_ret`
-  under the flow's output budget. Every register-to-register path of the
-  VLSU meets setup. Synthesized alone
-  (`syn/run_flow.sh synth`), `jv_vlsu_seg_pack` now meets setup
-  (+141 ps, 51,438 cells) and `jv_vlsu_addr` misses by 42 ps
-  (39,588 cells). Every failing path of `jv_vlsu_addr` starts at its input
-  `start_slot_i` and reaches the command and mask copies through the
-  select buffering, with the flow's input budget of 1,000 ps. In the VLSU
-  that input is the flip-flop `gen_ptr_q`. The earlier 924 ps on the sum
-  of request estimates into `vmem.below_limit` is gone with the count in
-  flip-flops. That VLSU run predates the named load write register and the
-  three index entries. The sequencer meets setup on tree c2f465f (+269 ps,
-  `syn/run_flow.sh synth build/syn/vseq jv_vseq rtl/vseq/vseq.f`) now that
-  the load write and index grants leave flip-flops, where it missed by 78 ps
-  from `vmem.ix_reg` to `vmem.ix_gnt`. The core meets setup (+103 ps), and so do the
-  cross-lane unit (+272 ps) and the bank (+318 ps). The tile with its lanes
-  empty missed by 1,149 ps on tree db39871, on a path from the VLSU
-  through the request estimate sum, the sequencer and the core's fetch
-  redirect to the instruction cache valid bits. The VLSU now drives
-  `below_limit` from a register, but the tile was not run on the landed
-  tree. `vstore_unsent` still passes from the VLSU through the sequencer
-  into the core's load stall without a register, because a register there
-  costs the FIR kernel a cycle per block (Julier-VPU Architecture, section
-  5.7). The array level with its nodes empty meets setup on tree db39871
-  (+354 ps), and the system node class with its tile empty meets it with
-  the new bank (+90 ps). Every pin of the bank macros is now driven by a
-  flip-flop, and the read data reaches the stop's injection register
-  through the row select and the response multiplexers without a bank
-  register (Julier-VPU Architecture, section 6). That path has +1,612 ps,
-  but it breaks the rule that a macro output drives at most one
-  multiplexer level before a register. Keeping the rule as well would cost
-  the farthest-bank read its 40th cycle. The system port shows a hold
-  violation of 26 ps into its buffer macro before clock tree synthesis,
-  the bank one of 49 ps into its macros and the cross-lane unit one of
-  13 ps (fast corner, ideal clock). Clock tree synthesis has not been run.
+  and 4.2), on tree 62dec81: the tile, timed with every unit as a Liberty
+  model of its own netlist, misses by 991 ps on 17 endpoints (total -4,274
+  ps). The worst path leaves the VLSU's return queue, takes 2,199 ps to
+  `vmem.chk_valid`, passes the sequencer to `disp.mem_done` without a
+  register, and enters the core at `vdisp.mem_done`, from which the fetch
+  stage and the instruction cache need 1,191 ps to the tag macro address.
+  The other failing endpoints are the core's `vdisp.mem_trim`,
+  `vdisp.mem_fault*` inputs and the sequencer's `vmem.sr_id` and
+  `vmem.sr_reg`, all from the VLSU through the sequencer. The VLSU's own
+  run misses by 792 ps on 98 outputs of `jv_vmem_if` (`vmem.chk_*`,
+  `vmem.lw_*`, `vmem.sr_*`) under the flow's output budget, and every path
+  from a register to a register of the VLSU meets setup. The system port
+  misses by 35 ps on two endpoints, from its input `ctrl.part` under the
+  flow's 1,000 ps input budget through the bounds and overlap checks of a
+  channel being accepted to the predecessor mask `u_dma_regs/after_q`. In
+  the array level, where `ctrl.part` leaves a register of the partition
+  controller, the same endpoints have +795 ps. The core (+103 ps),
+  sequencer (+269 ps), lane (+374 ps), cross-lane unit (+325 ps), NI (+230
+  ps), TCM (+119 ps), router, mesh stop, bank, sync unit and partition
+  controller meet setup in their own runs, and so do the three node
+  classes with their tiles empty (+90, +235 and +247 ps) and the array
+  level with its nodes empty (+249 ps). Every pin of the bank macros is
+  driven by a flip-flop, and the read data reaches the stop's injection
+  register through the row select and the response multiplexers without a
+  bank register (Julier-VPU Architecture, section 6). That path has +1,578
+  ps or more, but it breaks the rule that a macro output drives at most
+  one multiplexer level before a register. Keeping the rule as well would
+  cost the farthest-bank read its 40th cycle. The bank shows a hold
+  violation of 49 ps into its macros before clock tree synthesis (fast
+  corner, ideal clock). Hold was not reported for the runs that stop at
+  the netlist, and clock tree synthesis has not been run.
 - The CI time on two cores is not yet shown to be within the 100-minute
   limit. `.ci/run` on a clean clone with an empty home, pinned to two cores
   (`taskset -c 0,1 bash .ci/run`) while other work kept the machine's other
@@ -321,17 +305,19 @@ Targets and budgets missed or not measured:
   those of the other unit benches waited 1,585 s behind the mesh rows. On
   six cores with no other work an earlier tree took 1,945 s. A run on eight
   cores was not made.
-- The full 4x4 array was synthesized in levels only: the tile once with its
-  lanes empty, each node class once with its tile empty, and the array with
-  its nodes empty. Their sum is 9,124,393 cells, 1,061,057 flip-flops and 450
-  macros without the 64 lanes (Julier-VPU Implementation, section 4), with
-  the tile and array levels from tree db39871 and the node classes from an
-  older tree. No flat run was made, and no block has been placed and
-  routed. `make pnr` takes a block whole only below about 60,000 cells
-  (about 18 GB of the machine's 24 GB). The tile, the core, the VLSU, the
-  lane, the node classes, the array top and the system port are taken as
-  named sub-units, which the flow does not join into their parent
-  (Julier-VPU Implementation, section 4.4).
+- The full 4x4 array was synthesized in levels only: the tile with its units
+  as timing models, each node class with its tile empty, and the array
+  with its nodes empty. Their sum is 15,657,062 cells, 1,505,905
+  flip-flops and 450 macros with the 64 lanes (Julier-VPU Implementation,
+  section 4.3), every level on tree 62dec81. No flat run was made, and no
+  block has been placed and routed. `make pnr` takes a block whole only
+  below about 60,000 cells (about 18 GB of the machine's 24 GB). The tile
+  (846,352 cells), the core, the VLSU, the lane, the node classes, the
+  array top and the system port are above that and are taken as named
+  sub-units, which the flow does not join into their parent. The NI, TCM,
+  sequencer, cross-lane unit, bank, router, mesh stop, sync unit and
+  partition controller are taken whole (Julier-VPU Implementation, section
+  4.4).
 
 Verification gaps:
 
