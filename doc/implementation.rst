@@ -193,25 +193,28 @@ measured before placement, with an ideal clock and without wire load, so it
 is optimistic for long nets. The time and memory are the wall time and peak
 resident memory of the command in the row, as measured by
 ``/usr/bin/time -v`` with ``NUM_CORES=1`` on the shared machine, which ran
-other work at the same time.
+other work at the same time. For a ``make unit-model`` row they include
+writing and checking the model.
 
 Every row holds for tree ``62dec81``, the head of this branch after main
 ``ce27bb9`` was merged. Each row was run on the tree that the column "Run on"
-gives. A row holds for ``62dec81`` when none of the RTL files that the unit
-reads differs between the tree it was run on and ``62dec81``. The files were
-listed on ``62dec81`` with ``syn/run_flow.sh sources`` and compared with
-``git diff --name-only TREE 62dec81 -- FILES``. Between ``0f72a4a`` and
-``62dec81`` the core, lane, router, mesh stop, bank and sync unit, and the
-three node classes of section 4.2, read no changed file. ``f8ca3f5`` and
-``e9ec5eb`` differ from ``62dec81`` only in ``rtl/vlsu/jv_vlsu.sv``, which only the VLSU and the tile
-read. The flow files differ between the trees only in the handling of boxes,
-models and kept modules and in the reports (``MODELS``, ``KEEP_MODULES``,
-``MODULE:TEXT``, ``NETLIST_ONLY``, ``MACROS`` and the ``sources`` step), and
-the rows run on ``0f72a4a`` use none of them except ``NETLIST_ONLY``. The
-lane, the VLSU, the NI and the TCM are the instances of the tile, synthesized
-inside their parent as described in section 4.2.1, because a unit run alone
-takes the default width of its interface ports, which is not the width in
-the tile.
+gives, which names the RTL of the run. The flow files were those of this
+branch at the time. A row holds for ``62dec81`` when none of the RTL files
+that the unit reads differs between the tree it was run on and ``62dec81``.
+The files were listed on ``62dec81`` with ``syn/run_flow.sh sources`` and
+compared with ``git diff --name-only TREE 62dec81 -- FILES``. Between
+``0f72a4a`` and ``62dec81`` the core, lane, router, mesh stop, bank and sync
+unit, and the three node classes of section 4.2, read no changed file.
+``f8ca3f5`` and ``e9ec5eb`` differ from ``62dec81`` only in
+``rtl/vlsu/jv_vlsu.sv``, which only the VLSU and the tile read. The flow files
+differ between the trees only in the handling of boxes, models and kept
+modules and in the reports (``MODELS``, ``KEEP_MODULES``, ``MODULE:TEXT``,
+``NETLIST_ONLY``, ``MACROS`` and the ``sources`` step). Of these the rows run
+on ``0f72a4a`` use only ``NETLIST_ONLY`` and, for the lane, ``MODULE:TEXT``,
+both in the form they have on ``62dec81``. The lane, the VLSU, the NI and the
+TCM are the instances of the tile, synthesized inside their parent as
+described in section 4.2.1, because a unit run alone takes the default width
+of its interface ports, which is not the width in the tile.
 
 .. list-table:: Unit synthesis at 400 MHz
    :header-rows: 1
@@ -300,7 +303,7 @@ the tile.
      - 29,397
      - 0
      - -792
-     - not recorded
+     - 16 min, 1.77 GB
      - ``vmem.chk_valid`` (a flip-flop of ``u_ret/u_ret``)
      - ``make unit-model UNIT=jv_vlsu``
      - ``62dec81``
@@ -380,10 +383,12 @@ FIR kernel one cycle for every block (93.1% against 93.3%). The largest parts
 of the core are the fetch stage with the instruction cache (19,310 cells),
 the multiplier (18,902) and the register file (14,126).
 
-The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. It
-meets setup with +374 ps on a path from the element width register ``sew``
-of the pipeline to the partial products of the multiplier
-(``u_mac/part_q``). Its cells by module are listed below.
+The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. The run
+used the first form of ``syn/unit_model.sh``, which took the same synthesis
+and timing steps for the lane only. The lane meets setup with +374 ps on a
+path from the element width register ``sew`` of the pipeline to the partial
+products of the multiplier (``u_mac/part_q``). Its cells by module are listed
+below.
 
 .. list-table:: Lane cells by module
    :header-rows: 1
@@ -941,10 +946,10 @@ The table below gives the check of every model that the tile run of section 4.2.
      - 0.01
      - 0
    * - ``jv_vlsu``
-     - not run
-     - 
-     - 
-     - 
+     - 4,338
+     - 3,242
+     - 0.01
+     - 0
    * - ``jv_vxlane``
      - 1,276
      - 1,276
