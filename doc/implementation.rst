@@ -96,7 +96,9 @@ entry of the form ``MODULE:TEXT`` empties only the instances whose path
 contains ``TEXT`` (for example ``jv_vlane:g_lane[1]``). ``MODELS`` lists the
 Liberty models that stand in for the units of the tile (section 4.2.1), and
 ``KEEP_MODULES`` names modules that keep their own netlist whatever their
-size.
+size. The flow then flattens every module below a kept module into it,
+because its ``keep_hierarchy`` step does not look below a module that
+already carries the attribute.
 
 The ``synth`` step runs the flow's ``synth`` and ``synth-report`` targets. The
 cell counts are read from ``synth_stat.txt`` and the timing from
@@ -871,7 +873,7 @@ The tile keeps each of its units (``jv_core``, ``jv_ni``, ``jv_tcm``,
 ``jv_vseq``, ``jv_vlsu``, ``jv_vxlane`` and the four ``jv_vlane``) as a cell
 of a Liberty model, so that every path between units is timed against the
 delays inside both units instead of a port budget. A flat run of the tile
-did not finish in the time available on the shared machine (section 6).
+was stopped unfinished on the shared machine (section 6).
 The model of a unit is written by the command below.
 
 .. code-block:: sh
@@ -902,10 +904,9 @@ The tile is then synthesized with the models named:
 ``syn/run_flow.sh`` empties each unit that a model names, and
 ``syn/blackbox.tcl`` joins the copies of a unit into one box under the plain
 module name, because the timer cannot bind a cell whose name holds the
-brackets of a generate block. The flow maps every module of the hierarchy on
-its own, so the netlist of the tile's own logic is the same with or without
-the models. ``syn/sta_paths.tcl`` reads the models with the netlist and times
-each unit instance as a cell.
+brackets of a generate block. Synthesis does not read the models, and only
+``syn/sta_paths.tcl`` reads them with the netlist, so that each unit instance
+is timed as a cell.
 
 Each model is checked against the netlist it was written from.
 ``syn/write_model.sh`` places the model cell alone in a wrapper with the
