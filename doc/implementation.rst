@@ -1090,14 +1090,16 @@ through the sequencer to ``disp.mem_done``, and enters the core at
 ``vdisp.mem_done``, whose path through the fetch stage and the instruction
 cache to the address of the tag macro needs 1,191 ps before the clock edge.
 Inside the VLSU the path starts in the return queue (``u_ret/u_ret``). The
-failing endpoints are the core's inputs ``vdisp.mem_done``,
-``vdisp.mem_trim``, ``vdisp.mem_fault``, ``vdisp.mem_fault_cause`` and
-``vdisp.mem_fault_addr``, and the sequencer's inputs ``vmem.sr_id`` and
-``vmem.sr_reg``, all driven from the VLSU's check and store-data outputs
-through the sequencer without a register. The model path lists the pins of
-each unit that it crosses, and the registers inside a unit are those of the
-unit's own worst path through these pins (sections 3 and 4.2.1). The tile run
-is timed with:
+other failing endpoints are the core's inputs ``vdisp.mem_trim``,
+``vdisp.mem_fault``, ``vdisp.mem_fault_cause`` and ``vdisp.mem_fault_addr``,
+driven from the VLSU's check outputs (``vmem.chk_*``) through the sequencer
+without a register, and the sequencer's inputs ``vmem.sr_id`` and
+``vmem.sr_reg``. These leave a VLSU register as the store-data read request
+``vmem.sr_req`` (1,850 ps), pass the sequencer's grant ``vmem.sr_gnt`` without
+a register, and return into the VLSU, which selects the read by the grant
+(307 ps). The model path lists the pins of each unit that it crosses,
+and the registers inside a unit are those of the unit's own worst path through
+these pins (sections 3 and 4.2.1). The tile run is timed with:
 
 .. code-block:: sh
 

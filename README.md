@@ -262,31 +262,33 @@ Targets and budgets missed or not measured:
   `vmem.chk_valid`, passes the sequencer to `disp.mem_done` without a
   register, and enters the core at `vdisp.mem_done`, from which the fetch
   stage and the instruction cache need 1,191 ps to the tag macro address.
-  The other failing endpoints are the core's `vdisp.mem_trim`,
-  `vdisp.mem_fault*` inputs and the sequencer's `vmem.sr_id` and
-  `vmem.sr_reg`, all from the VLSU through the sequencer. The VLSU's own
-  run misses by 792 ps on 98 outputs of `jv_vmem_if` (`vmem.chk_*`,
-  `vmem.lw_*`, `vmem.sr_*`) under the flow's output budget, and every path
-  from a register to a register of the VLSU meets setup. The system port
-  misses by 35 ps on two endpoints, from its input `ctrl.part` under the
-  flow's 1,000 ps input budget through the bounds and overlap checks of a
-  channel being accepted to the predecessor mask `u_dma_regs/after_q`. In
-  the array level, where `ctrl.part` leaves a register of the partition
-  controller, the same endpoints have +795 ps. The core (+103 ps),
-  sequencer (+269 ps), lane (+374 ps), cross-lane unit (+325 ps), NI (+230
-  ps), TCM (+119 ps), router, mesh stop, bank, sync unit and partition
-  controller meet setup in their own runs, and so do the three node
-  classes with their tiles empty (+90, +235 and +247 ps) and the array
-  level with its nodes empty (+249 ps). Every pin of the bank macros is
-  driven by a flip-flop, and the read data reaches the stop's injection
-  register through the row select and the response multiplexers without a
-  bank register (Julier-VPU Architecture, section 6). That path has +1,578
-  ps or more, but it breaks the rule that a macro output drives at most
-  one multiplexer level before a register. Keeping the rule as well would
-  cost the farthest-bank read its 40th cycle. The bank shows a hold
-  violation of 49 ps into its macros before clock tree synthesis (fast
-  corner, ideal clock). Hold was not reported for the runs that stop at
-  the netlist, and clock tree synthesis has not been run.
+  The other failing endpoints are the core's `vdisp.mem_trim` and
+  `vdisp.mem_fault*` inputs, reached the same way, and the sequencer's
+  `vmem.sr_id` and `vmem.sr_reg`, which the VLSU selects by the
+  sequencer's store-data grant `vmem.sr_gnt`, itself combinational from
+  the VLSU's request `vmem.sr_req`. The VLSU's own run misses by 792 ps on
+  98 outputs of `jv_vmem_if` (`vmem.chk_*`, `vmem.lw_*`, `vmem.sr_*`)
+  under the flow's output budget, and every path from a register to a
+  register of the VLSU meets setup. The system port misses by 35 ps on two
+  endpoints, from its input `ctrl.part` under the flow's 1,000 ps input
+  budget through the bounds and overlap checks of a channel being accepted
+  to the predecessor mask `u_dma_regs/after_q`. In the array level, where
+  `ctrl.part` leaves a register of the partition controller, the same
+  endpoints have +795 ps. The core (+103 ps), sequencer (+269 ps), lane
+  (+374 ps), cross-lane unit (+325 ps), NI (+230 ps), TCM (+119 ps),
+  router, mesh stop, bank, sync unit and partition controller meet setup
+  in their own runs, and so do the three node classes with their tiles
+  empty (+90, +235 and +247 ps) and the array level with its nodes empty
+  (+249 ps). Every pin of the bank macros is driven by a flip-flop, and
+  the read data reaches the stop's injection register through the row
+  select and the response multiplexers without a bank register (Julier-VPU
+  Architecture, section 6). That path has +1,578 ps or more, but it breaks
+  the rule that a macro output drives at most one multiplexer level before
+  a register. Keeping the rule as well would cost the farthest-bank read
+  its 40th cycle. The bank shows a hold violation of 49 ps into its macros
+  before clock tree synthesis (fast corner, ideal clock). Hold was not
+  reported for the runs that stop at the netlist, and clock tree synthesis
+  has not been run.
 - The CI time on two cores is not yet shown to be within the 100-minute
   limit. `.ci/run` on a clean clone with an empty home, pinned to two cores
   (`taskset -c 0,1 bash .ci/run`) while other work kept the machine's other
