@@ -251,10 +251,12 @@ Targets and budgets missed or not measured:
   103,189 against 40,000, partition controller 48,242 against 20,000. The
   cross-lane unit meets its budget (29,257 against 30,000). The lane,
   VLSU, NI and TCM figures are those of the instances in the tile, whose
-  ports are wider than those of a unit synthesized alone. Of the VLSU, the
-  segment windows `jv_vlsu_seg_pack` and `jv_vlsu_seg_unpack` take 51,438
-  and 55,098 cells, because each holds a window of eight 256-bit registers
-  with a field select at every element width.
+  ports are wider than those of a unit synthesized alone, and the NI is
+  synthesized flat, because it is kept as one module inside the tile. Of
+  the VLSU, the segment windows `jv_vlsu_seg_pack` and
+  `jv_vlsu_seg_unpack` take 51,438 and 55,098 cells, because each holds a
+  window of eight 256-bit registers with a field select at every element
+  width.
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
   and 4.2), on tree 62dec81: the tile, timed with every unit as a Liberty
   model of its own netlist, misses by 991 ps on 17 endpoints (total -4,274
