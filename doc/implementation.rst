@@ -1375,9 +1375,10 @@ reads the netlist of a run of section 3, for example:
 5.3 Results
 -----------
 
-The table below gives the result for each netlist of section 3 on tree
-``db39871``, each run with the command above and its own ``TOP`` and
-``NETLIST``. The unreset flip-flops that are still unknown after the idle
+The table below gives the result for each netlist, each run with the command
+above and its own ``TOP`` and ``NETLIST``. The TCM, the NI and the system port
+were checked on their netlists of section 3, which hold for tree ``62dec81``.
+The other rows are from netlists of tree ``db39871``. The unreset flip-flops that are still unknown after the idle
 cycles are shown for reference and do not fail the check.
 
 .. list-table:: Gate-level reset check
@@ -1424,30 +1425,30 @@ cycles are shown for reference and do not fail the check.
      - 0
      - 14
      - Pass
-   * - ``jv_tcm``
-     - 888
-     - 21
-     - 867 of 867
+   * - ``jv_tcm``, in the tile
+     - 1,321
+     - 22
+     - 1,299 of 1,299
      - 0
      - 0
      - 4
      - Pass
-   * - ``jv_ni``
+   * - ``jv_ni``, in the tile
      - 7,738
      - 759
-     - 6,971 of 6,979
-     - 1
-     - 162
-     - 8, four unknown while idle
-     - Fail
-   * - ``jv_sys_port``
-     - 15,731
-     - 2,381
-     - 13,291 of 13,350
+     - 6,969 of 6,979
      - 0
-     - 33
+     - 0
+     - 8
+     - Pass
+   * - ``jv_sys_port``
+     - 15,795
+     - 2,381
+     - 13,355 of 13,414
+     - 0
+     - 0
      - 17
-     - Fail
+     - Pass
 
 No flip-flop with an active-low reset type had a next state that changed in
 reset. The 130 bits of ``hold_q`` and ``first_data_q`` in the sync unit's
@@ -1476,6 +1477,10 @@ and both ``req_ready`` outputs are unknown while idle (32 port errors).
 
 5.5 Network Interface
 ---------------------
+
+The NI passes on tree ``62dec81``, where the choice of the response FIFO is
+gated by the reset, so that the FIFO pops are known low in reset. The rest of
+this section describes the failure on tree ``db39871``.
 
 In ``jv_ni`` one reset flip-flop, bit 2 of the count of the VC 1 response
 FIFO (``u_rsp.g_vc[1].u_fifo.count_o[2]``), is still unknown at the end of
@@ -1515,6 +1520,10 @@ still fails on ``jv_ni`` because it has no way to tell pessimism from a fault.
 5.6 System Port
 ---------------
 
+The system port passes on tree ``62dec81``, where the DMA register answer is
+loaded only with a request. The rest of this section describes the failure on
+tree ``db39871``.
+
 In ``jv_sys_port`` the 33 reset flip-flops that turn unknown in the first
 idle cycle are the read data and error bit of the DMA register response
 (``u_dma_regs``, ``rsp_rdata_q`` and ``rsp_err_q``). This is RTL behaviour,
@@ -1540,7 +1549,8 @@ while idle:
    rsp_err_q   <= acc_valid && acc_err;
    rsp_rdata_q <= (!acc_valid || acc_write || acc_err) ? '0 : rdata;
 
-The RTL has not been changed.
+The RTL now loads both fields only while a request is valid and holds them
+otherwise (``jv_sys_dma_regs.sv``, lines 193 to 196 of tree ``62dec81``).
 
 6 Not Run
 =========
@@ -1570,8 +1580,7 @@ The following has not been run, so no figure is given for it:
   models come from unit runs, which stand for the instances because the
   elaborated port lists are equal and the tile sets no parameter of these
   units.
-* The gate-level reset check (section 5) on the netlists of sections 3
-  and 4 of tree ``62dec81``, and on the core, VLSU, sequencer, lane,
-  cross-lane unit and bank at all. The results of section 5 are those of
-  tree ``db39871``.
+* The gate-level reset check (section 5) on the core, VLSU, sequencer,
+  lane, cross-lane unit, bank and the levels, and on the netlists of tree
+  ``62dec81`` other than those of the TCM, the NI and the system port.
 
