@@ -915,7 +915,8 @@ constraints, and compares the worst setup slack through every port bit with
 that of the netlist (``syn/sta_port_slacks.tcl``). The script fails if a port
 differs by more than 1 ps or is timed on one side only.
 
-The table below gives the check of every model that the tile run of section 4.2.2 reads.
+The table below gives the check of every model that the tile run of section
+4.2.2 reads.
 
 .. list-table:: Unit model checks
    :header-rows: 1
