@@ -1379,8 +1379,9 @@ reads the netlist of a run of section 3, for example:
 The table below gives the result for each netlist, each run with the command
 above and its own ``TOP`` and ``NETLIST``. The TCM, the NI and the system port
 were checked on their netlists of section 3, which hold for tree ``62dec81``.
-The other rows are from netlists of tree ``db39871``. The unreset flip-flops that are still unknown after the idle
-cycles are shown for reference and do not fail the check.
+The other rows are from netlists of tree ``db39871``. The unreset flip-flops
+that are still unknown after the idle cycles are shown for reference and do
+not fail the check.
 
 .. list-table:: Gate-level reset check
    :header-rows: 1
