@@ -128,17 +128,17 @@ The figures below were measured by the make target named with each.
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of two tiles with 16 vector loads in flight each | no response lost | 187 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
-| Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,332 cycles | `make test` (`top_move_queued_divides`, 2x2) |
-| Move of four tiles, third partition's loss | at most 2% | 1.0%: 96 FIR blocks in the window with a move of 82 cycles, 97 without it | `make test` (`top_perf_move`, 4x4) |
+| Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,320 cycles | `make test` (`top_move_queued_divides`, 2x2) |
+| Move of four tiles, third partition's loss | at most 2% | 2.04%: 96 FIR blocks in the window with a move of 84 cycles, 98 without it, missed (section 5) | `make test` (`top_perf_move`, 4x4) |
 | Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.6% (524,288 bytes in 3,967 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 19.8, 34.9 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 19.8, 35.0 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 157 cycles, `vsseg2e16.v` LMUL 4 175, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 60, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
 | Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlseg4e32.v` LMUL 1 546, `vsseg2e16.v` LMUL 1 798, LMUL 4 3,006, `vsseg4e32.v` LMUL 1 782; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
 | Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.8%, 24 of 24 cover points, on the full suite before the port cover points were added; not run on the full suite since (section 5) | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 179 of 181 cover points (`c_ni_arb_three` and `c_ix_full` not hit, section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
 | CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores on an earlier tree; on two cores beside other work not finished after 74 minutes (section 5); eight cores not run | `.ci/run` |
 
@@ -161,6 +161,20 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   which link or bank queue sets the loaded round trip is not measured. This
   is the second attempt at the target (32.6% with four memory instructions
   in flight, 51.4% with the pool of 16 remote requests).
+- `top_perf_move` (4x4, loss target of the third partition during a move):
+  the eight FIR tiles of the third partition finish 98 blocks in the
+  30,000-cycle window without the move and 96 with a move of four tiles
+  of 84 cycles, a loss of 2.04% against the limit of 2%. The earlier tree
+  gave 97 and 96 (1.0%) with a move of 82 cycles. The changes of this
+  tree that move the FIR timing are the load write granted from a
+  sequencer flip-flop (`fir_tcm_mac_rate` 93.1%, was 93.3%), the TCM's
+  registered scalar ready and the load-store unit's index queue; which of
+  them moved the count was not isolated. The test counts whole blocks of
+  eight tiles that run in step, so its resolution is one block per tile
+  (about 1%). Whether the two blocks come from a stall of the third
+  partition during the move or from two tiles that finish a block just
+  after the window closes was not analysed. This is a regression of a
+  requirement figure.
 - `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
   (2x2, segment rate target): eight strided, indexed or unit-stride segment
   loads or stores back to back from the TCM, the unit-stride ones across
@@ -181,7 +195,7 @@ Features not complete:
   once per register, because the sequencer sends one register per command
   and the unit does not overlap it with the next register's read. In
   `vec_rate_seg_reduce_slide` the relayouts of both source groups from SEW 8
-  fall in the timed loop, which takes 34.9 cycles per `vredsum.vs` against
+  fall in the timed loop, which takes 35.0 cycles per `vredsum.vs` against
   21 cycles in the unit by the occupancy table (Julier-VPU Architecture,
   section 5.4).
 - Strided and indexed segment accesses, and unit-stride segment accesses
@@ -364,19 +378,16 @@ Verification gaps:
 - Cover points (verification plan, section 4.1): every row of the plan
   now has `cover property` statements. The 156 added points sit in checkers
   bound to the ports of the bank, NI, system port, partition controller and
-  node. The full suite has not been run with them. `make coverage` after
-  `dv/bin/run_tests --build build/sim --bench top2x2 --bench smem --bench
-  partctrl` on 66 test runs (the 34 bank and partition controller unit
-  tests and 32 runs of 31 tests of the 2x2 array that reach these rows,
-  `axil_access_corners`, `dma_read_decerr` and `top_gate_rsp_window` among
-  them) reported 169 of 180 cover points hit, 155 of the 156 new ones, with
-  92.8% of lines and 91.4% of branches for that subset. The 10 points of the
-  synchronization, TCM and lane checkers missed there belong to tests that
-  were left out of the subset.
+  node. With the whole suite, `make coverage` reports 179 of 181 cover
+  points hit, 98.8% of lines and 97.9% of branches (`.ci/run` on this
+  tree).
 - `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
   was not hit. The order rules of the Julier-VPU Interface Specification,
   section 5.1, keep LSU and VLSU requests apart in time, so the point may
   be unreachable, but no test or proof has decided it.
+- `c_ix_full` (the index queue of address generation full while one group
+  leaves and the next enters) was not hit by any test. Why the tests do
+  not reach it was not analysed.
 - Tests that run only on the 4x4 array add nothing to the coverage figures,
   and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
