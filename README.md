@@ -140,7 +140,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 179 of 181 cover points (`c_ni_arb_three` and `c_ix_full` not hit, section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 32.4 minutes on six cores on an earlier tree; on two cores beside other work not finished after 74 minutes (section 5); eight cores not run | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 61.5 minutes pinned to two cores, every target but one test passed (section 5); eight cores not run | `.ci/run` |
 
 ## 5 Known issues
 
@@ -305,24 +305,21 @@ Targets and budgets missed or not measured:
   before clock tree synthesis (fast corner, ideal clock). Hold was not
   reported for the runs that stop at the netlist, and clock tree synthesis
   has not been run.
-- The CI time on two cores is not yet shown to be within the 100-minute
-  limit. `.ci/run` on a clean clone with an empty home, pinned to two cores
-  (`taskset -c 0,1 bash .ci/run`) while other work kept the machine's other
-  four cores busy and shared its memory, had passed lint, elaboration, 8 of 8
-  proofs and all 131 tests of the 2x2 bench after 4,430 s (74 minutes), and
-  was still running the 4x4 tests and the mutants. The 4x4 bench build took
-  4,127 s of that time and 1,507 CPU seconds, the 2x2 bench build 667 CPU
-  seconds. An array mutant whose line changes a header of the generated
-  model recompiles the whole 2x2 model, because every C++ file that
-  Verilator writes includes every header of the model. The row of
-  `jv_sys_dma_regs.sv` line 375 does so, while the rows of `jv_ni_req.sv`,
-  `jv_sys_dram.sv`, `jv_sys_rsp_tx.sv` and `jv_core_icache.sv` recompile four
-  to six files each. Each of the two mesh rows recompiles the whole mesh
-  model (443 CPU seconds for one), because Verilator writes the code of each
-  router and stop instance separately. The unit rows run bench by bench, so
-  those of the other unit benches waited 1,585 s behind the mesh rows. On
-  six cores with no other work an earlier tree took 1,945 s. A run on eight
-  cores was not made.
+- CI time: `.ci/run` on a clean clone of commit ce27bb9 with an empty home,
+  pinned to two cores (`taskset -c 0,1 bash .ci/run`), took 3,690 s
+  (61.5 minutes) while synthesis runs used the machine's other four cores
+  in its first half. Lint, elaboration, 8 of 8 proofs, coverage and the
+  mutants (27 killed, 2 waived) passed. The tests failed on
+  `top_perf_move` alone (217 passed, 4 known issues), which the commit
+  after that run lists as a known issue (above). The later commits change
+  the test list, the coverage miss list, the documents and the synthesis
+  scripts, so that run was not repeated on them. Build CPU: 4x4 bench
+  957 s, 2x2 bench 433 s, mesh bench 185 s at -O0. An earlier tree took
+  5,525 s on two cores with other work on the rest of the machine. An array
+  mutant whose line changes a header of the generated model recompiles the
+  whole 2x2 model, because every C++ file that Verilator writes includes
+  every header of the model (the row of `jv_sys_dma_regs.sv` line 375
+  does). A run on eight cores was not made.
 - The full 4x4 array was synthesized in levels only: the tile with its units
   as timing models, each node class with its tile empty, and the array
   with its nodes empty. Their sum is 15,657,062 cells, 1,505,905
