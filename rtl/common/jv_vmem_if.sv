@@ -22,8 +22,10 @@ interface jv_vmem_if;
   logic [jv_vec_pkg::VREG_W-1:0]  lw_reg;
   logic                           lw_gnt;
   logic                           lw_light;
-  // Store data read. sr_req stays high through the read and qualifies
-  // sr_gnt. The lanes read the register in the cycle of sr_gnt.
+  // Store data read, named and granted as the load write is. The sequencer
+  // keeps its own copy of the name, and sr_gnt is a plain flip-flop for the
+  // read named in the cycle before. A read that is not granted is named
+  // again. The lanes read the register in the cycle of sr_gnt.
   logic                           sr_req;
   logic [jv_vec_pkg::VID_W-1:0]   sr_id;
   logic [jv_vec_pkg::VREG_W-1:0]  sr_reg;
