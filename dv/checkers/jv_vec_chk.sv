@@ -149,13 +149,12 @@ module jv_vec_chk
   // ==========================================================================
   // Grants
   // ==========================================================================
-  // Index grants answer the name of the cycle before, and a load write grant
-  // that of a write named then or refused before. A store data grant comes
-  // while its read is still named.
+  // Index and store data grants answer the name of the cycle before, and a
+  // load write grant that of a write named then or refused before.
   a_lw_gnt :
   assert property (lw_gnt |-> $past(lw_req) || $past(lw_wait));
   a_sr_gnt :
-  assert property (sr_gnt |-> sr_req);
+  assert property (sr_gnt |-> $past(sr_req));
   a_ix_gnt :
   assert property (ix_gnt |-> $past(ix_req));
   a_lw_light_gnt :

@@ -146,11 +146,31 @@ module tb_vlsu;
     ix_gnt_q       <= rst_n && vmem.ix_req && grant_ix;
   end
 
+  // Store data reads follow the same rule while sr_req stays high, and a
+  // dropped sr_req withdraws a refused read
+  logic              sr_gnt_q;
+  logic              sr_named_q;
+  logic [VREG_W-1:0] sr_named_reg_q;
+  logic              sr_wait;
+  logic [VREG_W-1:0] sr_name_reg;
+
+  assign sr_wait     = sr_named_q && !sr_gnt_q && vmem.sr_req;
+  assign sr_name_reg = sr_wait ? sr_named_reg_q : vmem.sr_reg;
+
+  always @(posedge clk) begin
+    sr_gnt_q       <= rst_n && vmem.sr_req && grant_sr;
+    sr_named_q     <= rst_n && vmem.sr_req;
+    sr_named_reg_q <= sr_name_reg;
+  end
+
   assign vmem.lw_gnt    = lw_gnt_q;
-  assign vmem.sr_gnt    = vmem.sr_req && grant_sr;
+  assign vmem.sr_gnt    = sr_gnt_q;
   assign vmem.ix_gnt    = ix_gnt_q;
   // The lanes register their store data and index reads
   always @(posedge clk) begin
+    if (rst_n && vmem.sr_gnt && (!vrf_st.rd_en || vrf_st.rd_reg != sr_named_reg_q)) begin
+      fail("store data grant without the read of its register");
+    end
     if (vrf_st.rd_en) vrf_st.rd_data <= vrf[vrf_st.rd_reg];
     if (vrf_ix.rd_en) vrf_ix.rd_data <= vrf[vrf_ix.rd_reg];
   end

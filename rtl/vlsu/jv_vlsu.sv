@@ -306,12 +306,10 @@ module jv_vlsu
   logic [VREG_W-1:0] ix_reg;
   logic ix_gnt;
   logic [VLEN-1:0] ix_data;
-  logic sr_want;
-  logic sr_gnt;
-  logic [VID_W-1:0] sr_id;
-  logic [VREG_W-1:0] sr_reg;
   logic old_req;
   logic [VREG_W-1:0] old_reg;
+  logic old_gnt;
+  logic [VID_W-1:0] lw_id;
 
   jv_vlsu_addr u_addr (
       .clk_i        (clk_i),
@@ -520,11 +518,17 @@ module jv_vlsu
       .chk_addr_o      (check_addr),
       .chk_cause_o     (check_cause),
       .chk_slot_o      (check_slot),
-      .sr_want_o       (sr_want),
-      .sr_id_o         (sr_id),
-      .sr_reg_o        (sr_reg),
-      .sr_gnt_i        (sr_gnt),
+      .sr_req_o        (vmem.sr_req),
+      .sr_id_o         (vmem.sr_id),
+      .sr_reg_o        (vmem.sr_reg),
+      .sr_gnt_i        (vmem.sr_gnt),
+      .st_rd_en_o      (vrf_st.rd_en),
+      .st_rd_reg_o     (vrf_st.rd_reg),
       .sr_data_i       (vrf_st.rd_data),
+      .old_req_i       (old_req),
+      .old_id_i        (lw_id),
+      .old_reg_i       (old_reg),
+      .old_gnt_o       (old_gnt),
       .tcm_valid_o     (tcm.req_valid),
       .tcm_ready_i     (tcm.req_ready),
       .tcm_op_o        (tcm.req_op),
@@ -654,48 +658,38 @@ module jv_vlsu
     end
   end
 
-  assign vmem.chk_valid  = held_release || (check_valid && !report_fault);
-  assign vmem.chk_fault  = held_release;
-  assign vmem.chk_trim   = !held_release && report_trim;
-  assign vmem.chk_vstart = held_release ? held_vstart_q : report_vstart;
-  assign vmem.chk_addr   = held_release ? held_addr_q : report_addr;
-  assign vmem.chk_cause  = held_release ? held_cause_q : report_cause;
-
-  // The return stage borrows the store data port to merge mask bits and
-  // goes first, because it may hold the oldest instruction. The sequencer
-  // grants from a register, so each read is named a cycle ahead and granted
-  // in the next. The lanes read every named register and register the data,
-  // so a granted read is at rd_data one cycle after its grant. A merge read
-  // is not named again while it is granted or its data returns, so that the
-  // store read behind it loses no cycle.
-  logic [ VID_W-1:0] lw_id;
-  logic              old_named_q;
-  logic              old_granted_q;
-  logic              st_rd_q;
-  logic [VREG_W-1:0] named_reg_q;
-  logic              old_next;
-
-  assign old_next      = old_req && !(old_named_q && vmem.sr_gnt) && !old_granted_q;
-  assign vmem.sr_req   = old_req || sr_want;
-  assign vmem.sr_id    = old_next ? lw_id : sr_id;
-  assign vmem.sr_reg   = old_next ? old_reg : sr_reg;
-  assign sr_gnt        = vmem.sr_gnt && !old_named_q;
-  assign vrf_st.rd_en  = st_rd_q;
-  assign vrf_st.rd_reg = named_reg_q;
+  // The report leaves a register, a cycle after the check or the retire
+  logic            out_valid_q;
+  logic            out_fault_q;
+  logic            out_trim_q;
+  logic [VL_W-1:0] out_vstart_q;
+  logic [    63:0] out_addr_q;
+  logic [     4:0] out_cause_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      old_named_q   <= 1'b0;
-      old_granted_q <= 1'b0;
-      st_rd_q       <= 1'b0;
-      named_reg_q   <= '0;
+      out_valid_q <= 1'b0;
     end else begin
-      old_named_q   <= old_next;
-      old_granted_q <= old_named_q && vmem.sr_gnt;
-      st_rd_q       <= vmem.sr_req;
-      named_reg_q   <= vmem.sr_reg;
+      out_valid_q <= held_release || (check_valid && !report_fault);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (held_release || check_valid) begin
+      out_fault_q  <= held_release;
+      out_trim_q   <= !held_release && report_trim;
+      out_vstart_q <= held_release ? held_vstart_q : report_vstart;
+      out_addr_q   <= held_release ? held_addr_q : report_addr;
+      out_cause_q  <= held_release ? held_cause_q : report_cause;
+    end
+  end
+
+  assign vmem.chk_valid  = out_valid_q;
+  assign vmem.chk_fault  = out_fault_q;
+  assign vmem.chk_trim   = out_trim_q;
+  assign vmem.chk_vstart = out_vstart_q;
+  assign vmem.chk_addr   = out_addr_q;
+  assign vmem.chk_cause  = out_cause_q;
 
   assign mem.req_addr = PADDR_W'(mem_addr);
   assign tcm.req_size = SZ_32;
@@ -709,6 +703,8 @@ module jv_vlsu
   logic               lw_light;
   logic               lw_take;
   logic               lw_held;
+  logic               ret_end;
+  slot_t              ret_end_slot;
   logic [   VLEN-1:0] lw_data;
   logic [GROUP_B-1:0] lw_be;
   logic [N_VREGS-1:0] lw_rel;
@@ -740,15 +736,14 @@ module jv_vlsu
       .lw_id_o         (lw_id),
       .lw_reg_o        (lw_reg),
       .lw_take_i       (lw_take),
-      .lw_held_i       (lw_held),
       .wr_data_o       (lw_data),
       .wr_be_o         (lw_be),
       .old_req_o       (old_req),
       .old_reg_o       (old_reg),
-      .old_gnt_i       (old_granted_q),
+      .old_gnt_i       (old_gnt),
       .old_data_i      (vrf_st.rd_data),
-      .returned_o      (returned),
-      .returned_slot_o (returned_slot),
+      .returned_o      (ret_end),
+      .returned_slot_o (ret_end_slot),
       .wr_rel_o        (lw_rel),
       .end_rel_o       (end_rel),
       .lw_light_o      (lw_light),
@@ -762,74 +757,115 @@ module jv_vlsu
       .busy_o          (ret_busy)
   );
 
-  // Load writes are named from the return stage and move into the named
-  // register, which holds a write until its grant a cycle later. The
-  // sequencer asks again for a refused write from its own copy, and the
-  // return stage hands over the next one only when the named register
-  // empties. Its name in the meantime is not taken.
+  // A load write moves from the return stage into the name register, which
+  // names it to the sequencer, and then into the grant register, where its
+  // grant arrives a cycle later. The sequencer asks again for a refused
+  // write from its own copy, so the name made meanwhile is not taken and
+  // the name register holds. The return stage hands over a write whenever
+  // the name register is free in the next cycle.
+  //
+  // The end of a load follows its last write through the name register as
+  // a marker that names nothing, so the load returns in the cycle that its
+  // last write reaches the lanes and the return stage keeps its rate.
   logic               nm_valid_q;
+  logic               nm_end_q;
+  slot_t              nm_slot_q;
+  logic [N_VREGS-1:0] nm_end_rel_q;
+  logic [  VID_W-1:0] nm_id_q;
   logic [ VREG_W-1:0] nm_reg_q;
+  logic               nm_light_q;
+  logic               nm_rel_q;
   logic [   VLEN-1:0] nm_data_q;
   logic [GROUP_B-1:0] nm_be_q;
+  logic               grant_valid_q;
+  logic [ VREG_W-1:0] grant_reg_q;
+  logic               grant_rel_q;
+  logic [   VLEN-1:0] grant_data_q;
+  logic [GROUP_B-1:0] grant_be_q;
+  logic               lw_accept;
+  logic               lw_granted;
 
-  assign lw_held       = nm_valid_q && !vmem.lw_gnt;
-  assign lw_take       = !lw_held;
-  assign vmem.lw_req   = lw_req;
-  assign vmem.lw_id    = lw_id;
-  assign vmem.lw_reg   = lw_reg;
-  assign vmem.lw_light = lw_light;
+  assign lw_held       = grant_valid_q && !vmem.lw_gnt;
+  assign lw_granted    = grant_valid_q && vmem.lw_gnt;
+  assign lw_accept     = nm_valid_q && !lw_held;
+  assign lw_take       = !nm_valid_q || lw_accept;
+  assign returned      = lw_accept && nm_end_q;
+  assign returned_slot = nm_slot_q;
+
+  assign vmem.lw_req   = nm_valid_q && !nm_end_q;
+  assign vmem.lw_id    = nm_id_q;
+  assign vmem.lw_reg   = nm_reg_q;
+  assign vmem.lw_light = nm_light_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      nm_valid_q <= 1'b0;
+      nm_valid_q    <= 1'b0;
+      nm_end_q      <= 1'b0;
+      grant_valid_q <= 1'b0;
     end else begin
-      nm_valid_q <= lw_held || lw_req;
+      if (lw_take) begin
+        nm_valid_q <= lw_req || ret_end;
+        nm_end_q   <= ret_end;
+      end
+      if (lw_accept && !nm_end_q) begin
+        grant_valid_q <= 1'b1;
+      end else if (lw_granted) begin
+        grant_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lw_req && lw_take) begin
-      nm_reg_q  <= lw_reg;
-      nm_data_q <= lw_data;
-      nm_be_q   <= lw_be;
+      nm_id_q    <= lw_id;
+      nm_reg_q   <= lw_reg;
+      nm_light_q <= lw_light;
+      nm_rel_q   <= (lw_rel != '0);
+      nm_data_q  <= lw_data;
+      nm_be_q    <= lw_be;
+    end
+    if (ret_end && lw_take) begin
+      nm_slot_q    <= ret_end_slot;
+      nm_end_rel_q <= end_rel;
+    end
+    if (lw_accept && !nm_end_q) begin
+      grant_reg_q  <= nm_reg_q;
+      grant_rel_q  <= nm_rel_q;
+      grant_data_q <= nm_data_q;
+      grant_be_q   <= nm_be_q;
     end
   end
 
   // The granted write reaches the lanes from the write register, a cycle
-  // after its grant. The release of a register of a unit-stride load is
-  // delayed to the same cycle, which holds because such writes are granted
-  // the cycle after they are named. Registers released at the end of the
-  // load, which it never writes, come out with its done. A grant releases
-  // only the registers below the one granted, and done waits for the named
-  // register to empty, so neither needs a delay.
+  // after its grant, together with the release of a register that a
+  // unit-stride load completes. Registers released at the end of the load,
+  // which it never writes, come out with its done.
   logic               ld_wr_q;
   logic [ VREG_W-1:0] ld_reg_q;
   logic [   VLEN-1:0] ld_data_q;
   logic [GROUP_B-1:0] ld_be_q;
-  logic [N_VREGS-1:0] lw_rel_q;
   logic [N_VREGS-1:0] ld_rel_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ld_wr_q  <= 1'b0;
-      lw_rel_q <= '0;
       ld_rel_q <= '0;
     end else begin
-      ld_wr_q  <= nm_valid_q && vmem.lw_gnt;
-      lw_rel_q <= lw_rel;
-      ld_rel_q <= lw_rel_q | end_rel;
+      ld_wr_q  <= lw_granted;
+      ld_rel_q <= ((lw_granted && grant_rel_q) ? (N_VREGS'(1) << grant_reg_q) : '0) |
+                  (returned ? nm_end_rel_q : '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (nm_valid_q && vmem.lw_gnt) begin
-      ld_reg_q  <= nm_reg_q;
-      ld_data_q <= nm_data_q;
-      ld_be_q   <= nm_be_q;
+    if (lw_granted) begin
+      ld_reg_q  <= grant_reg_q;
+      ld_data_q <= grant_data_q;
+      ld_be_q   <= grant_be_q;
     end
   end
 
-  assign write_busy     = nm_valid_q || ld_wr_q;
+  assign write_busy     = nm_valid_q || grant_valid_q || ld_wr_q;
   assign vrf_ld.wr_en   = ld_wr_q;
   assign vrf_ld.wr_reg  = ld_reg_q;
   assign vrf_ld.wr_data = ld_data_q;

@@ -36,11 +36,17 @@ module jv_vlsu_issue
     output logic  [     4:0] chk_cause_o,
     output slot_t            chk_slot_o,
 
-    output logic              sr_want_o,
+    output logic              sr_req_o,
     output logic [ VID_W-1:0] sr_id_o,
     output logic [VREG_W-1:0] sr_reg_o,
     input  logic              sr_gnt_i,
+    output logic              st_rd_en_o,
+    output logic [VREG_W-1:0] st_rd_reg_o,
     input  logic [  VLEN-1:0] sr_data_i,
+    input  logic              old_req_i,
+    input  logic [ VID_W-1:0] old_id_i,
+    input  logic [VREG_W-1:0] old_reg_i,
+    output logic              old_gnt_o,
 
     output logic                                     tcm_valid_o,
     input  logic                                     tcm_ready_i,
@@ -246,8 +252,8 @@ module jv_vlsu_issue
 
   logic      p_need_sr;
   logic      to_read;
-  logic      r_valid_q;
-  logic      r_free;
+  logic      queue_any;
+  logic      queue_free;
 
   assign acmd = cmds_i[p_q.slot];
   assign c_free = !c_valid_q || c_go;
@@ -257,8 +263,8 @@ module jv_vlsu_issue
   assign a_probe = p_valid_q && !a_drop && !a_fault && p_q.probe && (p_q.kind == IT_ELEM);
   assign p_need_sr = p_valid_q && acmd.store &&
                      (p_q.kind == IT_ELEM || (p_q.kind == IT_CHUNK && p_q.group));
-  assign to_read = p_need_sr || r_valid_q;
-  assign a_pass = p_valid_q && !a_drop && !a_fault && !a_probe && (to_read ? r_free : c_free);
+  assign to_read = p_need_sr || queue_any;
+  assign a_pass = p_valid_q && !a_drop && !a_fault && !a_probe && (to_read ? queue_free : c_free);
   assign a_report_pass = a_pass && (p_q.kind == IT_END) && acmd.check && !fault_q[p_q.slot];
   assign p_take = a_drop || a_fault || a_probe || a_pass;
 
@@ -298,26 +304,66 @@ module jv_vlsu_issue
   // ==========================================================================
   // Store data read
   // ==========================================================================
-  // The lanes register the store data, so an item that reads it waits one
-  // cycle in the read stage, where its grant arrives, and finds the data
-  // at the lane outputs in its first cycle in the issue stage. Every other
-  // item passes the read stage only to stay behind one that is waiting.
-  /* verilator lint_off UNUSEDSIGNAL */
-  slot_cmd_t rcmd;
-  item_t     r_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      r_sr_q;
-  logic      r_go;
-  logic      r_named;
-  logic      c_load;
-  logic      c_fresh_q;
-  item_t     c_next;
+  // Items that read store data, and every item behind one, wait in the read
+  // queue. Reads are named from the name register one per cycle in queue
+  // order, and each grant answers the oldest name the sequencer holds. The
+  // sequencer names a refused read again from its own copy while sr_req
+  // stays high, so the name made in that cycle is not taken and is made
+  // again in the next. The lanes register the data, so it reaches
+  // sr_data_i in the cycle after the grant, where the issue stage or the
+  // queue entry takes it.
+  //
+  // Merge reads of the return stage go first, because it may hold the
+  // oldest instruction. A store read refused while a merge read waits can
+  // be waiting on that very load, so sr_req is dropped for a cycle to
+  // withdraw it and the merge read is named next.
+  localparam int unsigned QUEUE_DEPTH = 2;
 
-  assign rcmd    = cmds_i[r_q.slot];
-  assign r_go    = r_valid_q && (!r_sr_q || sr_gnt_i) && c_free;
-  assign r_free  = !r_valid_q || r_go;
-  assign c_load  = r_go || (a_pass && !to_read);
-  assign r_named = r_valid_q && r_sr_q && !r_go;
+  logic  [QUEUE_DEPTH-1:0]            queue_valid_q;
+  item_t                              queue_item_q    [QUEUE_DEPTH];
+  logic  [QUEUE_DEPTH-1:0]            queue_sr_q;
+  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] queue_id_q;
+  logic  [QUEUE_DEPTH-1:0]            queue_named_q;
+  logic  [QUEUE_DEPTH-1:0]            queue_pending_q;
+  logic  [QUEUE_DEPTH-1:0]            queue_arrive_q;
+  logic  [QUEUE_DEPTH-1:0]            queue_have_q;
+  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  queue_data_q;
+
+  logic              name_req_q;
+  logic              name_old_q;
+  logic [VID_W-1:0]  name_id_q;
+  logic [VREG_W-1:0] name_reg_q;
+  logic              pending_q;
+  logic              pending_old_q;
+  logic              old_data_q;
+  logic              read_en_q;
+  logic [VREG_W-1:0] read_reg_q;
+
+  logic  seq_wait;
+  logic  accepted;
+  logic  drop_name;
+  logic  old_want;
+  logic  queue_push;
+  logic  queue_go;
+  logic  head_ready;
+  logic  c_load;
+  logic  c_fresh_q;
+  item_t c_next;
+
+  // Sequencer view
+  assign seq_wait  = pending_q && !sr_gnt_i && name_req_q;
+  assign accepted  = name_req_q && !seq_wait;
+  assign old_want  = old_req_i && !name_old_q && !pending_old_q && !old_data_q;
+  assign drop_name = seq_wait && !pending_old_q && old_req_i && !old_data_q;
+
+  // Queue head
+  assign queue_any  = (queue_valid_q != '0);
+  assign head_ready = !queue_sr_q[0] || queue_have_q[0] || queue_arrive_q[0] ||
+                      (queue_pending_q[0] && sr_gnt_i);
+  assign queue_go   = queue_valid_q[0] && head_ready && c_free;
+  assign queue_free = !queue_valid_q[QUEUE_DEPTH-1] || queue_go;
+  assign queue_push = a_pass && to_read;
+  assign c_load     = queue_go || (a_pass && !to_read);
 
   always_comb begin
     c_next = p_q;
@@ -326,25 +372,182 @@ module jv_vlsu_issue
     end
   end
 
+  // Entry flags move on, then the queue shifts and takes the new item
+  logic  [QUEUE_DEPTH-1:0]            step_valid;
+  item_t                              step_item    [QUEUE_DEPTH];
+  logic  [QUEUE_DEPTH-1:0]            step_sr;
+  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] step_id;
+  logic  [QUEUE_DEPTH-1:0]            step_named;
+  logic  [QUEUE_DEPTH-1:0]            step_pending;
+  logic  [QUEUE_DEPTH-1:0]            step_arrive;
+  logic  [QUEUE_DEPTH-1:0]            step_have;
+  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  step_data;
+  logic  [QUEUE_DEPTH-1:0]            next_valid;
+  item_t                              next_item    [QUEUE_DEPTH];
+  logic  [QUEUE_DEPTH-1:0]            next_sr;
+  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] next_id;
+  logic  [QUEUE_DEPTH-1:0]            next_named;
+  logic  [QUEUE_DEPTH-1:0]            next_pending;
+  logic  [QUEUE_DEPTH-1:0]            next_arrive;
+  logic  [QUEUE_DEPTH-1:0]            next_have;
+  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  next_data;
+  logic                               pick_valid;
+  logic  [VID_W-1:0]                  pick_id;
+  logic  [VREG_W-1:0]                 pick_reg;
+
+  always_comb begin
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      step_valid[e]   = queue_valid_q[e];
+      step_item[e]    = queue_item_q[e];
+      step_sr[e]      = queue_sr_q[e];
+      step_id[e]      = queue_id_q[e];
+      step_named[e]   = queue_named_q[e] && seq_wait && !drop_name;
+      step_pending[e] = (queue_pending_q[e] && seq_wait) || (queue_named_q[e] && accepted);
+      step_arrive[e]  = queue_pending_q[e] && sr_gnt_i;
+      step_have[e]    = queue_have_q[e] || queue_arrive_q[e];
+      step_data[e]    = queue_arrive_q[e] ? sr_data_i : queue_data_q[e];
+    end
+
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (queue_go && e < QUEUE_DEPTH - 1) begin
+        next_valid[e]   = step_valid[e+1];
+        next_item[e]    = step_item[e+1];
+        next_sr[e]      = step_sr[e+1];
+        next_id[e]      = step_id[e+1];
+        next_named[e]   = step_named[e+1];
+        next_pending[e] = step_pending[e+1];
+        next_arrive[e]  = step_arrive[e+1];
+        next_have[e]    = step_have[e+1];
+        next_data[e]    = step_data[e+1];
+      end else if (queue_go) begin
+        next_valid[e]   = 1'b0;
+        next_item[e]    = step_item[e];
+        next_sr[e]      = 1'b0;
+        next_id[e]      = step_id[e];
+        next_named[e]   = 1'b0;
+        next_pending[e] = 1'b0;
+        next_arrive[e]  = 1'b0;
+        next_have[e]    = 1'b0;
+        next_data[e]    = step_data[e];
+      end else begin
+        next_valid[e]   = step_valid[e];
+        next_item[e]    = step_item[e];
+        next_sr[e]      = step_sr[e];
+        next_id[e]      = step_id[e];
+        next_named[e]   = step_named[e];
+        next_pending[e] = step_pending[e];
+        next_arrive[e]  = step_arrive[e];
+        next_have[e]    = step_have[e];
+        next_data[e]    = step_data[e];
+      end
+    end
+
+    if (queue_push) begin
+      for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
+        if (!next_valid[e] && (e == 0 || next_valid[e-1])) begin
+          next_valid[e]   = 1'b1;
+          next_item[e]    = c_next;
+          next_sr[e]      = p_need_sr;
+          next_id[e]      = acmd.id;
+          next_named[e]   = 1'b0;
+          next_pending[e] = 1'b0;
+          next_arrive[e]  = 1'b0;
+          next_have[e]    = 1'b0;
+        end
+      end
+    end
+
+    // Oldest store read still to be named
+    pick_valid = 1'b0;
+    pick_id    = '0;
+    pick_reg   = '0;
+    for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
+      if (next_valid[e] && next_sr[e] && !next_named[e] && !next_pending[e] && !next_arrive[e] &&
+          !next_have[e]) begin
+        pick_valid = 1'b1;
+        pick_id    = next_id[e];
+        pick_reg   = next_item[e].vreg;
+      end
+    end
+  end
+
+  // Name register
+  logic                   name_store;
+  logic [QUEUE_DEPTH-1:0] name_mark;
+
+  assign name_store = !seq_wait && !old_want && pick_valid;
+
+  always_comb begin
+    logic found;
+    found     = 1'b0;
+    name_mark = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (name_store && !found && next_valid[e] && next_sr[e] && !next_named[e] &&
+          !next_pending[e] && !next_arrive[e] && !next_have[e]) begin
+        name_mark[e] = 1'b1;
+        found        = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_sr_q    <= 1'b0;
-    end else if (a_pass && to_read) begin
-      r_valid_q <= 1'b1;
-      r_sr_q    <= p_need_sr;
-    end else if (r_go) begin
-      r_valid_q <= 1'b0;
-      r_sr_q    <= 1'b0;
+      queue_valid_q  <= '0;
+      queue_sr_q     <= '0;
+      queue_named_q  <= '0;
+      queue_pending_q   <= '0;
+      queue_arrive_q <= '0;
+      queue_have_q   <= '0;
+      name_req_q    <= 1'b0;
+      name_old_q    <= 1'b0;
+      pending_q      <= 1'b0;
+      pending_old_q  <= 1'b0;
+      old_data_q  <= 1'b0;
+      read_en_q     <= 1'b0;
+    end else begin
+      queue_valid_q  <= next_valid;
+      queue_sr_q     <= next_sr;
+      queue_named_q  <= next_named | name_mark;
+      queue_pending_q   <= next_pending;
+      queue_arrive_q <= next_arrive;
+      queue_have_q   <= next_have;
+      if (drop_name) begin
+        name_req_q <= 1'b0;
+        name_old_q <= 1'b0;
+      end else if (!seq_wait) begin
+        name_req_q <= old_want || pick_valid;
+        name_old_q <= old_want;
+      end
+      pending_q     <= name_req_q;
+      pending_old_q <= seq_wait ? pending_old_q : (name_req_q && name_old_q);
+      old_data_q <= pending_old_q && sr_gnt_i;
+      read_en_q    <= name_req_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (a_pass && to_read) begin
-      r_q <= c_next;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      queue_item_q[e] <= next_item[e];
+      queue_id_q[e]   <= next_id[e];
+      queue_data_q[e] <= next_data[e];
+    end
+    if (!seq_wait) begin
+      name_id_q  <= old_want ? old_id_i : pick_id;
+      name_reg_q <= old_want ? old_reg_i : pick_reg;
+    end
+    if (!seq_wait) begin
+      read_reg_q <= name_reg_q;
     end
   end
 
+  assign sr_req_o    = name_req_q;
+  assign sr_id_o     = name_id_q;
+  assign sr_reg_o    = name_reg_q;
+  assign st_rd_en_o  = read_en_q;
+  assign st_rd_reg_o = read_reg_q;
+  assign old_gnt_o   = old_data_q;
+
+  // Issue stage entry
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
@@ -355,13 +558,13 @@ module jv_vlsu_issue
       end else if (c_go) begin
         c_valid_q <= 1'b0;
       end
-      c_fresh_q <= r_go && r_sr_q;
+      c_fresh_q <= queue_go && queue_pending_q[0] && sr_gnt_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c_load) begin
-      c_q <= r_go ? r_q : c_next;
+      c_q <= queue_go ? queue_item_q[0] : c_next;
     end
   end
 
@@ -371,7 +574,11 @@ module jv_vlsu_issue
   logic [VLEN-1:0] sr_data;
 
   always_ff @(posedge clk_i) begin
-    if (c_fresh_q) begin
+    if (queue_go && queue_arrive_q[0]) begin
+      sr_held_q <= sr_data_i;
+    end else if (queue_go && queue_have_q[0]) begin
+      sr_held_q <= queue_data_q[0];
+    end else if (c_fresh_q) begin
       sr_held_q <= sr_data_i;
     end
   end
@@ -508,12 +715,6 @@ module jv_vlsu_issue
   assign need_ret = c_valid_q && !is_store;
   assign res_ok = (!need_ret || ret_ready_i) && (!(c_tcm && !is_store) || tcm_credit_i);
 
-  // The sequencer grants from a register, so the read of the item that will
-  // sit in the read stage in the next cycle is named now
-  assign sr_want_o = r_sr_q || p_need_sr;
-  assign sr_id_o = r_named ? rcmd.id : acmd.id;
-  assign sr_reg_o = r_named ? r_q.vreg : p_q.vreg;
-
   always_comb begin
     if (is_chunk) begin
       item_wdata = {chunk_data, chunk_data};
@@ -598,10 +799,17 @@ module jv_vlsu_issue
   // held for it.
   logic [N_SLOTS-1:0] end_pend_q;
 
+  logic [N_SLOTS-1:0] queue_holds;
+
   always_comb begin
+    queue_holds = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (queue_valid_q[e] && queue_item_q[e].kind != IT_END) begin
+        queue_holds[queue_item_q[e].slot] = 1'b1;
+      end
+    end
     for (int s = 0; s < N_SLOTS; s++) begin
-      issued_o[s] = end_pend_q[s] &&
-                    !(r_valid_q && r_q.kind != IT_END && r_q.slot == slot_t'(s)) &&
+      issued_o[s] = end_pend_q[s] && !queue_holds[s] &&
                     !(c_valid_q && c_q.kind != IT_END && c_q.slot == slot_t'(s)) &&
                     !(g_valid_q && g_slot_q == slot_t'(s)) &&
                     !(m_valid_q && !m_send && m_slot_q == slot_t'(s)) &&
@@ -753,7 +961,7 @@ module jv_vlsu_issue
   assign sent_slot_o = m_slot_q;
   assign consumed_o = c_go && (c_q.kind == IT_ELEM);
   assign consumed_slot_o = c_q.slot;
-  assign busy_o          = p_valid_q || r_valid_q || c_valid_q || t_valid_q || g_valid_q || m_valid_q ||
-                           (end_pend_q != '0);
+  assign busy_o          = p_valid_q || queue_any || c_valid_q || t_valid_q || g_valid_q ||
+                           m_valid_q || (end_pend_q != '0);
 
 endmodule

@@ -37,7 +37,6 @@ module jv_vlsu_ret
     output logic [  VID_W-1:0] lw_id_o,
     output logic [ VREG_W-1:0] lw_reg_o,
     input  logic               lw_take_i,
-    input  logic               lw_held_i,
     output logic [   VLEN-1:0] wr_data_o,
     output logic [GROUP_B-1:0] wr_be_o,
 
@@ -528,7 +527,7 @@ module jv_vlsu_ret
         default: begin
           flush   = wbuf_valid_q;
           sweep   = !wbuf_valid_q && (shared_left != '0);
-          consume = !flush && !sweep && !drain_valid && !lw_held_i;
+          consume = !flush && !sweep && !drain_valid && lw_take_i;
         end
       endcase
     end

@@ -301,20 +301,40 @@ module jv_vseq_mem
   assign lw_id_o     = lw_id_q;
   assign lw_reg_o    = lw_reg_q;
 
-  // Store data reads are granted from a register as well, with sr_req held
-  // through the read
-  logic sr_free_q;
+  // Store data reads are named and granted like load writes. A refused read
+  // is asked for again from the copy here for as long as the unit holds
+  // sr_req, and the unit withdraws it by dropping sr_req for a cycle.
+  logic              sr_named_q;
+  logic              sr_gnt_q;
+  logic [ VID_W-1:0] sr_id_q;
+  logic [VREG_W-1:0] sr_reg_q;
+  logic              sr_wait;
+  logic [ VID_W-1:0] sr_id;
+  logic [VREG_W-1:0] sr_reg;
+  logic              sr_free;
+
+  assign sr_wait = sr_named_q && !sr_gnt_q && vmem.sr_req;
+  assign sr_id   = sr_wait ? sr_id_q : vmem.sr_id;
+  assign sr_reg  = sr_wait ? sr_reg_q : vmem.sr_reg;
+  assign sr_free = entry_light_i[sr_id] ||
+                   (!busy_w_i[entry_id(sr_id)][sr_reg] &&
+                    !(entry_post_i[entry_id(sr_id)] && sr_reg == '0));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      sr_free_q <= 1'b0;
+      sr_named_q <= 1'b0;
+      sr_gnt_q   <= 1'b0;
     end else begin
-      sr_free_q <= entry_light_i[vmem.sr_id] ||
-          (!busy_w_i[entry_id(vmem.sr_id)][vmem.sr_reg] &&
-           !(entry_post_i[entry_id(vmem.sr_id)] && vmem.sr_reg == '0));
+      sr_named_q <= vmem.sr_req;
+      sr_gnt_q   <= vmem.sr_req && sr_free;
     end
   end
 
-  assign vmem.sr_gnt = vmem.sr_req && sr_free_q;
+  always_ff @(posedge clk_i) begin
+    sr_id_q  <= sr_id;
+    sr_reg_q <= sr_reg;
+  end
+
+  assign vmem.sr_gnt = sr_gnt_q;
 
 endmodule
