@@ -17,6 +17,7 @@ module jv_tcm_chk #(
     input logic            [                  63:0] s_req_wdata,
     input logic            [                   7:0] s_req_wmask,
     input logic                                     s_rsp_valid,
+    input logic                                     s_issue,
 
     input logic                                     v_req_valid,
     input logic                                     v_req_ready,
@@ -72,16 +73,50 @@ module jv_tcm_chk #(
   );
 
   // ==========================================================================
-  // One response per request, in order
+  // Scalar skid and response order
   // ==========================================================================
-  // Every request is answered exactly two cycles after acceptance, so the
-  // order of answers is the order of requests.
+  // A scalar request reaches its bank in the cycle of acceptance or waits
+  // in the skid register, at most two cycles and alone. Every request is
+  // answered exactly two cycles after it reaches its bank, and vector
+  // requests exactly two cycles after acceptance, so answers keep the
+  // order of requests.
+  localparam int unsigned SKID_WAIT = 2;
+
+  logic        s_pend_q;
+  logic [2:0]  s_pend_bank_q;
+  logic [1:0]  s_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s_pend_q <= 1'b0;
+      s_wait_q <= '0;
+    end else begin
+      s_pend_q <= (s_pend_q || s_accept) && !s_issue;
+      s_wait_q <= ((s_pend_q || s_accept) && !s_issue) ? s_wait_q + 2'd1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_accept) begin
+      s_pend_bank_q <= s_req_addr[7:5];
+    end
+  end
+
+  a_s_issue_source :
+  assert property (s_issue |-> s_pend_q || s_accept);
+  a_s_one_waiting :
+  assert property (s_pend_q |-> !s_accept);
+  a_s_wait_bound :
+  assert property (s_wait_q <= 2'(SKID_WAIT));
+  a_s_skid_bank :
+  assert property (s_pend_q && v_accept |-> v_req_addr[7:5] != s_pend_bank_q);
+
   a_s_rsp_follows :
-  assert property (s_accept |=> ##1 s_rsp_valid);
+  assert property (s_issue |=> ##1 s_rsp_valid);
   a_v_rsp_follows :
   assert property (v_accept |=> ##1 v_rsp_valid);
   a_s_rsp_caused :
-  assert property (s_rsp_valid |-> $past(s_accept, 2) && $past(rst_ni, 2));
+  assert property (s_rsp_valid |-> $past(s_issue, 2) && $past(rst_ni, 2));
   a_v_rsp_caused :
   assert property (v_rsp_valid |-> $past(v_accept, 2) && $past(rst_ni, 2));
 
@@ -100,6 +135,8 @@ module jv_tcm_chk #(
   } expect_t;
 
   expect_t s_next;
+  expect_t s_held_q;
+  expect_t s_issued;
   expect_t v_next;
   expect_t s_exp_q[2];
   expect_t v_exp_q[2];
@@ -120,6 +157,18 @@ module jv_tcm_chk #(
     v_next.mask  = v_req_wmask;
   end
 
+  // A request from the skid register writes when it reaches its bank
+  always_ff @(posedge clk_i) begin
+    if (s_accept) begin
+      s_held_q <= s_next;
+    end
+  end
+
+  always_comb begin
+    s_issued       = s_pend_q ? s_held_q : s_next;
+    s_issued.valid = s_issue && s_issued.valid;
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s_exp_q[0].valid <= 1'b0;
@@ -127,7 +176,7 @@ module jv_tcm_chk #(
       v_exp_q[0].valid <= 1'b0;
       v_exp_q[1].valid <= 1'b0;
     end else begin
-      s_exp_q[0] <= s_next;
+      s_exp_q[0] <= s_issued;
       s_exp_q[1] <= s_exp_q[0];
       v_exp_q[0] <= v_next;
       v_exp_q[1] <= v_exp_q[0];
@@ -173,7 +222,8 @@ module jv_tcm_chk #(
 
   // A bank is never granted to both ports in one cycle
   a_one_port_per_bank :
-  assert property (s_accept && v_accept |-> s_req_addr[7:5] != v_req_addr[7:5]);
+  assert property (s_issue && v_accept
+                   |-> (s_pend_q ? s_pend_bank_q : s_req_addr[7:5]) != v_req_addr[7:5]);
 
   // ==========================================================================
   // Coverage
@@ -184,6 +234,8 @@ module jv_tcm_chk #(
   cover property (s_accept && v_accept);
   c_s_amo :
   cover property (s_accept && !(s_req_op inside {TOP_READ, TOP_WRITE}));
+  c_s_skid :
+  cover property (s_accept && !s_issue);
 
 endmodule
 
@@ -198,6 +250,7 @@ bind jv_tcm jv_tcm_chk u_tcm_chk (
     .s_req_wdata(scalar.req_wdata),
     .s_req_wmask(scalar.req_wmask),
     .s_rsp_valid(scalar.rsp_valid),
+    .s_issue    (s_grant),
     .v_req_valid(vector.req_valid),
     .v_req_ready(vector.req_ready),
     .v_req_op   (vector.req_op),

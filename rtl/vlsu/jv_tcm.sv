@@ -99,51 +99,61 @@ module jv_tcm (
   // ==========================================================================
   // Bank arbitration
   // ==========================================================================
-  // A read-modify-write holds its bank for the two cycles after acceptance,
-  // while the row is read and written back. The scalar ready comes from a
-  // flip-flop, so it cannot look at the bank of the request. It is set a
-  // cycle ahead when no bank will be held, and a ready scalar request wins its
-  // bank over the vector port. Two rules keep the ports from starving: the
-  // scalar port stays off while a vector request that lost a conflict to it
-  // waits, and the vector port starts no read-modify-write while a scalar
-  // request waits for the banks to clear.
+  // A read-modify-write holds its bank for the two cycles after it reaches
+  // the macro, while the row is read and written back. The scalar ready
+  // comes from a flip-flop, so it cannot look at the bank of the request.
+  // A scalar request that finds its bank held waits in the skid register,
+  // which closes the scalar port and keeps the bank from the vector port
+  // until the request goes in, so the banks see both ports in acceptance
+  // order. A scalar request wins its bank over the vector port. The port
+  // then stays closed while the vector request that lost waits.
   logic [N_BANKS-1:0] busy_read_q;
   logic [N_BANKS-1:0] busy_write_q;
   logic [N_BANKS-1:0] busy_read_d;
   logic [N_BANKS-1:0] bank_free;
   logic               s_ready_q;
-  logic               s_ready_d;
   logic               yield_q;
   logic               yield_d;
-  logic               same_bank;
-  logic               s_waiting;
+  logic               skid_valid_q;
+  scalar_stage_t      skid_q;
+  logic               s_accept;
+  logic               s_want;
+  scalar_stage_t      s_head;
+  bank_sel_t          s_head_bank;
   logic               s_grant;
   logic               v_grant;
 
   assign bank_free = ~(busy_read_q | busy_write_q);
-  assign same_bank = (s_bank == v_bank);
-  assign s_waiting = scalar.req_valid && !s_ready_q && !yield_q;
 
   assign scalar.req_ready = rst_ni && s_ready_q;
-  assign vector.req_ready = rst_ni && bank_free[v_bank]
-                            && !(scalar.req_valid && s_ready_q && same_bank)
-                            && !(s_waiting && v_req.rmw);
+  assign s_accept         = scalar.req_valid && scalar.req_ready;
+  assign s_want           = skid_valid_q || s_accept;
+  assign s_head           = skid_valid_q ? skid_q : s_req;
+  assign s_head_bank      = s_head.bank;
+  assign s_grant          = s_want && bank_free[s_head_bank];
 
-  assign s_grant = scalar.req_valid && scalar.req_ready;
-  assign v_grant = vector.req_valid && vector.req_ready;
+  assign vector.req_ready = rst_ni && bank_free[v_bank] && !(s_want && s_head_bank == v_bank);
+  assign v_grant          = vector.req_valid && vector.req_ready;
 
   // Next ready
-  assign yield_d   = (s_grant && vector.req_valid && same_bank)
-                     || (yield_q && vector.req_valid && !v_grant);
-  assign s_ready_d = !(|busy_read_d) && !(|busy_read_q) && !yield_d;
+  assign yield_d = (s_want && vector.req_valid && s_head_bank == v_bank) ||
+                   (yield_q && vector.req_valid && !v_grant);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      s_ready_q <= 1'b1;
-      yield_q   <= 1'b0;
+      s_ready_q    <= 1'b1;
+      yield_q      <= 1'b0;
+      skid_valid_q <= 1'b0;
     end else begin
-      s_ready_q <= s_ready_d;
-      yield_q   <= yield_d;
+      s_ready_q    <= !(s_want && !s_grant) && !yield_d;
+      yield_q      <= yield_d;
+      skid_valid_q <= s_want && !s_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_accept) begin
+      skid_q <= s_req;
     end
   end
 
@@ -180,7 +190,7 @@ module jv_tcm (
 
   always_ff @(posedge clk_i) begin
     if (s_grant) begin
-      s1_q <= s_req;
+      s1_q <= s_head;
     end
     if (s1_valid_q) begin
       s2_q     <= s1_q;
@@ -263,7 +273,7 @@ module jv_tcm (
     logic s2_scalar;
     logic s2_vector;
 
-    assign s0_scalar = s_grant && (s_bank == bank_sel_t'(b));
+    assign s0_scalar = s_grant && (s_head_bank == bank_sel_t'(b));
     assign s0_vector = v_grant && (v_bank == bank_sel_t'(b));
     assign s2_scalar = s2_write && (s2_q.bank == bank_sel_t'(b));
     assign s2_vector = v2_write && (v2_q.bank == bank_sel_t'(b));
@@ -272,7 +282,7 @@ module jv_tcm (
     always_comb begin
       bank_en[b]    = s0_scalar || s0_vector || s2_scalar || s2_vector;
       bank_we[b]    = (s0_vector && v_req.full) || s2_scalar || s2_vector;
-      bank_addr[b]  = s_req.row;
+      bank_addr[b]  = s_head.row;
       bank_wdata[b] = v_req.wdata;
       if (s2_scalar) begin
         bank_addr[b]  = s2_q.row;
@@ -300,7 +310,7 @@ module jv_tcm (
 
   always_comb begin
     for (int unsigned b = 0; b < N_BANKS; b++) begin
-      busy_read_d[b] = (s_grant && s_req.rmw && s_bank == bank_sel_t'(b))
+      busy_read_d[b] = (s_grant && s_head.rmw && s_head_bank == bank_sel_t'(b))
                        || (v_grant && v_req.rmw && v_bank == bank_sel_t'(b));
     end
   end
