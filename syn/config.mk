@@ -33,13 +33,15 @@ export JV_SHARED_BOXES
 export JV_KEEP_MODULES
 export SYNTH_CANONICALIZE_TCL = $(JV_ROOT)/syn/blackbox.tcl
 
-# SRAM macros behind jv_sram_sp
+# RAM macros behind jv_sram_sp and jv_rf_1r1w
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                              $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-                             $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+                             $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                              $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
-                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
 

@@ -32,7 +32,7 @@ mkdir -p "$build"
 
 # Flat netlist, every cell resolved against the libraries
 liberty=""
-for lib in "$libs"/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* "$libs"/fakeram7_*.lib; do
+for lib in "$libs"/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* "$libs"/fakeram7_*.lib "$libs"/fakeregfile_*.lib; do
   liberty+="read_liberty -lib $lib; "
 done
 yosys -q -l "$build/flatten.log" -p "

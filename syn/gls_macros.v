@@ -1,5 +1,5 @@
 // ============================================================================
-// gls_macros.v : ASAP7 flip-flop and fakeram models for gate-level simulation
+// gls_macros.v : ASAP7 flip-flop and RAM macro models for gate-level simulation
 // ============================================================================
 
 // Same function as the platform model, whose state sits in a primitive that
@@ -115,4 +115,47 @@ module fakeram7_128x64 (
       .clk    (clk),
       .ce_in  (ce_in)
   );
+endmodule
+
+// One read and one write port, every bit written. Contents and the read word
+// start unknown, and an unknown enable makes the written word or the read
+// word unknown.
+module fakeregfile_64x64 (
+    output reg [63:0] rdata_out,
+    input      [ 5:0] raddr_in,
+    input             ren_in,
+    input             rclk,
+    input      [ 5:0] waddr_in,
+    input      [63:0] wdata_in,
+    input      [63:0] wmask_in,
+    input             wen_in,
+    input             wclk
+);
+
+  reg [63:0] mem[0:63];
+  integer word;
+  integer bit_index;
+
+  always @(posedge wclk) begin
+    if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        if (wmask_in[bit_index] !== 1'b0) begin
+          mem[waddr_in][bit_index] <= wmask_in[bit_index] ? wdata_in[bit_index] : 1'bx;
+        end
+      end
+    end else if (wen_in !== 1'b0) begin
+      for (word = 0; word < 64; word = word + 1) begin
+        mem[word] <= {64{1'bx}};
+      end
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in === 1'b1 && ^raddr_in !== 1'bx) begin
+      rdata_out <= mem[raddr_in];
+    end else if (ren_in !== 1'b0) begin
+      rdata_out <= {64{1'bx}};
+    end
+  end
+
 endmodule

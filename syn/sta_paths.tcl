@@ -18,6 +18,7 @@ foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
 read_liberty $lib_dir/fakeram7_256x256.lib
 read_liberty $lib_dir/fakeram7_64x256.lib
 read_liberty $lib_dir/fakeram7_128x64.lib
+read_liberty $lib_dir/fakeregfile_64x64.lib
 if {[info exists ::env(MODELS)]} {
   foreach model $::env(MODELS) {
     read_liberty $model

@@ -14,7 +14,7 @@ set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
   read_liberty $lib
 }
-foreach lib [glob $lib_dir/fakeram7_*.lib] {
+foreach lib [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib] {
   read_liberty $lib
 }
 if {[info exists ::env(MODELS)]} {

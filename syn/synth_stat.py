@@ -32,7 +32,7 @@ for section in re.split(r"\n=== ", text)[1:]:
             local["std"] += count
             if FLOP.match(cell):
                 local["flops"] += count
-        elif cell.startswith("fakeram"):
+        elif cell.startswith(("fakeram", "fakeregfile")):
             local["macros"] += count
     modules[name] = local
 

@@ -11,7 +11,7 @@ set unit $::env(UNIT)
 foreach lib [glob $lib_dir/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*] {
   read_liberty $lib
 }
-foreach lib [glob $lib_dir/fakeram7_*.lib] {
+foreach lib [glob $lib_dir/fakeram7_*.lib $lib_dir/fakeregfile_*.lib] {
   read_liberty $lib
 }
 source $::env(JV_ROOT)/syn/sta_port_slacks.tcl

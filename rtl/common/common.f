@@ -18,6 +18,7 @@ rtl/common/jv_vsave_if.sv
 rtl/common/jv_fifo.sv
 rtl/common/jv_rr_arb.sv
 rtl/common/jv_sram_sp.sv
+rtl/common/jv_rf_1r1w.sv
 rtl/common/jv_clock_gate.sv
 rtl/common/jv_iso.sv
 rtl/common/jv_rst_sync.sv

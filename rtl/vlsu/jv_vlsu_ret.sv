@@ -232,7 +232,7 @@ module jv_vlsu_ret
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [$clog2(RET_DEPTH+1)-1:0] ret_count;
 
-  jv_fifo #(
+  jv_vlsu_queue #(
       .WIDTH(RET_W),
       .DEPTH(RET_DEPTH)
   ) u_ret (

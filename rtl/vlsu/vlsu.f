@@ -1,5 +1,6 @@
 rtl/vlsu/jv_tcm.sv
 rtl/vlsu/jv_vlsu_pkg.sv
+rtl/vlsu/jv_vlsu_queue.sv
 rtl/vlsu/jv_vlsu_addr.sv
 rtl/vlsu/jv_vlsu_seg_pack.sv
 rtl/vlsu/jv_vlsu_seg_unpack.sv

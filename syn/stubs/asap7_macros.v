@@ -36,6 +36,20 @@ module fakeram7_128x64 (
 endmodule
 
 (* blackbox *)
+module fakeregfile_64x64 (
+    output [63:0] rdata_out,
+    input  [5:0]  raddr_in,
+    input         ren_in,
+    input         rclk,
+    input  [5:0]  waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         wen_in,
+    input         wclk
+);
+endmodule
+
+(* blackbox *)
 module ICGx1_ASAP7_75t_R (
     input  CLK,
     input  ENA,
