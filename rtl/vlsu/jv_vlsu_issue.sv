@@ -319,19 +319,32 @@ module jv_vlsu_issue
   // withdraw it and the merge read is named next.
   localparam int unsigned QUEUE_DEPTH = 2;
 
-  logic  [QUEUE_DEPTH-1:0]            queue_valid_q;
-  item_t                              queue_item_q    [QUEUE_DEPTH];
-  logic  [QUEUE_DEPTH-1:0]            queue_sr_q;
-  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] queue_id_q;
-  logic  [QUEUE_DEPTH-1:0]            queue_named_q;
-  logic  [QUEUE_DEPTH-1:0]            queue_pending_q;
-  logic  [QUEUE_DEPTH-1:0]            queue_arrive_q;
-  logic  [QUEUE_DEPTH-1:0]            queue_have_q;
-  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  queue_data_q;
+  typedef struct packed {
+    logic valid;
+    logic sr;
+    logic named;
+    logic pending;
+    logic arrive;
+    logic have;
+  } read_state_t;
 
+  typedef struct packed {
+    item_t            item;
+    logic [VID_W-1:0] id;
+    logic [VLEN-1:0]  data;
+  } read_entry_t;
+
+  // Store read not yet named
+  function automatic logic unnamed(read_state_t state);
+    return state.valid && state.sr && !state.named && !state.pending && !state.arrive &&
+           !state.have;
+  endfunction
+
+  read_state_t       state_q       [QUEUE_DEPTH];
+  read_entry_t       entry_q       [QUEUE_DEPTH];
   logic              name_req_q;
   logic              name_old_q;
-  logic [VID_W-1:0]  name_id_q;
+  logic [ VID_W-1:0] name_id_q;
   logic [VREG_W-1:0] name_reg_q;
   logic              pending_q;
   logic              pending_old_q;
@@ -339,16 +352,16 @@ module jv_vlsu_issue
   logic              read_en_q;
   logic [VREG_W-1:0] read_reg_q;
 
-  logic  seq_wait;
-  logic  accepted;
-  logic  drop_name;
-  logic  old_want;
-  logic  queue_push;
-  logic  queue_go;
-  logic  head_ready;
-  logic  c_load;
-  logic  c_fresh_q;
-  item_t c_next;
+  logic              seq_wait;
+  logic              accepted;
+  logic              drop_name;
+  logic              old_want;
+  logic              queue_push;
+  logic              queue_go;
+  logic              head_ready;
+  logic              c_load;
+  logic              c_fresh_q;
+  item_t             c_next;
 
   // Sequencer view
   assign seq_wait  = pending_q && !sr_gnt_i && name_req_q;
@@ -357,11 +370,11 @@ module jv_vlsu_issue
   assign drop_name = seq_wait && !pending_old_q && old_req_i && !old_data_q;
 
   // Queue head
-  assign queue_any  = (queue_valid_q != '0);
-  assign head_ready = !queue_sr_q[0] || queue_have_q[0] || queue_arrive_q[0] ||
-                      (queue_pending_q[0] && sr_gnt_i);
-  assign queue_go   = queue_valid_q[0] && head_ready && c_free;
-  assign queue_free = !queue_valid_q[QUEUE_DEPTH-1] || queue_go;
+  assign queue_any  = state_q[0].valid;
+  assign head_ready = !state_q[0].sr || state_q[0].have || state_q[0].arrive ||
+                      (state_q[0].pending && sr_gnt_i);
+  assign queue_go   = state_q[0].valid && head_ready && c_free;
+  assign queue_free = !state_q[QUEUE_DEPTH-1].valid || queue_go;
   assign queue_push = a_pass && to_read;
   assign c_load     = queue_go || (a_pass && !to_read);
 
@@ -373,86 +386,47 @@ module jv_vlsu_issue
   end
 
   // Entry flags move on, then the queue shifts and takes the new item
-  logic  [QUEUE_DEPTH-1:0]            step_valid;
-  item_t                              step_item    [QUEUE_DEPTH];
-  logic  [QUEUE_DEPTH-1:0]            step_sr;
-  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] step_id;
-  logic  [QUEUE_DEPTH-1:0]            step_named;
-  logic  [QUEUE_DEPTH-1:0]            step_pending;
-  logic  [QUEUE_DEPTH-1:0]            step_arrive;
-  logic  [QUEUE_DEPTH-1:0]            step_have;
-  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  step_data;
-  logic  [QUEUE_DEPTH-1:0]            next_valid;
-  item_t                              next_item    [QUEUE_DEPTH];
-  logic  [QUEUE_DEPTH-1:0]            next_sr;
-  logic  [QUEUE_DEPTH-1:0][VID_W-1:0] next_id;
-  logic  [QUEUE_DEPTH-1:0]            next_named;
-  logic  [QUEUE_DEPTH-1:0]            next_pending;
-  logic  [QUEUE_DEPTH-1:0]            next_arrive;
-  logic  [QUEUE_DEPTH-1:0]            next_have;
-  logic  [QUEUE_DEPTH-1:0][VLEN-1:0]  next_data;
-  logic                               pick_valid;
-  logic  [VID_W-1:0]                  pick_id;
-  logic  [VREG_W-1:0]                 pick_reg;
+  read_state_t       step_state    [QUEUE_DEPTH];
+  read_entry_t       step_entry    [QUEUE_DEPTH];
+  read_state_t       next_state    [QUEUE_DEPTH];
+  read_entry_t       next_entry    [QUEUE_DEPTH];
+  logic              pick_valid;
+  logic [ VID_W-1:0] pick_id;
+  logic [VREG_W-1:0] pick_reg;
 
   always_comb begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      step_valid[e]   = queue_valid_q[e];
-      step_item[e]    = queue_item_q[e];
-      step_sr[e]      = queue_sr_q[e];
-      step_id[e]      = queue_id_q[e];
-      step_named[e]   = queue_named_q[e] && seq_wait && !drop_name;
-      step_pending[e] = (queue_pending_q[e] && seq_wait) || (queue_named_q[e] && accepted);
-      step_arrive[e]  = queue_pending_q[e] && sr_gnt_i;
-      step_have[e]    = queue_have_q[e] || queue_arrive_q[e];
-      step_data[e]    = queue_arrive_q[e] ? sr_data_i : queue_data_q[e];
+      step_state[e]         = state_q[e];
+      step_state[e].named   = state_q[e].named && seq_wait && !drop_name;
+      step_state[e].pending = (state_q[e].pending && seq_wait) || (state_q[e].named && accepted);
+      step_state[e].arrive  = state_q[e].pending && sr_gnt_i;
+      step_state[e].have    = state_q[e].have || state_q[e].arrive;
+      step_entry[e]         = entry_q[e];
+      if (state_q[e].arrive) begin
+        step_entry[e].data = sr_data_i;
+      end
     end
 
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (queue_go && e < QUEUE_DEPTH - 1) begin
-        next_valid[e]   = step_valid[e+1];
-        next_item[e]    = step_item[e+1];
-        next_sr[e]      = step_sr[e+1];
-        next_id[e]      = step_id[e+1];
-        next_named[e]   = step_named[e+1];
-        next_pending[e] = step_pending[e+1];
-        next_arrive[e]  = step_arrive[e+1];
-        next_have[e]    = step_have[e+1];
-        next_data[e]    = step_data[e+1];
-      end else if (queue_go) begin
-        next_valid[e]   = 1'b0;
-        next_item[e]    = step_item[e];
-        next_sr[e]      = 1'b0;
-        next_id[e]      = step_id[e];
-        next_named[e]   = 1'b0;
-        next_pending[e] = 1'b0;
-        next_arrive[e]  = 1'b0;
-        next_have[e]    = 1'b0;
-        next_data[e]    = step_data[e];
-      end else begin
-        next_valid[e]   = step_valid[e];
-        next_item[e]    = step_item[e];
-        next_sr[e]      = step_sr[e];
-        next_id[e]      = step_id[e];
-        next_named[e]   = step_named[e];
-        next_pending[e] = step_pending[e];
-        next_arrive[e]  = step_arrive[e];
-        next_have[e]    = step_have[e];
-        next_data[e]    = step_data[e];
+      next_state[e] = step_state[e];
+      next_entry[e] = step_entry[e];
+      if (queue_go) begin
+        next_state[e] = '0;
+        if (e < QUEUE_DEPTH - 1) begin
+          next_state[e] = step_state[e+1];
+          next_entry[e] = step_entry[e+1];
+        end
       end
     end
 
     if (queue_push) begin
       for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
-        if (!next_valid[e] && (e == 0 || next_valid[e-1])) begin
-          next_valid[e]   = 1'b1;
-          next_item[e]    = c_next;
-          next_sr[e]      = p_need_sr;
-          next_id[e]      = acmd.id;
-          next_named[e]   = 1'b0;
-          next_pending[e] = 1'b0;
-          next_arrive[e]  = 1'b0;
-          next_have[e]    = 1'b0;
+        if (!next_state[e].valid && (e == 0 || next_state[e-1].valid)) begin
+          next_state[e]       = '0;
+          next_state[e].valid = 1'b1;
+          next_state[e].sr    = p_need_sr;
+          next_entry[e].item  = c_next;
+          next_entry[e].id    = acmd.id;
         end
       end
     end
@@ -462,11 +436,10 @@ module jv_vlsu_issue
     pick_id    = '0;
     pick_reg   = '0;
     for (int e = QUEUE_DEPTH - 1; e >= 0; e--) begin
-      if (next_valid[e] && next_sr[e] && !next_named[e] && !next_pending[e] && !next_arrive[e] &&
-          !next_have[e]) begin
+      if (unnamed(next_state[e])) begin
         pick_valid = 1'b1;
-        pick_id    = next_id[e];
-        pick_reg   = next_item[e].vreg;
+        pick_id    = next_entry[e].id;
+        pick_reg   = next_entry[e].item.vreg;
       end
     end
   end
@@ -482,8 +455,7 @@ module jv_vlsu_issue
     found     = 1'b0;
     name_mark = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (name_store && !found && next_valid[e] && next_sr[e] && !next_named[e] &&
-          !next_pending[e] && !next_arrive[e] && !next_have[e]) begin
+      if (name_store && !found && unnamed(next_state[e])) begin
         name_mark[e] = 1'b1;
         found        = 1'b1;
       end
@@ -492,25 +464,20 @@ module jv_vlsu_issue
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      queue_valid_q  <= '0;
-      queue_sr_q     <= '0;
-      queue_named_q  <= '0;
-      queue_pending_q   <= '0;
-      queue_arrive_q <= '0;
-      queue_have_q   <= '0;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        state_q[e] <= '0;
+      end
       name_req_q    <= 1'b0;
       name_old_q    <= 1'b0;
-      pending_q      <= 1'b0;
-      pending_old_q  <= 1'b0;
-      old_data_q  <= 1'b0;
+      pending_q     <= 1'b0;
+      pending_old_q <= 1'b0;
+      old_data_q    <= 1'b0;
       read_en_q     <= 1'b0;
     end else begin
-      queue_valid_q  <= next_valid;
-      queue_sr_q     <= next_sr;
-      queue_named_q  <= next_named | name_mark;
-      queue_pending_q   <= next_pending;
-      queue_arrive_q <= next_arrive;
-      queue_have_q   <= next_have;
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        state_q[e]       <= next_state[e];
+        state_q[e].named <= next_state[e].named || name_mark[e];
+      end
       if (drop_name) begin
         name_req_q <= 1'b0;
         name_old_q <= 1'b0;
@@ -520,22 +487,18 @@ module jv_vlsu_issue
       end
       pending_q     <= name_req_q;
       pending_old_q <= seq_wait ? pending_old_q : (name_req_q && name_old_q);
-      old_data_q <= pending_old_q && sr_gnt_i;
-      read_en_q    <= name_req_q;
+      old_data_q    <= pending_old_q && sr_gnt_i;
+      read_en_q     <= name_req_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      queue_item_q[e] <= next_item[e];
-      queue_id_q[e]   <= next_id[e];
-      queue_data_q[e] <= next_data[e];
+      entry_q[e] <= next_entry[e];
     end
     if (!seq_wait) begin
       name_id_q  <= old_want ? old_id_i : pick_id;
       name_reg_q <= old_want ? old_reg_i : pick_reg;
-    end
-    if (!seq_wait) begin
       read_reg_q <= name_reg_q;
     end
   end
@@ -558,13 +521,13 @@ module jv_vlsu_issue
       end else if (c_go) begin
         c_valid_q <= 1'b0;
       end
-      c_fresh_q <= queue_go && queue_pending_q[0] && sr_gnt_i;
+      c_fresh_q <= queue_go && state_q[0].pending && sr_gnt_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c_load) begin
-      c_q <= queue_go ? queue_item_q[0] : c_next;
+      c_q <= queue_go ? entry_q[0].item : c_next;
     end
   end
 
@@ -574,10 +537,10 @@ module jv_vlsu_issue
   logic [VLEN-1:0] sr_data;
 
   always_ff @(posedge clk_i) begin
-    if (queue_go && queue_arrive_q[0]) begin
+    if (queue_go && state_q[0].arrive) begin
       sr_held_q <= sr_data_i;
-    end else if (queue_go && queue_have_q[0]) begin
-      sr_held_q <= queue_data_q[0];
+    end else if (queue_go && state_q[0].have) begin
+      sr_held_q <= entry_q[0].data;
     end else if (c_fresh_q) begin
       sr_held_q <= sr_data_i;
     end
@@ -804,8 +767,8 @@ module jv_vlsu_issue
   always_comb begin
     queue_holds = '0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (queue_valid_q[e] && queue_item_q[e].kind != IT_END) begin
-        queue_holds[queue_item_q[e].slot] = 1'b1;
+      if (state_q[e].valid && entry_q[e].item.kind != IT_END) begin
+        queue_holds[entry_q[e].item.slot] = 1'b1;
       end
     end
     for (int s = 0; s < N_SLOTS; s++) begin
