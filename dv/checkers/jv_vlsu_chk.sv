@@ -231,14 +231,17 @@ module jv_vlsu_chk
   // ==========================================================================
   // Grants
   // ==========================================================================
-  // A load write and an index read are granted in the cycle after their
-  // name. A refused write stays named while the unit holds it, and the
-  // writes of untracked loads are never refused.
+  // A load write, an index read and a store data read are granted in the
+  // cycle after their name. A refused write stays named while the unit holds
+  // it, and the writes of untracked loads are never refused.
   a_lw_gnt_named :
   assert property (lw_gnt |-> $past(lw_req || lw_held));
 
   a_ix_gnt_named :
   assert property (ix_gnt |-> $past(ix_req));
+
+  a_sr_gnt_named :
+  assert property (sr_gnt |-> $past(sr_req));
 
   a_lw_light_granted :
   assert property (lw_req && lw_light && !lw_held |=> lw_gnt);
