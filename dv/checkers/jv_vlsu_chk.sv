@@ -70,6 +70,7 @@ module jv_vlsu_chk
 
     // Check report
     input logic check_valid,
+    input logic sr_withdraw,
     input logic fault_held,
 
     // Remote request throttle
@@ -322,6 +323,9 @@ module jv_vlsu_chk
   c_chk :
   cover property (chk_valid);
 
+  c_sr_withdraw :
+  cover property (sr_withdraw);
+
 endmodule
 
 bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
@@ -374,6 +378,7 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .alloc          (vmem.cmd_valid && vmem.cmd_ready),
     .alloc_slot     (alloc_ptr_q),
     .check_valid    (check_valid),
+    .sr_withdraw    (u_issue.drop_name),
     .fault_held     (held_q),
     .below_limit    (vmem.below_limit),
     .unsent         (unsent_q),
