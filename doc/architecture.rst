@@ -589,9 +589,15 @@ cycles.
 
 The TCM has eight banks of 256 rows by 256 bits, interleaved on address bits
 7:5. The RAMs have no write mask, so partial writes are read-modify-write. The
-TCM serves the VLSU and the scalar LSU with per-bank arbitration. Unit-stride
-accesses move 32 bytes per cycle from any element-aligned address. Strided and
-indexed accesses move up to four elements per cycle, fewer on bank conflicts.
+TCM serves the VLSU and the scalar LSU with per-bank arbitration. The scalar
+port takes a request whenever its ready flip-flop is set. A request whose
+bank is held by a read-modify-write waits in a skid register for at most two
+cycles, which closes the scalar port and keeps the vector port off that bank,
+so each bank sees both ports in acceptance order. A scalar request is
+answered two cycles after it reaches its bank, which is two to four cycles
+after acceptance. Unit-stride accesses move 32 bytes per cycle from any
+element-aligned address. Strided and indexed accesses move up to four
+elements per cycle, fewer on bank conflicts.
 
 A unit-stride segment access that passed the core's range check moves as one
 stream of 32-byte chunks, like a unit-stride access. The stream is cut into
@@ -635,7 +641,7 @@ with the scalar port.
        one element every two cycles
 
 Eight back-to-back ``vlseg2e16.v`` at LMUL 4 from the TCM (64 element groups)
-take 157 cycles and eight ``vsseg2e16.v`` 175 cycles, measured by
+take 158 cycles and eight ``vsseg2e16.v`` 183 cycles, measured by
 ``vec_rate_group`` with ``make test``. A mask load that writes only some bits
 of a lane byte (``vl`` not a multiple of 32) reads the register first through
 the store data port, which adds one cycle to its last write.
@@ -726,8 +732,9 @@ the arbiter.
      - ``req_ready`` from the NI skid buffer
    * - Scalar TCM request (``tcm``)
      - TCM
-     - ``req_ready`` from a flip-flop, set a cycle ahead when no bank will be
-       held by a read-modify-write (Tile TCM, section 3)
+     - ``req_ready`` from a flip-flop, cleared while a request waits in the
+       scalar skid register or a vector request that lost its bank to the
+       scalar port waits
    * - VLSU request (``vlsu_mem``)
      - Both
      - Request register in the VLSU issue stage, ``req_ready`` from the NI
@@ -753,13 +760,17 @@ the arbiter.
        one cycle after ``rd_reg``
    * - Register names of ``vmem`` (``lw_req``, ``ix_req``, ``sr_req`` with
        their ids and registers)
-     - Sequencer
-     - Grant registers in the sequencer, which take the busy state of the
-       named register
+     - Both
+     - Name registers of the load write and the store data read in the
+       VLSU, and grant registers in the sequencer, which take the busy state
+       of the named register. The index name is formed in the VLSU from
+       registers of address generation.
    * - Register grants of ``vmem`` (``lw_gnt``, ``ix_gnt``, ``sr_gnt``)
      - Sequencer
-     - ``lw_gnt`` and ``ix_gnt`` are flip-flops. ``sr_gnt`` is a flip-flop
-       qualified by ``sr_req``
+     - Flip-flops, each for the name of the cycle before
+   * - Check report of ``vmem`` (``chk_*``)
+     - VLSU
+     - Report register, loaded a cycle after the check or the retire
    * - Vector dispatch (``vdisp``), ``ready``
      - Sequencer
      - Acceptance flag of the dispatch buffer
@@ -773,17 +784,30 @@ the arbiter.
 
 The lane loads the read register of a VLSU port with the register named by
 ``rd_reg`` in every cycle in which ``rd_en`` is asserted, so the data arrives
-one cycle after the read. A store-data read is named two cycles before its
-data is used and is read by the lane in the cycle of its grant. An item that
-needs store data therefore spends one cycle in a read stage between the
-check and issue stages of the VLSU, and finds its data at the lane outputs
-in its first cycle of issue. Items that need no store data skip the read
-stage unless an older item waits in it. Address generation keeps its own
-copy of the command it works on, loaded when the command starts. It moves
-the indices of a group of four elements into its own queue of two groups,
-one group ahead of the addresses it forms, so the index select and the
-address add fall in different cycles. The queue is filled without regard
-to the mask, and it costs each indexed access one cycle at its start.
+one cycle after the read. An item that needs store data waits in a read
+queue of two entries between the check and issue stages of the VLSU. Its
+read is named from the name register in the cycle after it enters the
+queue, is granted and read by the lanes in the next cycle, and the item
+moves to issue in the cycle of its grant, where it finds its data at the
+lane outputs. An item that cannot move then keeps its data in its queue
+entry. Names leave one per cycle, so a store keeps one item per cycle and
+takes one cycle longer than with a name formed in the check stage. Items
+that need no store data skip the queue unless an older item waits in it.
+
+The sequencer asks again for a refused read from its own copy of the name
+for as long as ``sr_req`` stays high, and the names the VLSU makes meanwhile
+are not taken. Merge reads of the return stage go before store reads,
+because the return stage may hold the oldest instruction. A store read that
+is refused while a merge read waits may be waiting for that very load, so
+the VLSU withdraws it by holding ``sr_req`` low for one cycle and names the
+merge read next.
+
+Address generation keeps its own copy of the command it works on, loaded when
+the command starts. It moves the indices of a group of four elements into its
+own queue of two groups, one group ahead of the addresses it forms, so the
+index select and the address add fall in different cycles. The queue is filled
+without regard to the mask, and it costs each indexed access one cycle at its
+start.
 
 Index registers are read by the lanes in the cycle after they are named,
 which is the cycle of the grant, and the data is kept only if the grant is
@@ -793,22 +817,25 @@ register r, registers r + 1 and r + 2 are named when they are neither held
 nor on their way, so a register that serves one item per cycle is ready in
 time.
 
-A load write moves from the return stage into a named register, is granted
-in the next cycle and leaves the VLSU from its write register one cycle
-after the grant. A load write therefore reaches the VRF two cycles after it
-leaves the return stage. The register releases of unit-stride loads
-(``wr_rel``) are delayed with it, and the end of a load waits until the
-named register is empty.
+A load write moves from the return stage into the name register, which
+names it to the sequencer, then into the grant register, where its grant
+arrives in the next cycle, and leaves the VLSU from its write register one
+cycle after the grant. A load write therefore reaches the VRF three cycles
+after it leaves the return stage. The release of a register that a
+unit-stride load completes (``wr_rel``) travels with its write. The end of a
+load follows its last write through the name register as a marker that names
+nothing, and the load is done in the cycle that its last write reaches the
+lanes.
 
-Two open points remain. The store-data name (``sr_id``, ``sr_reg``) is
-selected in the VLSU with ``sr_gnt``, because a refused read is named again
-from the read stage, so that path starts and ends in the sequencer and
-crosses the boundary twice. The load write avoids this with the sequencer's
-own copy of the name, which the store-data read does not yet have.
-Also, ``vstore_unsent`` holds a TCM load in M without a register. It is
-formed from VLSU and sequencer flip-flops and enters the stall of the core
-in its last gate. A register there would cost the FIR kernel one cycle for
-every block of outputs.
+The check report (``chk_*``) leaves a register one cycle after the check
+stage decides it, and a fault one cycle after its instruction retires.
+
+Two open points remain. The index name (``ix_req``, ``ix_id``, ``ix_reg``)
+is formed in the VLSU through the index window logic and is not yet a
+register. Also, ``vstore_unsent`` holds a TCM load in M without a register.
+It is formed from VLSU and sequencer flip-flops and enters the stall of the
+core in its last gate. A register there would cost the FIR kernel one cycle
+for every block of outputs.
 
 6 Shared-Memory Bank
 ====================

@@ -45,8 +45,9 @@ RTL.
      - ``-D JV_ASAP7``
      - Selects the ASAP7 macros in the RAM and clock gate wrappers
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeram7_128x64``
-     - The only macros behind ``jv_sram_sp``
+     - ``fakeram7_256x256``, ``fakeram7_64x256``, ``fakeram7_128x64``,
+       ``fakeregfile_64x64``
+     - The only macros behind ``jv_sram_sp`` and ``jv_rf_1r1w``
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
      - Setup is checked at the slow corner, hold at the fast one
@@ -61,7 +62,7 @@ RTL.
      -
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
-     - The fakeram macros have no layout
+     - The fakeram and fakeregfile macros have no layout
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40, 0.60
      -
@@ -70,6 +71,8 @@ The flow refuses any inferred memory larger than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). ``jv_sram_sp`` therefore maps a 256 by 256 array
 to ``fakeram7_256x256``, a 64 by 256 array to ``fakeram7_64x256`` and a 128 by
 64 array to ``fakeram7_128x64``, and keeps smaller arrays in flip-flops.
+``jv_rf_1r1w`` maps a 64 by 64 array with one read and one write port to
+``fakeregfile_64x64``, whose write mask is tied to write every bit.
 ``jv_clock_gate`` maps to ``ICGx1_ASAP7_75t_R``. The ASAP7 macros and the clock gate cell are read from
 their Liberty views as black boxes.
 
@@ -256,16 +259,16 @@ of its interface ports, which is not the width in the tile.
      - ``f8ca3f5``
      - ``62dec81``
    * - ``jv_tcm``, in the tile
-     - 24,037
+     - 24,531
      - see ``jv_vlsu``
-     - 1,321
+     - 1,415
      - 8
-     - +119
-     - 0.8 min, 0.32 GB
-     - ``vector.req_ready`` (``vector.req_addr[7]``)
+     - +93
+     - 8 min, 0.32 GB
+     - ``vector.req_ready`` (``vector.req_addr[6]``)
      - ``make unit-model UNIT=jv_tcm``
-     - ``e9ec5eb``
-     - ``62dec81``
+     - ``6894532``
+     - ``6894532``
    * - ``jv_vseq``
      - 39,974
      - 30,000
@@ -300,16 +303,16 @@ of its interface ports, which is not the width in the tile.
      - ``e9ec5eb``
      - ``62dec81``
    * - ``jv_vlsu``, in the tile
-     - 290,248
+     - 278,576
      - 40,000 with ``jv_tcm``
-     - 29,397
-     - 0
-     - -792
-     - 16 min, 1.77 GB
-     - ``vmem.chk_valid`` (a flip-flop of ``u_ret/u_ret``)
+     - 27,433
+     - 1
+     - +159
+     - 32 min, 1.76 GB
+     - ``unsent_q[14]`` (``vmem.cmd[241]``)
      - ``make unit-model UNIT=jv_vlsu``
-     - ``62dec81``
-     - ``62dec81``
+     - ``6894532``
+     - ``6894532``
    * - ``jv_router``, five ports
      - 27,607
      - 20,000
@@ -441,14 +444,42 @@ flip-flops, and meets setup with +325 ps on a path from the VRF read data
 ``rtl/vlane/vlane.f``.
 
 The VLSU row is the tile's instance, whose TCM port is 256 bits and whose
-network port is 512 bits wide. It has 290,248 cells and 29,397 flip-flops, and
-with the TCM 314,285 cells against the budget of 40,000. It misses setup by
-792 ps (total -63,813 ps) on 98 endpoints, all of them outputs of
-``jv_vmem_if`` under the flow's output budget (``vmem.chk_*``, ``vmem.lw_*``
-and ``vmem.sr_*``). The worst path starts in the return queue
-(``u_ret/u_ret``) and reaches ``vmem.chk_valid`` through the check stage of
-``u_ret``. Every path from a register to a register of the VLSU meets setup
-(+148 ps).
+network port is 512 bits wide. It has 278,576 cells, 27,433 flip-flops and
+one ``fakeregfile_64x64`` macro (the return queue), and with the TCM 303,107
+cells against the budget of 40,000. It meets setup with +159 ps. The worst
+path runs from the command input (``vmem.cmd``) through the request estimate
+to the remote request throttle (``unsent_q``). The outputs of ``jv_vmem_if``
+leave name, write and report registers. The ten worst endpoints are all
+flip-flops, the last with +297 ps, so every output of ``jv_vmem_if`` meets
+its budget by more than that. The VLSU and TCM rows were run on ``6894532`` and hold
+for that tree only. The table below gives the cells of each part of the VLSU.
+Each row counts a part without the parts that have rows of their own.
+
+.. list-table:: VLSU parts, ``make unit-model UNIT=jv_vlsu`` on ``6894532``
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part
+     - Cells
+     - Flip-flops
+   * - ``jv_vlsu_issue`` with its four PMP checks
+     - 55,895
+     - 3,260
+   * - ``jv_vlsu_seg_pack``
+     - 51,629
+     - 4,608
+   * - ``jv_vlsu_ret``
+     - 40,931
+     - 4,456
+   * - ``jv_vlsu_seg_unpack``
+     - 55,310
+     - 4,152
+   * - ``jv_vlsu_addr``
+     - 38,044
+     - 1,511
+   * - ``jv_vlsu``, its own logic
+     - 36,767
+     - 9,446
 
 The NI and the TCM rows are the tile's instances, with a VLSU port of 512
 bits (NI) and 256 bits (TCM). The NI's own logic is below the flow's size
@@ -457,9 +488,9 @@ flow then flattens every module below it. The NI row is therefore a flat
 synthesis of the NI, where every other row keeps each module above 1,000 gate
 equivalents. The NI meets setup with +230 ps on a path from ``rst_ni`` to the
 credit output of its response link.
-The TCM meets setup with +119 ps on a path from the vector request address to
-``vector.req_ready``, and its scalar ready now comes from a flip-flop set a
-cycle ahead of the banks.
+The TCM meets setup with +93 ps on a path from the vector request address to
+``vector.req_ready``. Its scalar ready comes from a flip-flop, and a scalar
+request whose bank is held waits in the skid register.
 
 The router row was run with all five ports and the position on its straps.
 Its worst path (+284 ps) runs from the destination field of the north input
@@ -526,11 +557,11 @@ result is taken from the runs of section 3 and section 4.2.
      - 40,000
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 314,285
+     - 303,107
      - 40,000
    * - ``jv_vlsu``
      - Setup slack at WC
-     - -792 ps, a flip-flop of ``u_ret/u_ret`` to ``vmem.chk_valid``
+     - +159 ps, ``vmem.cmd`` to ``unsent_q``
      - 0 ps or more
    * - ``jv_router``
      - Cells
@@ -567,8 +598,9 @@ result is taken from the runs of section 3 and section 4.2.
      - One multiplexer level
 
 The tile misses setup on the path from the VLSU through the sequencer into the
-core that section 4.2.2 describes. The VLSU misses against its output budget
-on the same path. The system port misses by 35 ps against its input budget
+core that section 4.2.2 describes. That tile run was made while
+``vmem.chk_valid`` still left logic behind the return queue and was not
+repeated after the VLSU outputs moved to registers. The system port misses by 35 ps against its input budget
 only, as described in section 3, and meets setup in the array level.
 
 3.2 Mesh Stop Ejection Path
@@ -682,6 +714,16 @@ flip-flops) have moved into one ``fakeram7_128x64`` macro behind
 the upper 26 bits are unused. The read is issued with the next PC one cycle
 ahead of F1 (architecture section 5.1). The valid and replacement bits (384
 flip-flops) stay in flip-flops, because a flush clears them in one cycle.
+
+The return queue of the VLSU (56 entries of 57 bits, 3,192 flip-flops) has
+moved into one ``fakeregfile_64x64`` macro behind ``jv_rf_1r1w``
+(``jv_vlsu_queue``). An entry pushed while the macro holds nothing goes
+straight into a front FIFO of three entries in flip-flops and can leave in
+the next cycle, as from the flip-flop queue before. Otherwise it is written
+to the macro and read back into the front. A read starts when the front has
+room for it counting the reads in flight but not the pop, so the read enable
+and address come from flip-flops, and three front entries keep one entry per
+cycle leaving.
 
 No other array of the core, the NI, the router, the stop, the bank, the
 system port or the tile top holds more than 4,096 bits, so none of them is
