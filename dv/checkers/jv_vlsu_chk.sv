@@ -70,6 +70,7 @@ module jv_vlsu_chk
 
     // Check report
     input logic check_valid,
+    input logic sr_withdraw,
     input logic fault_held,
 
     // Remote request throttle
@@ -231,14 +232,17 @@ module jv_vlsu_chk
   // ==========================================================================
   // Grants
   // ==========================================================================
-  // A load write and an index read are granted in the cycle after their
-  // name. A refused write stays named while the unit holds it, and the
-  // writes of untracked loads are never refused.
+  // A load write, an index read and a store data read are granted in the
+  // cycle after their name. A refused write stays named while the unit holds
+  // it, and the writes of untracked loads are never refused.
   a_lw_gnt_named :
   assert property (lw_gnt |-> $past(lw_req || lw_held));
 
   a_ix_gnt_named :
   assert property (ix_gnt |-> $past(ix_req));
+
+  a_sr_gnt_named :
+  assert property (sr_gnt |-> $past(sr_req));
 
   a_lw_light_granted :
   assert property (lw_req && lw_light && !lw_held |=> lw_gnt);
@@ -319,6 +323,9 @@ module jv_vlsu_chk
   c_chk :
   cover property (chk_valid);
 
+  c_sr_withdraw :
+  cover property (sr_withdraw);
+
 endmodule
 
 bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
@@ -371,6 +378,7 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .alloc          (vmem.cmd_valid && vmem.cmd_ready),
     .alloc_slot     (alloc_ptr_q),
     .check_valid    (check_valid),
+    .sr_withdraw    (u_issue.drop_name),
     .fault_held     (held_q),
     .below_limit    (vmem.below_limit),
     .unsent         (unsent_q),
