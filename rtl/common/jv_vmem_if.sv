@@ -24,8 +24,11 @@ interface jv_vmem_if;
   logic                           lw_light;
   // Store data read, named and granted as the load write is. The sequencer
   // keeps its own copy of the name, and sr_gnt is a plain flip-flop for the
-  // read named in the cycle before. A read that is not granted is named
-  // again. The lanes read the register in the cycle of sr_gnt.
+  // read named in the cycle before. A refused read is asked again from that
+  // copy while sr_req stays high. The unit drops sr_req for one cycle to
+  // withdraw a refused read, so that a store read waiting on an older load
+  // never blocks that load's merge read. The lanes read the register in the
+  // cycle of sr_gnt.
   logic                           sr_req;
   logic [jv_vec_pkg::VID_W-1:0]   sr_id;
   logic [jv_vec_pkg::VREG_W-1:0]  sr_reg;
