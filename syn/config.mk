@@ -52,3 +52,6 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
+
+# Sign-off report with each corner on its own
+export POST_FINAL_REPORT_TCL = $(JV_ROOT)/syn/pnr_signoff.tcl

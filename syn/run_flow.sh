@@ -2,7 +2,7 @@
 # ============================================================================
 # run_flow.sh : Run the OpenROAD flow on one block
 # ============================================================================
-# Usage: syn/run_flow.sh synth|pnr|sources BUILD_DIR [TOP FILELIST [PARAMS]]
+# Usage: syn/run_flow.sh synth|pnr|report|sources BUILD_DIR [TOP FILELIST [PARAMS]]
 # Without TOP the whole 4x4 array is synthesized (synth) or the 2x2 array
 # laid out (pnr). PARAMS is a Tcl dict such as "MESH_COLS 2 MESH_ROWS 2".
 # NUM_CORES (default 2) sets the threads of one run. BLACKBOXES names
@@ -11,7 +11,8 @@
 # named is left empty and stands in as that cell at timing. NETLIST_ONLY=1 ends a synth
 # step at the netlist, as for a level, without the flow's database and
 # report steps. The sources step lists the files that the block reads, from
-# slang, and the flow files that every run reads.
+# slang, and the flow files that every run reads. The report step repeats
+# the final report of a finished layout and prints its sign-off row.
 set -euo pipefail
 
 step=$1
@@ -45,6 +46,7 @@ netlist_only=${NETLIST_ONLY:-}
 case $step in
   synth) targets="synth synth-report" ;;
   pnr)   targets="finish" ;;
+  report) targets="do-6_report" ;;
   sources) ;;
   *)     echo "run_flow.sh: unknown step $step" >&2; exit 2 ;;
 esac
@@ -86,6 +88,12 @@ fi
 
 mkdir -p "$work"
 
+# Tree of the layout, for its sign-off row
+if [[ $step == pnr ]]; then
+  state=$(git diff --quiet HEAD -- rtl syn && echo clean || echo modified)
+  echo "$(git rev-parse HEAD) $state" > "$work/commit.txt"
+fi
+
 make -C "$work" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$root/syn/config.mk" \
   FLOW_VARIANT=jv \
@@ -99,6 +107,11 @@ make -C "$work" -f "$FLOW_HOME/Makefile" \
   JV_KEEP_MODULES="${KEEP_MODULES:-}" \
   NUM_CORES="${NUM_CORES:-2}" \
   $targets
+
+if [[ $step == pnr || $step == report ]]; then
+  syn/pnr_report.py "$work"
+  exit
+fi
 
 echo "cells:  $reports/synth_stat.txt"
 if [[ $step == synth && -n $netlist_only ]]; then
