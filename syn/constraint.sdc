@@ -8,6 +8,7 @@ set period       2500
 set io_max_delay 1000
 set io_min_delay 50
 set eject_delay  250
+set part_delay   500
 
 create_clock -name core_clk -period $period $clock_port
 set_clock_uncertainty 50 [get_clocks core_clk]
@@ -32,6 +33,19 @@ set eject_inputs [get_ports -quiet {req_eject_i.* rsp_eject_i.*}]
 if {[llength $eject_inputs] > 0} {
   set eject_inputs [delete_from_list $eject_inputs [all_outputs]]
   set_input_delay -max $eject_delay -clock core_clk $eject_inputs
+}
+
+# ============================================================================
+# Exception: partition table into the system port
+# ============================================================================
+# ctrl.part of jv_sys_port is driven straight from the part_q flip-flops of
+# the partition controller, with no logic between them. It gets 500 ps for
+# the clock to output delay and the buffered wire across the array top
+# instead of the 1,000 ps of a port. The minimum delay stays at 50 ps.
+set part_inputs [get_ports -quiet {ctrl.part*}]
+if {[llength $part_inputs] > 0} {
+  set part_inputs [delete_from_list $part_inputs [all_outputs]]
+  set_input_delay -max $part_delay -clock core_clk $part_inputs
 }
 
 # ============================================================================
