@@ -11,6 +11,14 @@ build=$(realpath -m "$3")
 cycles=${4:-2}
 root=$(cd "$(dirname "$0")/.." && pwd)
 
+# A unit synthesized inside its parent keeps the instance path in its module
+# name (jv_vlane$jv_vec.g_lane[0].u_lane). It is renamed to the plain module
+# name, which the testbench can instantiate.
+module=$top
+top=${top%%\$*}
+rename=""
+[[ $module != "$top" ]] && rename="rename $module $top"
+
 fail() {
   echo "gls $top: FAIL, $*"
   exit 1
@@ -38,7 +46,8 @@ done
 yosys -q -l "$build/flatten.log" -p "
   $liberty
   read_verilog $netlist
-  hierarchy -check -top $top
+  hierarchy -check -top $module
+  $rename
   setattr -mod -unset keep_hierarchy
   flatten
   hierarchy -check -top $top
