@@ -7,7 +7,8 @@ BUILDS    := jv_array_4x4 jv_array_2x2
 TEST_ARGS ?=
 MUTANT_ARGS ?=
 
-.PHONY: all lint test coverage elab formal model mutants synth unit-model pnr gls clean \
+.PHONY: all lint test coverage elab formal model mutants synth unit-model pnr pnr-report gls \
+        gls-array clean \
         $(addprefix elab-,$(ELAB_RUNS))
 
 all: lint elab test
@@ -106,6 +107,13 @@ unit-model:
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow $(TOP) $(FILELIST) "$(PARAMS)"
 
+# One sign-off row per block laid out under BUILD, e.g.
+# make pnr-report PNR_TOPS="jv_sync jv_vxlane"
+PNR_TOPS ?= $(TOP)
+
+pnr-report:
+	syn/pnr_report.py $(addprefix $(BUILD)/flow/,$(PNR_TOPS))
+
 # ----------------------------------------------------------------------------
 # Gate-level reset check of one synthesized unit, outside CI
 # ----------------------------------------------------------------------------
@@ -115,7 +123,22 @@ NETLIST      ?= $(BUILD)/flow/$(TOP)/results/asap7/$(TOP)/jv/1_2_yosys.v
 RESET_CYCLES ?= 2
 
 gls:
-	syn/gls.sh $(TOP) $(NETLIST) $(BUILD)/gls/$(TOP) $(RESET_CYCLES)
+	syn/gls.sh '$(TOP)' $(NETLIST) $(BUILD)/gls/$(firstword $(subst $$, ,$(TOP))) $(RESET_CYCLES)
+
+# ----------------------------------------------------------------------------
+# One 2x2 array test with a unit as its netlist, outside CI
+# ----------------------------------------------------------------------------
+# The partition controller and the sync unit are synthesized inside the 2x2
+# array top, so that their interface ports take the widths of the array, e.g.
+# make gls-array UNIT=jv_sync TEST=sync_random
+ARRAY_PARAMS  := MESH_COLS 2 MESH_ROWS 2
+ARRAY_BOXES   := jv_node jv_sys_port
+ARRAY_NETLIST  = $(BUILD)/array_units/jv_array/results/asap7/jv_array/jv/1_2_yosys.v
+
+gls-array:
+	BLACKBOXES="$(ARRAY_BOXES)" syn/run_flow.sh synth $(BUILD)/array_units jv_array \
+	  syn/array_level.f "$(ARRAY_PARAMS)"
+	syn/gls_array.sh $(UNIT) $(ARRAY_NETLIST) $(TEST) $(BUILD)/gls_array/$(UNIT) "$(ARRAY_PARAMS)"
 
 clean:
 	rm -rf $(BUILD)
