@@ -129,14 +129,17 @@ gls:
 # One 2x2 array test with a unit as its netlist, outside CI
 # ----------------------------------------------------------------------------
 # The partition controller and the sync unit are synthesized inside the 2x2
-# array top, so that their interface ports take the widths of the array, e.g.
+# array top, so that their interface ports take the widths of the array. The
+# controller's own logic is too small to keep its module unless named, e.g.
 # make gls-array UNIT=jv_sync TEST=sync_random
 ARRAY_PARAMS  := MESH_COLS 2 MESH_ROWS 2
 ARRAY_BOXES   := jv_node jv_sys_port
+ARRAY_KEEP    := jv_part_ctrl
 ARRAY_NETLIST  = $(BUILD)/array_units/jv_array/results/asap7/jv_array/jv/1_2_yosys.v
 
 gls-array:
-	BLACKBOXES="$(ARRAY_BOXES)" syn/run_flow.sh synth $(BUILD)/array_units jv_array \
+	BLACKBOXES="$(ARRAY_BOXES)" KEEP_MODULES="$(ARRAY_KEEP)" syn/run_flow.sh synth \
+	  $(BUILD)/array_units jv_array \
 	  syn/array_level.f "$(ARRAY_PARAMS)"
 	syn/gls_array.sh $(UNIT) $(ARRAY_NETLIST) $(TEST) $(BUILD)/gls_array/$(UNIT) "$(ARRAY_PARAMS)"
 
