@@ -91,7 +91,7 @@ def block_row(block_dir):
             f"{signoff['setup_ws_WC']:.1f}", f"{signoff['hold_ws_WC']:.1f}",
             f"{signoff['setup_ws_BC']:.1f}", f"{signoff['hold_ws_BC']:.1f}",
             f"{area:.0f}", f"{100 * utilization:.1f}",
-            f"{seconds / 60:.0f}", f"{peak_kb / 1048576:.1f}",
+            f"{seconds / 60:.0f}", f"{peak_kb / 1e6:.1f}",
             "pass" if passed else "FAIL"]
 
 
