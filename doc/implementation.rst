@@ -49,7 +49,7 @@ RTL.
      - The only macros behind ``jv_sram_sp``
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
-     - Setup is checked at the slow corner, hold at the fast one
+     - Setup and hold are checked at both corners
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - NLDM cells of the corner plus ``ADDITIONAL_LIBS``
      - The macros are timed at both corners
@@ -65,6 +65,9 @@ RTL.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40, 0.60
      -
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr_signoff.tcl``
+     - Reports routed nets and the slack of each corner (section 4.5)
 
 The flow refuses any inferred memory larger than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). ``jv_sram_sp`` therefore maps a 256 by 256 array
@@ -82,7 +85,7 @@ holds one subfolder per top module. Without a top module, ``synth`` takes the
 
 .. code-block:: sh
 
-   syn/run_flow.sh synth|pnr|sources BUILD_DIR [TOP FILELIST [PARAMS]]
+   syn/run_flow.sh synth|pnr|report|sources BUILD_DIR [TOP FILELIST [PARAMS]]
 
 ``PARAMS`` is a Tcl dictionary of top-level parameters (for example
 ``X 1 Y 1``). ``-G`` options in a file list are passed the same way.
@@ -153,31 +156,40 @@ therefore has 450 ps at the slow corner.
 2.1 Timing Exceptions
 ---------------------
 
-The constraint file contains two timing exceptions. Each applies only where
-its ports exist. The first is the input delay of the ejection links at
-``jv_mesh_stop``.
+The constraint file contains three timing exceptions. Each applies only where
+its ports exist. Two of them lower the maximum input delay of links that are
+driven straight from flip-flops of a neighbouring block, as listed below.
 
-.. list-table:: Timing exception
+.. list-table:: Input delay exceptions
    :header-rows: 1
-   :widths: 35 20 45
+   :widths: 30 20 50
 
    * - Ports
      - Input delay, maximum (ps)
      - Reason
-   * - ``req_eject_i``, ``rsp_eject_i`` (inputs only)
+   * - ``req_eject_i``, ``rsp_eject_i`` of ``jv_mesh_stop`` (inputs only)
      - 250
      - The ejection links stay inside the node and are driven straight from
        the output flip-flops of ``jv_router`` (``valid_q`` to ``payload_q``)
+   * - ``ctrl.part`` of ``jv_sys_port`` (inputs only)
+     - 500
+     - The partition table is driven straight from ``part_q`` of
+       ``jv_part_seq`` in the partition controller, through
+       ``jv_part_ctrl`` and ``jv_array`` without logic
 
 The 1,000 ps of a port assume logic outside the block that is not there on
-these links. The 250 ps cover the clock-to-output delay of the router
-flip-flop at the slow corner and the wire between the router and the stop.
-The outputs of the stop keep their 1,000 ps, because ``tile_rsp_o`` and the
-system port links feed logic in other blocks. The minimum delay stays at
-50 ps. The whole path from the router flip-flop through the stop into the bank
-is timed without port budgets by the ``jv_node`` run of section 4.
+these links. The 250 ps of the ejection links cover the clock-to-output
+delay of the router flip-flop at the slow corner and the wire between the
+router and the stop. The 500 ps of ``ctrl.part`` cover the clock-to-output
+delay and a buffered wire across the array top, because the partition
+controller and the system port are separate blocks of the array. The outputs
+keep their 1,000 ps, because ``tile_rsp_o``, the system port links and the
+partition controller outputs feed logic in other blocks. The minimum delay
+stays at 50 ps on every port. The whole path from the router flip-flop
+through the stop into the bank is timed without port budgets by the
+``jv_node`` run of section 4.
 
-The second is a false path from the position straps (``x_i``, ``y_i`` and
+The third is a false path from the position straps (``x_i``, ``y_i`` and
 ``node_i``) of ``jv_node``, ``jv_router``, ``jv_mesh_stop`` and ``jv_tile``.
 ``jv_array`` ties every strap to a constant, so no path starts at them in the
 array. A block synthesized alone sees them as plain inputs, and they would
@@ -370,12 +382,12 @@ of its interface ports, which is not the width in the tile.
      - 40,000
      - 15,795
      - 1
-     - -35
-     - 3 min, 0.44 GB
-     - ``u_dma_regs/after_q[3]`` (``ctrl.part[251]``)
+     - +225
+     - 11 min, 0.44 GB
+     - ``u_dma_axi.m_arlen[7]`` (``u_dram/tbl_rd_out_o[7]``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
-     - ``f8ca3f5``
-     - ``62dec81``
+     - ``a576d3e``
+     - ``a576d3e``
 
 The core meets setup with +103 ps. Its worst path runs from the input
 ``tcm.rsp_valid`` through the load-store unit and the fetch stage to the
@@ -485,13 +497,16 @@ credit of its request input, because the credits are gated with the reset.
 The partition controller meets setup with +858 ps on a path from the register
 address to the shadow partition table (``u_regs/shadow_part_o``).
 
-The system port has 103,189 cells and 15,795 flip-flops, and its worst setup
-slack is -35 ps on a path from ``ctrl.part[251]`` to
-``u_dma_regs/after_q[3]``. Both failing endpoints are bits of the predecessor
-mask ``u_dma_regs/after_q``, reached from the input ``ctrl.part`` under the
-flow's input budget of 1,000 ps through the bounds and overlap checks of a
-channel being accepted. In the array level ``ctrl.part`` leaves a register of
-the partition controller, and the same endpoints have +795 ps.
+The system port has 103,189 cells and 15,795 flip-flops. Its row was run
+again on ``a576d3e``, whose RTL is that of ``c9677f9``, with the input delay
+of ``ctrl.part`` set from the partition controller's register (section 2.1)
+and ``NUM_CORES=2``. The worst setup slack is now +225 ps, on a path from the
+DRAM table read to the AXI read length of the DMA. The worst path from
+``ctrl.part`` runs through the bounds and overlap checks of a channel being
+accepted to the predecessor mask ``u_dma_regs/after_q[3]`` and has +465 ps.
+Under the 1,000 ps input budget of a port the same path had -35 ps, which is
+the figure of earlier trees. Both figures come from ``syn/sta_paths.tcl``
+with ``FROM='ctrl.part*'`` on the netlist of the row.
 
 3.1 Known Failures
 ------------------
@@ -552,10 +567,6 @@ result is taken from the runs of section 3 and section 4.2.
      - Cells
      - 103,189
      - 40,000
-   * - ``jv_sys_port``
-     - Setup slack at WC
-     - -35 ps, ``ctrl.part[251]`` to ``u_dma_regs/after_q[3]``
-     - 0 ps or more
    * - ``jv_tile``, units as models
      - Setup slack at WC
      - -991 ps, ``u_vec.u_vlsu`` (``vmem.chk_valid``) to ``u_core``
@@ -568,8 +579,9 @@ result is taken from the runs of section 3 and section 4.2.
 
 The tile misses setup on the path from the VLSU through the sequencer into the
 core that section 4.2.2 describes. The VLSU misses against its output budget
-on the same path. The system port misses by 35 ps against its input budget
-only, as described in section 3, and meets setup in the array level.
+on the same path. The system port meets setup on ``a576d3e``, where its
+partition table input is timed from the partition controller's register
+(section 3).
 
 3.2 Mesh Stop Ejection Path
 ---------------------------
@@ -1220,11 +1232,11 @@ router count includes its input ports.
 --------------------
 
 ``make pnr`` lays out the one module named by ``TOP`` with the configuration
-of section 1. The layout flow needs about 18 GB for 60,000 cells on the
-project machine, whose 24 GB are shared, so a block is laid out whole only
-below about 60,000 cells. A larger block is laid out as the sub-units named
-below, each in its own ``make pnr`` run, for example
-``make pnr TOP=jv_ni FILELIST=rtl/ni/ni.f``. The flow has no step that places
+of section 1. A block of up to 40,000 cells is laid out whole. A larger block
+is laid out as the sub-units named below, each in its own ``make pnr`` run,
+for example ``make pnr TOP=jv_part_seq FILELIST=rtl/partctrl/partctrl.f``,
+because the layout flow needs about 18 GB for 60,000 cells on the project
+machine, whose 24 GB are shared. The flow has no step that places
 the sub-unit layouts inside their parent, so the glue logic of a parent and
 its top-level routing are not covered. A sub-unit laid out alone takes the
 default widths of its interface ports, which for the lane, the VLSU, the NI
@@ -1273,10 +1285,14 @@ those of sections 3 and 4 on tree ``62dec81``.
      - 107,503 to 122,289
      - As sub-units
      - ``jv_smem_bank``, two ``jv_router``, ``jv_mesh_stop``
-   * - ``jv_smem_bank``, ``jv_router``, ``jv_mesh_stop``
-     - 27,607 to 45,435
+   * - ``jv_router``
+     - 27,607
      - Whole
      -
+   * - ``jv_smem_bank``, ``jv_mesh_stop``
+     - 43,404 to 45,435
+     - As sub-units
+     - Not yet split, and not laid out
    * - ``jv_array``, nodes empty
      - 178,896
      - As sub-units
@@ -1287,14 +1303,146 @@ those of sections 3 and 4 on tree ``62dec81``.
      - ``jv_sys_dram`` with its wait buffer, ``jv_sys_dma_regs``, the DMA
        mover with its buffer (``jv_sys_dma_move``), ``jv_sys_req_rx``,
        ``jv_sys_rsp_tx``
-   * - ``jv_part_ctrl``, ``jv_sync``
-     - 26,966 to 48,242
+   * - ``jv_part_ctrl``
+     - 48,242
+     - As sub-units
+     - ``jv_part_seq`` with ``jv_part_ack`` (24,542), ``jv_part_regs``
+       (16,471), ``jv_part_check`` (6,414) and the controller's own logic
+       (815)
+   * - ``jv_sync``
+     - 26,966
      - Whole
      -
 
 The 2x2 array, which ``make pnr`` takes without ``TOP``, is far above the
-limit and is not a layout target on this machine. No layout has been started
-on the present tree.
+limit and is not a layout target on this machine.
+
+4.5 Layout Sign-Off
+-------------------
+
+The flow reads both corners in every step, and its repair steps fix setup
+and hold against both. Its own reports (``report_worst_slack`` and the
+metrics of each stage) give only the worst slack over the two corners
+together. ``syn/pnr_signoff.tcl`` therefore runs at the end of the flow's
+final report step (``POST_FINAL_REPORT_TCL``), with the parasitics extracted
+from the routed layout, and writes ``6_jv_signoff.rpt`` in the reports
+folder of the block. The report holds the values below.
+
+.. list-table:: Sign-off report
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Meaning
+   * - ``nets_connected``, ``nets_unrouted``
+     - Signal and clock nets with two or more pins, and those among them
+       without a routed wire (the first 20 are named)
+   * - ``cells_logic``, ``cells_macro``, ``cells_physical``
+     - Standard cells with a logic function, macros, and tap and filler
+       cells
+   * - ``setup_ws_WC``, ``hold_ws_WC``, ``setup_ws_BC``, ``hold_ws_BC``
+     - Worst setup and hold slack in ps at each corner
+   * - ``setup_tns_WC`` and the like
+     - Total negative slack in ps at each corner
+
+``syn/pnr_report.py`` prints one row per block from this report, from the
+router DRC count of the detailed route (``detailedroute__route__drc_errors``
+in ``5_2_route.json``), from the area and utilization of the final report
+(``6_report.json``), and from the elapsed time and peak memory that every
+step log ends with. The time is the sum of the steps and the memory the
+largest peak of any step. The commit is the one that ``syn/run_flow.sh``
+wrote into ``commit.txt`` when the layout started, marked ``+`` when ``rtl``
+or ``syn`` had local changes. The script fails when a report, a metric or a
+step log is missing, when a line does not parse, or when any block has an
+unrouted net, a DRC violation or a negative slack. ``make pnr`` prints the
+row of its block at the end, and ``make pnr-report PNR_TOPS="..."`` prints
+the rows of several blocks under the same ``BUILD``.
+``syn/run_flow.sh report BUILD/flow TOP`` repeats the final report step of a
+finished layout with the present flow files, which adds the sign-off report
+to a layout that was made without it.
+
+The constraint file sets a maximum and a minimum delay on every input except
+the clock and on every output (section 2), and the exceptions change only
+maximum delays, so no port lacks either. This was read from the file and is
+not checked by a tool.
+
+4.6 Layout Results
+------------------
+
+Layouts run one at a time on the shared machine, with ``NUM_CORES=3``, in a
+clone of the tree at the commit given. The table below gives every run.
+Setup and hold are the worst slack in ps at each corner. Time is the sum of
+the flow steps and memory the largest peak of any step, both from the step
+logs.
+
+.. list-table:: Layout runs at 400 MHz
+   :header-rows: 1
+   :widths: 12 8 8 10 9 7 7 7 7 10 9 6
+
+   * - Block
+     - Commit
+     - Cells
+     - Nets, unrouted
+     - Router DRC
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Area, utilization
+     - Time, memory
+     - Result
+   * - ``jv_part_check``
+     - ``2642816``
+     - 7,509
+     - 8,549, 0
+     - 0
+     - +421.0
+     - +25.7
+     - +988.4
+     - +3.9
+     - 794 um2, 46.4%
+     - 43 min, 3.0 GB
+     - Pass
+   * - ``jv_sync``
+     - ``47252a8``
+     - 31,320 after CTS
+     - Not routed
+     - 13,749 after the first iteration
+     - +72.7 after CTS
+     - +50.5 after CTS
+     - +253.7 after CTS
+     - +0.035 after CTS
+     - 6,655 um2, 43.1% after CTS
+     - 75 min, 10.7 GB
+     - Stopped, out of memory
+
+The row of ``jv_part_check`` is the one that ``make pnr TOP=jv_part_check
+FILELIST=rtl/partctrl/partctrl.f`` printed and that ``make pnr-report``
+prints from the same build folder. The validator of the partition
+controller meets every check: every net is routed, the router leaves no DRC
+violation, and setup and hold are met at both corners. Its 7,509 cells are
+the 6,414 of synthesis, 471 hold buffers and the buffers and resized cells of
+the flow's repair steps. The other sub-units of the partition controller
+(``jv_part_seq`` and ``jv_part_regs``) were not laid out, so the controller
+as a whole has no layout result.
+
+The sync unit was laid out on ``47252a8``, whose RTL of the unit and whose
+flow files, apart from the sign-off report, are those of ``c9677f9``. Its
+detailed route was ended by the kernel's out-of-memory killer at 10.7 GB, in
+the second iteration, after 64 minutes of routing with 13,749 violations
+left after the first iteration, while other work on the machine held the
+rest of its 24 GB. Its figures are therefore those after clock tree
+synthesis, from ``syn/pnr_signoff.tcl`` run by hand on ``4_cts.odb`` with
+parasitics estimated from placement, and its cells include 5,124 hold
+buffers. Global routing had left no overflow on any layer, so the layout is
+not known to be unroutable. A second attempt needs more than the time that
+was left.
+
+The hold buffers sit on the input paths. The minimum input delay of 50 ps is
+measured from the ideal clock edge, while the capturing flip-flops see about
+215 ps of clock tree latency and 50 ps of uncertainty, so the flow's hold
+repair delays every input path by about 210 ps at the fast corner. Hold is
+fixed by the flow alone, as the constraints are not changed for it.
 
 5 Gate-Level Reset Check
 ========================
@@ -1466,6 +1614,93 @@ storage bits of the stop were unknown at the end of reset, which shows that
 32 trials can leave a bit without reset looking fixed. The flip-flops of
 this group were not examined one by one.
 
+The table below gives the check on netlists of tree ``c9677f9``. Each netlist
+was written by ``NETLIST_ONLY=1 NUM_CORES=2 make synth`` with the ``TOP`` and
+``FILELIST`` of section 3. The lane is lane 0 of ``jv_vec`` with the other
+units left empty, as ``make unit-model UNIT=jv_vlane`` synthesizes it, and is
+checked with ``TOP='jv_vlane$$jv_vec.g_lane[0].u_lane'``. ``syn/gls.sh``
+renames that module to ``jv_vlane`` before it writes the testbench.
+
+.. list-table:: Gate-level reset check on tree c9677f9
+   :header-rows: 1
+   :widths: 16 10 10 12 12 12 12 16
+
+   * - Unit
+     - Flip-flops
+     - With reset
+     - Without reset, unknown at the end
+     - Reset, unknown after reset
+     - Reset, unknown while idle
+     - Ports checked
+     - Result
+   * - ``jv_core``
+     - 7,323
+     - 3,439
+     - 2,602 of 3,884
+     - 0
+     - 0
+     - 6
+     - Fail, section 5.7
+   * - ``jv_vseq``
+     - 3,810
+     - 564
+     - 3,028 of 3,246
+     - 0
+     - 0
+     - 2
+     - Pass
+   * - ``jv_vlane``, lane 0 in ``jv_vec``
+     - 4,691
+     - 104
+     - 4,586 of 4,587
+     - 94
+     - 0
+     - 1
+     - Fail, section 5.7
+   * - ``jv_vxlane``
+     - 1,810
+     - 292
+     - 1,482 of 1,518
+     - 0
+     - 0
+     - 0
+     - Fail, section 5.7
+   * - ``jv_smem_bank``
+     - 7,042
+     - 305
+     - 5,712 of 6,737
+     - 0
+     - 0
+     - 2
+     - Pass
+   * - ``jv_sync``
+     - 3,094
+     - 1,311
+     - 1,779 of 1,783
+     - 0
+     - 0
+     - 4
+     - Pass
+   * - ``jv_part_ctrl``
+     - 6,840
+     - 6,804
+     - 0 of 36
+     - 0
+     - 0
+     - 3
+     - Pass
+   * - ``jv_sys_port``, on ``a576d3e``
+     - 15,795
+     - 2,381
+     - 13,355 of 13,414
+     - 0
+     - 0
+     - 17
+     - Pass
+
+The system port netlist is the one of section 3, from tree ``a576d3e``, whose
+RTL is that of ``c9677f9``.
+
 5.4 Planted Fault
 -----------------
 
@@ -1554,6 +1789,105 @@ while idle:
 The RTL now loads both fields only while a request is valid and holds them
 otherwise (``jv_sys_dma_regs.sv``, lines 193 to 196 of tree ``62dec81``).
 
+5.7 Core, Lane and Cross-Lane Unit
+----------------------------------
+
+The core fails on one port only. ``dmem.rsp_ready`` is high in both reset
+cycles, because ``jv_core_lsu.sv`` ties it to 1 (line 347) instead of taking
+it from a flip-flop. Every reset flip-flop of the core is known at the end of
+reset and while idle. This is RTL behaviour, not pessimism. Whether a
+response can be offered to the core while it is in reset was not examined.
+
+The lane fails on three counts. 77 flip-flops whose names carry an
+active-low reset type have a next state that changes in reset:
+``u_mac.product_q`` (64 bits), ``u_fxp.increment_q`` (6), ``s2_q`` (5) and
+``u_fxp.sat_q`` (2). 94 reset flip-flops are unknown at the end of reset,
+which are bits of the same registers and 10 bits of ``s4_fill_q``. Finally,
+``arith.ready`` is high in both reset cycles.
+
+None of these registers has a reset in the RTL (``jv_vlane_mac.sv`` line 227,
+``jv_vlane.sv`` lines 469 to 482 and 577, ``jv_vlane_fxp.sv`` lines 193 and
+194). Yosys gives a register the type of a synchronous reset whenever a data
+condition forces its next value to a constant, for example ``div_done`` for
+``s4_fill_q``, and the check reads every active-low type as coming from
+``rst_ni``. The input cone of the D pin of each of the 77 flip-flops and of
+the ``s4_fill_q`` bits was traced in ``flat.v`` through combinational cells,
+stopping at flip-flop outputs and ports, and none reaches ``rst_ni``. The
+same trace from ``hold_q`` does reach it. These failures are therefore a
+misreading of the netlist by the check. They are neither unreset control
+flip-flops nor Icarus pessimism. The trace was run by hand outside the
+repository and is not part of ``make gls``, and the check was not changed.
+
+``arith.ready`` is ``!hold_q`` (``jv_vlane.sv`` line 39), and ``hold_q`` is
+reset to 0, so the lane offers ready in reset. This is RTL behaviour. Whether
+the sequencer can present an operation to a lane in reset was not examined.
+
+The cross-lane unit fails on the 32 bits of ``u_reduce.in_active_q``, whose
+type is an active-low reset and whose next state changes in reset. The
+register has no reset in the RTL (``jv_vxlane_reduce.sv`` lines 239 to 241)
+and is forced to 0 by the element count (``in_body``). The same trace shows
+that ``rst_ni`` is not in the input cone of any of the 32 bits, so this is
+the same misreading by the check. No port of the cross-lane unit was checked,
+because none of its names (``ctrl.cmd_ready``, ``ctrl.done_valid``,
+``ctrl.xres_valid`` and the write enables) matches the handshake pattern of
+``syn/gls_bench.py``. This is a gap in the check.
+
+5.8 Netlist in the Array
+------------------------
+
+``make gls-array`` runs one test of the 2x2 array bench (``top2x2`` in
+``dv/tests.list``, with its seed and plusargs) with one unit replaced by its
+synthesized netlist, outside CI:
+
+.. code-block:: sh
+
+   make gls-array UNIT=jv_sync TEST=sync_random
+
+The 2x2 array top is synthesized from ``syn/array_level.f`` with the
+parameters of the 2x2 array, with ``jv_node`` and ``jv_sys_port`` left empty
+and ``jv_part_ctrl`` kept as one module, so that the sync unit and the
+partition controller take the interface widths and parameters that they have
+in the array. A unit synthesized alone takes the default width of its
+interface ports, which differs in the array (the response payload of the sync
+unit has 137 bits in the array and 144 alone). ``syn/gls_array.sh`` takes the
+unit's module out of that netlist with Yosys under the name ``UNIT_gate``,
+writes a wrapper with the RTL module's own header that connects every
+netlist port to its interface signal and stops elaboration if the array
+parameters differ, and builds the bench with Verilator without the unit's RTL
+file, without the checkers bound into the unit (they read its internal
+signals) and without coverage. The combinational cells are the RVT models of
+the platform (``verilog/stdcell``), the flip-flop and the fakeram macros come
+from ``syn/gls_macros.v``, and the build uses ``--timescale-override
+1ps/1ps`` because the cell models carry a timescale of 1 ns and the benches
+none. The test passes on the same terms as in ``make test``: exit status 0,
+``TEST PASSED`` and every trace comparison it asks for.
+
+The table below gives each run on tree ``2642816``, whose RTL is that of
+``c9677f9``. The cells are those of the unit's module in the array netlist,
+and the time and memory those of the whole command, including the test
+programs and the Verilator build, from ``/usr/bin/time -v``. No other
+netlist was run in the array, and each unit ran only the one test named.
+
+.. list-table:: Netlists in the 2x2 array
+   :header-rows: 1
+   :widths: 22 14 24 14 26
+
+   * - Unit
+     - Cells in the array
+     - Test
+     - Result
+     - Time, memory
+   * - ``jv_sync``
+     - 10,442
+     - ``sync_random``
+     - Pass
+     - 17 min, 0.65 GB
+   * - ``jv_part_ctrl``
+     - 17,623
+     - ``partctrl_gated_move``
+     - Pass
+     - 20 min, 0.70 GB
+
 6 Not Run
 =========
 
@@ -1564,12 +1898,14 @@ The following has not been run, so no figure is given for it:
   which it had used 8 minutes of processor time on the shared machine and
   was still in coarse synthesis. The tile is measured through the models of
   its units (section 4.2.1).
-* Place and route of every unit (``pnr``). A layout of ``jv_tcm`` on an
-  earlier tree completed floorplan, macro placement, tap cells and the power
-  grid and was stopped during global placement, so no layout result exists.
-* Hold at the fast corner. The post-synthesis report has no clock tree, so
-  its minimum-delay figure is not a hold check and is not given. The unit
-  models contain hold constraints, but the tile was not timed for hold.
+* Place and route of every block other than those of section 4.6. The
+  partition controller's sub-units, the cross-lane unit, the lane's
+  sub-units and the mesh stop were next in line and were not started,
+  because only one layout runs at a time on the shared machine.
+* Hold at the fast corner, except for the layouts of section 4.6. The
+  post-synthesis report has no clock tree, so its minimum-delay figure is not
+  a hold check and is not given. The unit models contain hold constraints,
+  but the tile was not timed for hold.
 * Synthesis of the whole 4x4 array in one run, and of the 2x2 array. The
   array is measured only as the sum of its levels (section 4.3).
 * Timing across the boundaries of the node and array levels, from a tile
@@ -1582,7 +1918,7 @@ The following has not been run, so no figure is given for it:
   models come from unit runs, which stand for the instances because the
   elaborated port lists are equal and the tile sets no parameter of these
   units.
-* The gate-level reset check (section 5) on the core, VLSU, sequencer,
-  lane, cross-lane unit, bank and the levels, and on the netlists of tree
-  ``62dec81`` other than those of the TCM, the NI and the system port.
+* The gate-level reset check (section 5) on the VLSU and the levels, and on
+  the netlists of tree ``c9677f9`` of the router, the stop, the TCM and the
+  NI.
 
