@@ -682,11 +682,40 @@ gets one ``ST_ERR`` response in its turn and sends no packet. A passing one
 gets the bank and row or the DRAM address (section 3), the partition id, the
 epoch and a tag, and reorder space is allocated before it is sent. The NI has
 16 tags for the VLSU, two for the instruction cache and four for the scalar
-LSU. It injects requests in acceptance order and arbitrates round robin among
-requesters that present requests in the same cycle. Responses are reordered
-by tag and returned to each requester in its issue order, the oldest
-bypassing the buffer when it arrives in order. Synchronization accesses are
-non-posted and a tile has at most one outstanding.
+LSU. Requesters that present requests in the same cycle are taken round
+robin. Each request VC has its own injection queue, and requests of one VC are
+injected in the order the NI accepted them, whichever requester they came
+from. A request on one VC never waits for a request on the other. The VC is a
+function of the destination (VC 1 for the system port, VC 0 for the banks and
+the synchronization unit), so requests to one destination keep their
+acceptance order. A request is taken only while its VC can hold the whole
+packet in its credits and free queue entries, less the flits that the
+packetizer still owes that VC, because the packetizer is shared and must never
+wait on a VC that the network holds back. The packetizer then waits at most
+three cycles for a queue entry. Responses are reordered by tag and returned
+to each requester in its issue order, the oldest bypassing the buffer when it
+arrives in order. Synchronization accesses are non-posted and a tile has at
+most one outstanding.
+
+The injection queues of ``jv_ni_req`` have the depths below, in flits. A flit
+bypasses its queue when the queue is empty and no other queue sends.
+
+.. list-table:: NI injection queues
+   :header-rows: 1
+   :widths: 16 24 14 46
+
+   * - VC
+     - Parameter
+     - Depth
+     - Traffic
+   * - 0
+     - ``VC0_QUEUE``
+     - 3
+     - Banks and synchronization unit
+   * - 1
+     - ``VC1_QUEUE``
+     - 1
+     - System port (DRAM window)
 
 The NI holds the tile's configuration (partition, bank count and list, DRAM
 base and size, epoch) loaded by the partition controller. A configuration that
@@ -706,9 +735,9 @@ while its one entry is empty and the port has a tag free for the next cycle.
 A request goes straight through the empty buffer and waits in it only when
 the NI's arbiter does not take it, so the buffer adds no cycle and a requester
 can still send one request per cycle. A waiting request goes to the arbiter
-ahead of every request taken after it, so requests are still injected in the
-order the ports took them. Requests taken in the same cycle are ordered by
-the arbiter.
+ahead of every request on its VC taken after it, so the requests of each VC
+are still injected in the order the ports took them. Requests taken in the
+same cycle are ordered by the arbiter.
 
 .. list-table:: Registered side of each tile interface
    :header-rows: 1

@@ -963,8 +963,13 @@ address compare, except for the range test of the first two rules.
    of the TCM waits only for older vector stores.
 #. A vector memory instruction starts only after the scalar store buffer has
    sent its stores.
-#. The NI injects requests in the order it accepted them, whichever requester
-   they came from. A request sent to the TCM has been performed.
+#. The NI injects requests in the order it accepted them within each request
+   VC, whichever requester they came from, and the two VCs do not wait on each
+   other. Each destination maps to one VC (VC 1 for the system port, VC 0
+   otherwise), so per-destination order and the order of one tile's requests
+   to one address hold, and DRAM backpressure never delays shared-memory or
+   synchronization requests. Requests to different destinations are not ordered.
+   A request sent to the TCM has been performed.
 #. A ``fence`` of any kind completes only when every older remote store has
    been acknowledged and every older vector memory instruction has completed.
 

@@ -41,8 +41,27 @@ module jv_ni_chk
     input logic [RSP_PL_W-1:0] rx_payload,
     input logic [    N_VC-1:0] rx_credit,
 
+    // Handshakes at the requester interfaces
+    input logic [N_PORTS-1:0]              port_valid,
+    input logic [N_PORTS-1:0]              port_ready,
+    input logic [N_PORTS-1:0][PADDR_W-1:0] port_addr,
+
     // Skid buffers of the requester ports
     input logic [N_PORTS-1:0] parked,
+
+    // Tag given with each accept
+    input logic [N_PORTS-1:0][MAX_IDX_W-1:0] tag_idx,
+
+    // Refused request, answered locally
+    input logic                 refuse,
+    input logic [   PORT_W-1:0] refuse_port,
+    input logic [MAX_IDX_W-1:0] refuse_idx,
+
+    // Packetizer and injection queues
+    input logic                             s1_valid,
+    input logic                             s1_move,
+    input logic [N_VC-1:0][            3:0] inj_free,
+    input logic [N_VC-1:0][            3:0] owed,
 
     // Internal state
     input logic      [N_VC-1:0][$clog2(VC_DEPTH+1)-1:0] credit_q,
@@ -93,10 +112,36 @@ module jv_ni_chk
     else $error("jv_ni: response changed under backpressure on port %0d", p);
   end
 
-  // A request parked at a port leaves before any request taken later
-  a_parked_first :
-  assert property (disable iff (!rst_ni) ((req_ready & ~parked) != '0) |-> (parked == '0))
-  else $error("jv_ni: a later request overtook a parked one");
+  // Request VC from the region: VC 1 for the DRAM window, VC 0 otherwise
+  function automatic int unsigned region_vc(logic [PADDR_W-1:0] addr);
+    return (addr >= DRAM_BASE) ? 1 : 0;
+  endfunction
+
+  // A request parked at a port leaves before any request on its VC taken later
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_parked
+    logic older_parked;
+
+    always_comb begin
+      older_parked = 1'b0;
+      for (int q = 0; q < N_PORTS; q++) begin
+        if (q != p && parked[q] && region_vc(req_addr[q]) == region_vc(req_addr[p])) begin
+          older_parked = 1'b1;
+        end
+      end
+    end
+
+    a_parked_first :
+    assert property (disable iff (!rst_ni) req_ready[p] && !parked[p] |-> !older_parked)
+    else $error("jv_ni: a later request on port %0d overtook a parked one on its VC", p);
+  end
+
+  // The core holds a remote scalar access in W until every older vector
+  // memory instruction has sent its requests, and dispatches no younger one
+  // before the access leaves W. The coverage exclusion of c_ni_arb_three
+  // rests on this, so a firing here voids that exclusion.
+  a_lsu_vlsu_apart :
+  assert property (disable iff (!rst_ni) !(port_valid[PORT_LSU] && port_valid[PORT_VLSU]))
+  else $error("jv_ni: scalar LSU and VLSU requests presented in one cycle");
 
   a_one_accept :
   assert property (disable iff (!rst_ni) $onehot0(req_ready))
@@ -160,8 +205,8 @@ module jv_ni_chk
   req_pl_t                tx_fields;
   req_head_t              tx_head_fields;
   rsp_pl_t                rx_fields;
-  logic                   in_packet_q;
-  logic      [       2:0] data_left_q;
+  logic      [  N_VC-1:0] in_packet_q;
+  logic      [       2:0] data_left_q    [N_VC];
   logic      [N_TAGS-1:0] tag_busy_q;
   logic      [       2:0] tag_beats_q    [N_TAGS];
 
@@ -199,16 +244,18 @@ module jv_ni_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      in_packet_q <= 1'b0;
-      data_left_q <= '0;
+      in_packet_q <= '0;
+      for (int v = 0; v < N_VC; v++) begin
+        data_left_q[v] <= '0;
+      end
       tag_busy_q  <= '0;
     end else begin
       // Request packets
       if (tx_valid) begin
         if (tx_head) begin
           a_head_expected :
-          assert (!in_packet_q)
-          else $error("jv_ni: head flit inside a packet");
+          assert (!in_packet_q[tx_vc])
+          else $error("jv_ni: head flit inside a packet on VC %0d", tx_vc);
           a_tag_free :
           assert (!tag_busy_q[tx_head_fields.tag])
           else $error("jv_ni: tag %0d reused while outstanding", tx_head_fields.tag);
@@ -238,17 +285,17 @@ module jv_ni_chk
           else $error("jv_ni: tail flag wrong on head flit");
           tag_busy_q[tx_head_fields.tag] <= 1'b1;
           tag_beats_q[tx_head_fields.tag] <= rsp_flits(tx_head_fields.op, tx_head_fields.size);
-          data_left_q <= req_data_flits(tx_head_fields.op, tx_head_fields.size);
-          in_packet_q <= !tx_tail;
+          data_left_q[tx_vc] <= req_data_flits(tx_head_fields.op, tx_head_fields.size);
+          in_packet_q[tx_vc] <= !tx_tail;
         end else begin
           a_data_expected :
-          assert (in_packet_q && data_left_q != '0)
-          else $error("jv_ni: data flit outside a packet");
+          assert (in_packet_q[tx_vc] && data_left_q[tx_vc] != '0)
+          else $error("jv_ni: data flit outside a packet on VC %0d", tx_vc);
           a_data_tail :
-          assert (tx_tail == (data_left_q == 3'd1))
+          assert (tx_tail == (data_left_q[tx_vc] == 3'd1))
           else $error("jv_ni: tail flag wrong on data flit");
-          data_left_q <= data_left_q - 3'd1;
-          in_packet_q <= !tx_tail;
+          data_left_q[tx_vc] <= data_left_q[tx_vc] - 3'd1;
+          in_packet_q[tx_vc] <= !tx_tail;
         end
       end
 
@@ -328,6 +375,105 @@ module jv_ni_chk
     end
   end
 
+  // ==========================================================================
+  // Injection order per VC
+  // ==========================================================================
+  // Each request is stamped with the cycle in which its port took it. The NI
+  // must pass requests of one VC on in stamp order, where requests stamped in
+  // one cycle may go either way, and send their head flits in that order.
+  typedef struct packed {
+    longint      stamp;
+    int unsigned vc;
+  } taken_t;
+
+  longint               cycle_q;
+  taken_t               port_taken_q[N_PORTS] [$];
+  logic     [TAG_W-1:0] vc_order_q  [N_VC]    [$];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      for (int p = 0; p < N_PORTS; p++) begin
+        port_taken_q[p].delete();
+      end
+      for (int v = 0; v < N_VC; v++) begin
+        vc_order_q[v].delete();
+      end
+    end else begin
+      for (int p = 0; p < N_PORTS; p++) begin
+        if (port_valid[p] && port_ready[p]) begin
+          port_taken_q[p].push_back('{stamp: cycle_q, vc: region_vc(port_addr[p])});
+        end
+      end
+      for (int p = 0; p < N_PORTS; p++) begin
+        if (req_valid[p] && req_ready[p]) begin
+          a_taken_known :
+          assert (port_taken_q[p].size() != 0)
+          else $error("jv_ni: port %0d passed on a request it never took", p);
+          if (port_taken_q[p].size() != 0) begin
+            automatic taken_t mine = port_taken_q[p].pop_front();
+            for (int q = 0; q < N_PORTS; q++) begin
+              if (q != p && port_taken_q[q].size() != 0) begin
+                a_vc_order :
+                assert (port_taken_q[q][0].vc != mine.vc
+                        || port_taken_q[q][0].stamp >= mine.stamp)
+                else
+                  $error("jv_ni: port %0d passed on ahead of an older request of port %0d on VC %0d",
+                         p, q, mine.vc);
+              end
+            end
+            vc_order_q[mine.vc].push_back(tag_encode(PORT_W'(p), tag_idx[p]));
+          end
+        end
+      end
+      if (refuse) begin
+        for (int v = 0; v < N_VC; v++) begin
+          foreach (vc_order_q[v][i]) begin
+            if (vc_order_q[v][i] == tag_encode(refuse_port, refuse_idx)) begin
+              vc_order_q[v].delete(i);
+              break;
+            end
+          end
+        end
+      end
+      if (tx_valid && tx_head) begin
+        a_sent_known :
+        assert (vc_order_q[tx_vc].size() != 0)
+        else $error("jv_ni: head flit on VC %0d without an accepted request", tx_vc);
+        if (vc_order_q[tx_vc].size() != 0) begin
+          a_sent_order :
+          assert (vc_order_q[tx_vc][0] == tx_head_fields.tag)
+          else
+            $error("jv_ni: tag %0d sent on VC %0d ahead of tag %0d",
+                   tx_head_fields.tag, tx_vc, vc_order_q[tx_vc][0]);
+          void'(vc_order_q[tx_vc].pop_front());
+        end
+      end
+      cycle_q <= cycle_q + 1;
+    end
+  end
+
+  // The packetizer never owes a VC more flits than that VC has credits and
+  // free queue entries, so it waits at most three cycles for either VC
+  int s1_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s1_wait_q <= 0;
+    end else begin
+      for (int v = 0; v < N_VC; v++) begin
+        a_room :
+        assert (int'(credit_q[v]) + int'(inj_free[v]) >= int'(owed[v]))
+        else $error("jv_ni: VC %0d owes %0d flits with %0d credits and %0d entries", v, owed[v],
+                    credit_q[v], inj_free[v]);
+      end
+      a_s1_wait :
+      assert (s1_wait_q <= 3)
+      else $error("jv_ni: packetizer held %0d cycles", s1_wait_q);
+      s1_wait_q <= (s1_valid && !s1_move) ? s1_wait_q + 1 : 0;
+    end
+  end
+
   // Outstanding requests stay within each tag pool
   a_vlsu_tags :
   assert property (disable iff (!rst_ni) pending_q[PORT_VLSU].size() <= VLSU_TAGS);
@@ -352,7 +498,18 @@ bind jv_ni jv_ni_chk #(
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .node_i    (node_i),
+    .port_valid ({vlsu.req_valid, lsu.req_valid, icache.req_valid}),
+    .port_ready ({vlsu.req_ready, lsu.req_ready, icache.req_ready}),
+    .port_addr  ({vlsu.req_addr, lsu.req_addr, icache.req_addr}),
     .parked    (parked),
+    .tag_idx    (u_req.tag_idx_i),
+    .refuse     (u_req.refuse_o),
+    .refuse_port(u_req.refuse_port_o),
+    .refuse_idx (u_req.refuse_idx_o),
+    .s1_valid   (u_req.s1_valid_q),
+    .s1_move    (u_req.s1_move),
+    .inj_free   (u_req.inj_free),
+    .owed       (u_req.owed),
     .req_valid (u_req.req_valid_i),
     .req_ready (u_req.req_ready_o),
     .req_op    (u_req.req_op_i),

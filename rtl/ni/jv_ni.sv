@@ -60,7 +60,8 @@ module jv_ni
   logic        [N_PORTS-1:0]              parked;
   logic        [N_PORTS-1:0]              park;
   logic        [N_PORTS-1:0]              tag_next;
-  logic        [N_PORTS-1:0]              oldest;
+  logic        [N_PORTS-1:0]              port_vc;
+  logic        [N_PORTS-1:0]              behind;
   logic        [N_PORTS-1:0][N_PORTS-1:0] older_q;
 
   port_head_t                             icache_in;
@@ -132,10 +133,11 @@ module jv_ni
       .park_o     (park[PORT_VLSU])
   );
 
-  // Requests leave in the order the ports took them. A parked request goes
-  // before every request taken after it, and requests taken in the same cycle
-  // are ordered by the arbiter. older_q[i][j] is set while the request parked
-  // at port i came before the one parked at port j.
+  // Requests of one VC leave in the order the ports took them, and the two
+  // VCs do not wait on each other. A parked request goes before every request
+  // on its VC taken after it, and requests taken in the same cycle are ordered
+  // by the arbiter. older_q[i][j] is set while the request parked at port i
+  // came before the one parked at port j.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       older_q <= '0;
@@ -153,13 +155,20 @@ module jv_ni
 
   always_comb begin
     for (int unsigned i = 0; i < N_PORTS; i++) begin
-      oldest[i] = 1'b1;
+      port_vc[i] = addr_vc(req_addr[i]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < N_PORTS; i++) begin
+      behind[i] = 1'b0;
       for (int unsigned j = 0; j < N_PORTS; j++) begin
-        if (parked[j] && older_q[j][i]) begin
-          oldest[i] = 1'b0;
+        if ((j != i) && parked[j] && (port_vc[j] == port_vc[i])
+            && (!parked[i] || older_q[j][i])) begin
+          behind[i] = 1'b1;
         end
       end
-      req_valid[i] = slice_valid[i] && (parked[i] ? oldest[i] : (parked == '0));
+      req_valid[i] = slice_valid[i] && !behind[i];
     end
   end
 

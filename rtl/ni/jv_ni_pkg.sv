@@ -76,6 +76,19 @@ package jv_ni_pkg;
   // ==========================================================================
   // Flits
   // ==========================================================================
+  // The DRAM window is the only region with address bit 31 set and the only
+  // one reached through the system port, so the bit alone gives the request VC
+  // before the window check.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic addr_vc(logic [PADDR_W-1:0] addr);
+    return addr[31];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [2:0] req_flits(op_e op, size_e size);
+    return req_data_flits(op, size) + 3'd1;
+  endfunction
+
   // Request flit as held in the injection queue
   typedef struct packed {
     logic    vc;

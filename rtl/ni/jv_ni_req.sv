@@ -8,7 +8,9 @@ module jv_ni_req
 #(
     parameter int unsigned MESH_COLS = 4,
     parameter int unsigned MESH_ROWS = 4,
-    parameter int unsigned INJ_DEPTH = 4
+    // Injection queue per request VC, in flits
+    parameter int unsigned VC0_QUEUE = 3,
+    parameter int unsigned VC1_QUEUE = 1
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -52,7 +54,7 @@ module jv_ni_req
   localparam int unsigned  NODES     = MESH_COLS * MESH_ROWS;
   localparam int unsigned  CREDIT_W  = $clog2(VC_DEPTH + 1);
   localparam int unsigned  FLIT_W    = $bits(req_flit_t);
-  localparam int unsigned  INJ_CNT_W = $clog2(INJ_DEPTH + 1);
+  localparam int unsigned  ROOM_W    = 4;
   localparam int unsigned  WORD_W    = 15;
   localparam int unsigned  SPAN_W    = 4;
 
@@ -81,7 +83,23 @@ module jv_ni_req
   logic                    s1_last;
   logic                    s1_ready;
 
-  assign eligible = req_valid_i & tag_free_i;
+  logic  [       N_VC-1:0] vc_room_ok_1;
+  logic  [       N_VC-1:0] vc_room_ok_2;
+  logic  [       N_VC-1:0] vc_room_ok_5;
+  logic  [    N_PORTS-1:0] fits;
+
+  // A port is eligible only while its VC has room for the whole packet
+  always_comb begin
+    for (int unsigned p = 0; p < N_PORTS; p++) begin
+      case (req_flits(req_op_i[p], req_size_i[p]))
+        3'd1:    fits[p] = vc_room_ok_1[addr_vc(req_addr_i[p])];
+        3'd2:    fits[p] = vc_room_ok_2[addr_vc(req_addr_i[p])];
+        default: fits[p] = vc_room_ok_5[addr_vc(req_addr_i[p])];
+      endcase
+    end
+  end
+
+  assign eligible = req_valid_i & tag_free_i & fits;
 
   jv_rr_arb #(
       .N(N_PORTS)
@@ -240,6 +258,7 @@ module jv_ni_req
   logic      [LINE_MASK_W-1:0] access_mask;
   logic      [LINE_MASK_W-1:0] byte_mask;
   req_flit_t                   s1_flit;
+  logic                        s1_vc;
 
   always_comb begin
     if (in_sync) begin
@@ -279,12 +298,13 @@ module jv_ni_req
   end
 
   assign byte_mask  = access_mask & s1_wmask_q;
+  assign s1_vc      = addr_vc(s1_addr_q);
   assign data_flits = req_data_flits(s1_op_q, s1_size_q);
   assign chunk      = (data_flits == 3'd1) ? s1_addr_q[5:4] : 2'(s1_flit_q - 3'd1);
   assign s1_last    = (s1_flit_q == data_flits);
 
   always_comb begin
-    s1_flit.vc   = req_vc(dst);
+    s1_flit.vc   = s1_vc;
     s1_flit.head = (s1_flit_q == '0);
     s1_flit.tail = (s1_flit_q == data_flits);
     s1_flit.dst  = dst;
@@ -298,25 +318,29 @@ module jv_ni_req
   end
 
   // ==========================================================================
-  // Injection queue and link register
+  // Injection queues and link register
   // ==========================================================================
-  // The link is driven from flops. A flit skips the queue when the queue is
-  // empty and its VC has a credit, which keeps the unloaded path at one stage.
-  logic                                    inj_push;
-  logic                                    inj_push_ready;
-  logic                                    inj_pop;
-  logic                                    inj_valid;
-  logic      [   FLIT_W-1:0]               inj_data;
-  req_flit_t                               inj_flit;
-  logic      [INJ_CNT_W-1:0]               inj_count;
-  logic                                    direct;
-  logic                                    take_queue;
-  logic                                    take_direct;
+  // Each VC has its own queue, and the link takes their heads in turn. A flit
+  // skips its queue when the queue is empty, it has a credit and no queue
+  // sends, which keeps the unloaded path at one stage.
+  logic      [        N_VC-1:0]                inj_push;
+  logic      [        N_VC-1:0]                inj_push_ready;
+  logic      [        N_VC-1:0]                inj_valid;
+  req_flit_t [        N_VC-1:0]                inj_flit;
+  logic      [        N_VC-1:0][   ROOM_W-1:0] inj_free;
+  logic      [        N_VC-1:0]                queue_ready;
+  logic      [        N_VC-1:0]                take_queue;
+  logic                                        direct;
+  logic                                        take_direct;
+  logic                                        last_vc_q;
 
-  logic      [     N_VC-1:0][CREDIT_W-1:0] credit_q;
-  logic      [     N_VC-1:0]               credit_ok;
-  logic                                    tx_valid_q;
-  req_flit_t                               tx_flit_q;
+  logic      [        N_VC-1:0][ CREDIT_W-1:0] credit_q;
+  logic      [        N_VC-1:0]                credit_ok;
+  logic      [        N_VC-1:0]                sent;
+  logic      [        N_VC-1:0][   ROOM_W-1:0] owed;
+  logic      [        N_VC-1:0][   ROOM_W-1:0] room;
+  logic                                        tx_valid_q;
+  req_flit_t                                   tx_flit_q;
 
   always_comb begin
     for (int unsigned v = 0; v < N_VC; v++) begin
@@ -324,47 +348,90 @@ module jv_ni_req
     end
   end
 
-  assign inj_flit    = req_flit_t'(inj_data);
-  assign take_queue  = inj_valid && credit_ok[inj_flit.vc];
-  assign direct      = !inj_valid && credit_ok[s1_flit.vc];
+  for (genvar v = 0; v < N_VC; v++) begin : g_queue
+    localparam int unsigned DEPTH = (v == 0) ? VC0_QUEUE : VC1_QUEUE;
+
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+    logic [ FLIT_W-1:0] pop_data;
+    logic [COUNT_W-1:0] count;
+
+    jv_fifo #(
+        .WIDTH(FLIT_W),
+        .DEPTH(DEPTH)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(inj_push[v]),
+        .push_ready_o(inj_push_ready[v]),
+        .push_data_i (FLIT_W'(s1_flit)),
+        .pop_valid_o (inj_valid[v]),
+        .pop_ready_i (take_queue[v]),
+        .pop_data_o  (pop_data),
+        .count_o     (count)
+    );
+
+    assign inj_flit[v] = req_flit_t'(pop_data);
+    assign inj_free[v] = ROOM_W'(DEPTH) - ROOM_W'(count);
+  end
+
+  // Link turn between the queues
+  always_comb begin
+    for (int unsigned v = 0; v < N_VC; v++) begin
+      queue_ready[v] = inj_valid[v] && credit_ok[v];
+    end
+    take_queue = queue_ready;
+    if (queue_ready == '1) begin
+      take_queue = last_vc_q ? 2'b01 : 2'b10;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_vc_q <= 1'b0;
+    end else if (take_queue != '0) begin
+      last_vc_q <= take_queue[1];
+    end
+  end
+
+  assign direct      = !inj_valid[s1_vc] && credit_ok[s1_vc] && (take_queue == '0);
   assign take_direct = s1_valid_q && !refused && direct;
 
-  assign s1_move     = s1_valid_q && (direct || inj_push_ready);
-  assign inj_push    = s1_valid_q && !refused && !direct && inj_push_ready;
-  assign inj_pop     = take_queue;
+  // The packetizer moves whenever the queue of its VC has an entry, and the
+  // room check at accept bounds that wait to three cycles
+  assign s1_move     = s1_valid_q && inj_push_ready[s1_vc];
 
-  jv_fifo #(
-      .WIDTH(FLIT_W),
-      .DEPTH(INJ_DEPTH)
-  ) u_inj_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(inj_push),
-      .push_ready_o(inj_push_ready),
-      .push_data_i (FLIT_W'(s1_flit)),
-      .pop_valid_o (inj_valid),
-      .pop_ready_i (inj_pop),
-      .pop_data_o  (inj_data),
-      .count_o     (inj_count)
-  );
+  always_comb begin
+    for (int unsigned v = 0; v < N_VC; v++) begin
+      inj_push[v] = s1_valid_q && !refused && !direct && (s1_vc == VC_W'(v)) && inj_push_ready[v];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
     end else begin
-      tx_valid_q <= take_queue || take_direct;
+      tx_valid_q <= (take_queue != '0) || take_direct;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_queue) begin
-      tx_flit_q <= inj_flit;
+    if (take_queue[0]) begin
+      tx_flit_q <= inj_flit[0];
+    end else if (take_queue[1]) begin
+      tx_flit_q <= inj_flit[1];
     end else if (take_direct) begin
       tx_flit_q <= s1_flit;
     end
   end
 
   // Credits per VC
+  always_comb begin
+    for (int unsigned v = 0; v < N_VC; v++) begin
+      sent[v] = take_queue[v] || (take_direct && (s1_vc == VC_W'(v)));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int unsigned v = 0; v < N_VC; v++) begin
@@ -372,11 +439,25 @@ module jv_ni_req
       end
     end else begin
       for (int unsigned v = 0; v < N_VC; v++) begin
-        credit_q[v] <= credit_q[v]
-                       - CREDIT_W'((take_queue && inj_flit.vc == VC_W'(v))
-                                   || (!take_queue && take_direct && s1_flit.vc == VC_W'(v)))
-                       + CREDIT_W'(req_out.credit[v]);
+        credit_q[v] <= credit_q[v] - CREDIT_W'(sent[v]) + CREDIT_W'(req_out.credit[v]);
       end
+    end
+  end
+
+  // Room per VC for the next packet: credits, including the one returning
+  // now, plus free queue entries, less the flits the packetizer still owes.
+  // Every flit the packetizer moves takes one of the two, and a queue pop
+  // trades an entry for a credit, so room only grows between accepts.
+  always_comb begin
+    for (int unsigned v = 0; v < N_VC; v++) begin
+      owed[v] = '0;
+      if (s1_valid_q && (s1_vc == VC_W'(v))) begin
+        owed[v] = ROOM_W'(data_flits) + ROOM_W'(1) - ROOM_W'(s1_flit_q);
+      end
+      room[v] = ROOM_W'(credit_q[v]) + ROOM_W'(req_out.credit[v]) + inj_free[v] - owed[v];
+      vc_room_ok_1[v] = (room[v] >= ROOM_W'(1));
+      vc_room_ok_2[v] = (room[v] >= ROOM_W'(2));
+      vc_room_ok_5[v] = (room[v] >= ROOM_W'(5));
     end
   end
 
@@ -387,6 +468,6 @@ module jv_ni_req
   assign req_out.dst     = tx_flit_q.dst;
   assign req_out.payload = tx_flit_q.payload;
 
-  assign idle_o          = !s1_valid_q && (inj_count == '0) && !tx_valid_q;
+  assign idle_o          = !s1_valid_q && (inj_valid == '0) && !tx_valid_q;
 
 endmodule
