@@ -1059,7 +1059,10 @@ Verilator, so every bin is a statement of its own.
    * - NI arbitration
      - ``jv_ni_cov``
      - ``c_ni_arb_two``, ``c_ni_arb_three``: requests presented on two or on
-       all three requester ports in one cycle
+       all three requester ports in one cycle. ``c_ni_arb_three`` is left out
+       of the goal in ``dv/coverage/exclusions.tsv``, because the core never
+       presents a scalar LSU and a VLSU request together, which
+       ``a_lsu_vlsu_apart`` checks
    * - Reorder
      - ``jv_ni_cov``
      - ``c_ni_rsp_out_of_order``: a response for a tag other than the oldest
