@@ -13,3 +13,4 @@ dv/checkers/jv_vlane_chk.sv
 dv/checkers/jv_vxlane_chk.sv
 dv/checkers/jv_vec_trace.sv
 dv/checkers/jv_node_cov.sv
+-f dv/checkers/bw_mon.f

@@ -529,6 +529,14 @@ module tb_array
     end
   endtask
 
+  // Round-trip breakdown of shared-memory reads, with +bw_breakdown
+  task automatic print_bw_breakdown();
+    int unsigned errors;
+    if (!$test$plusargs("bw_breakdown")) return;
+    errors = jv_bw_mon_pkg::report(MESH_COLS, MESH_ROWS, tile_mask);
+    if (errors != 0) fail($sformatf("bandwidth monitors: %0d errors", errors));
+  endtask
+
   // Trace comparison runs after the simulation, when every trace is closed
   task automatic request_compare();
     if (!compare) return;
@@ -574,6 +582,7 @@ module tb_array
     repeat (FIGURE_SETTLE) @(posedge clk);
     print_figures();
     print_mem_counters();
+    print_bw_breakdown();
     judge_tohost();
     if ($test$plusargs("axi_err_once") && u_dram.once_ranges_spent() == 0) begin
       fail("no read reached the range of +axi_err_once");
