@@ -31,6 +31,7 @@ package jv_bw_mon_pkg;
     bit [63:0] cycles;
     bit [63:0] idle_free;
     bit [63:0] refused;
+    bit [63:0] held;
     bit [63:0] outstanding_sum;
     bit [63:0] reads;
     bit [63:0] others;
@@ -53,11 +54,14 @@ package jv_bw_mon_pkg;
       "round trip"
   };
 
+  string part_names[2] = '{"reorder, behind older", "reorder, own delivery"};
+
   longint      period;
   int unsigned errors;
   int unsigned reads_open;
   visit_t      visits      [VISIT_KEYS][$];
   int unsigned samples     [N_SEGMENTS + 1][$];
+  int unsigned reorder_parts[2][$];
   tile_stats_t tiles       [MAX_NODES];
   bit          tile_seen   [MAX_NODES];
   occupancy_t  bank_queue  [MAX_NODES];
@@ -142,16 +146,21 @@ package jv_bw_mon_pkg;
       $display("bw: %-24s %8.1f %8.0f %8.0f", segment_names[s], mean_of(samples[s]),
                real'(percentile_of(samples[s], 95)), real'(percentile_of(samples[s], 100)));
     end
+    for (int part = 0; part < 2; part++) begin
+      $display("bw: %-24s %8.1f %8.0f %8.0f", part_names[part], mean_of(reorder_parts[part]),
+               real'(percentile_of(reorder_parts[part], 95)),
+               real'(percentile_of(reorder_parts[part], 100)));
+    end
 
     // Issue side
-    $display("bw: %-6s %8s %8s %8s %8s %8s %8s", "tile", "window", "reads", "others",
-             "in use", "no req", "refused");
+    $display("bw: %-6s %8s %8s %8s %8s %8s %8s %8s", "tile", "window", "reads", "others",
+             "in use", "no req", "refused", "rsp held");
     for (int t = 0; t < int'(nodes); t++) begin
       if (!tile_seen[t] || tiles[t].cycles == 0) continue;
-      $display("bw: %-6d %8.0f %8.0f %8.0f %8.1f %8.0f %8.0f", t, real'(tiles[t].cycles),
+      $display("bw: %-6d %8.0f %8.0f %8.0f %8.1f %8.0f %8.0f %8.0f", t, real'(tiles[t].cycles),
                real'(tiles[t].reads), real'(tiles[t].others),
                real'(tiles[t].outstanding_sum) / real'(tiles[t].cycles),
-               real'(tiles[t].idle_free), real'(tiles[t].refused));
+               real'(tiles[t].idle_free), real'(tiles[t].refused), real'(tiles[t].held));
     end
 
     // Bank input queues

@@ -59,6 +59,7 @@ module jv_bw_ni_mon
     logic [3:0][FLIT_DATA_W-1:0]    data;
     logic [63:0]                    last_in;
     logic                           complete;
+    logic [63:0]                    oldest_at;
   } read_t;
 
   bit         enabled;
@@ -116,6 +117,7 @@ module jv_bw_ni_mon
   function automatic void finish(read_t r);
     int unsigned segment[N_SEGMENTS];
     int unsigned sum;
+    int unsigned behind;
     longint      delivered;
     delivered = longint'($time);
 
@@ -160,6 +162,15 @@ module jv_bw_ni_mon
     end
     for (int s = 0; s < int'(N_SEGMENTS); s++) samples[s].push_back(segment[s]);
     samples[N_SEGMENTS].push_back(r.age);
+
+    // Reorder wait split at the later of the last flit and the delivery of
+    // every older read
+    behind = 0;
+    if (longint'(r.oldest_at) > longint'(r.last_in)) begin
+      behind = cycles_of(longint'(r.oldest_at) - longint'(r.last_in), "wait behind older");
+    end
+    reorder_parts[0].push_back(behind);
+    reorder_parts[1].push_back(segment[4] - behind);
     stats.reads += 1;
   endfunction
 
@@ -194,6 +205,7 @@ module jv_bw_ni_mon
         stats.outstanding_sum += 64'(reads.size());
         if (!req_valid && reads.size() < VLSU_TAGS) stats.idle_free += 1;
         if (req_valid && !req_ready) stats.refused += 1;
+        if (rsp_valid && !rsp_ready) stats.held += 1;
       end
 
       // Accepted request
@@ -204,6 +216,7 @@ module jv_bw_ni_mon
         r.op       = req_op;
         r.size     = req_size;
         r.accepted = 64'($time);
+        if (reads.size() == 0) r.oldest_at = r.accepted;
         reads.push_back(route(r));
         reads_open += 1;
       end
@@ -293,6 +306,7 @@ module jv_bw_ni_mon
           end
           if (rsp_last) begin
             finish(reads.pop_front());
+            if (reads.size() != 0) reads[0].oldest_at = 64'($time);
             first_seq += 1;
             if (next_send > 0) next_send--;
             reads_open -= 1;
