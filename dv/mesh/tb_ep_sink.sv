@@ -23,6 +23,8 @@ module tb_ep_sink
   localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
 
   longint        release_q [  N_VC] [   $];
+  tag_t          held_tag  [  N_VC] [   $];
+  bit            seen      [longint];
   bit            in_pkt    [  N_VC];
   int            cur_src   [  N_VC];
   int            cur_seq   [  N_VC];
@@ -39,12 +41,14 @@ module tb_ep_sink
           expect_seq[s][v] = 0;
         end
       end
+      seen.delete();
     end
     if (!rst_ni) begin
       // A reset endpoint loses what it held and returns no credit
       link.credit <= '0;
       for (int v = 0; v < N_VC; v++) begin
         release_q[v].delete();
+        held_tag[v].delete();
         in_pkt[v] = 1'b0;
       end
     end else if (active_cols == COLS) begin
@@ -70,7 +74,8 @@ module tb_ep_sink
           $fatal(1, "net %0d endpoint %0d: flit for %0d/%0d delivered here", NET, id_i,
                  link.dst.node, link.dst.ep);
         end
-        if (tag.vc != link.vc) begin
+        // Response routers may move a packet to the other VC at any hop
+        if (NET == NET_REQ && tag.vc != link.vc) begin
           $fatal(1, "net %0d endpoint %0d: VC changed", NET, id_i);
         end
         if (link.head != (tag.idx == 0) || link.tail != (tag.idx == tag.len - 1)) begin
@@ -80,9 +85,20 @@ module tb_ep_sink
           if (in_pkt[v]) begin
             $fatal(1, "net %0d endpoint %0d: VC %0d packets interleaved", NET, id_i, v);
           end
-          if (int'(tag.seq) != expect_seq[tag.src][v]) begin
+          // Requests keep their order per source and VC. Responses may
+          // overtake each other, so each must arrive exactly once.
+          if (NET == NET_REQ && int'(tag.seq) != expect_seq[tag.src][v]) begin
             $fatal(1, "net %0d endpoint %0d: from %0d VC %0d seq %0d, expected %0d", NET, id_i,
                    tag.src, v, tag.seq, expect_seq[tag.src][v]);
+          end
+          if (NET == NET_RSP && !saturation) begin
+            longint key;
+            key = {40'(tag.src), 7'(tag.vc), tag.seq};
+            if (seen.exists(key)) begin
+              $fatal(1, "net %0d endpoint %0d: from %0d VC %0d seq %0d delivered twice", NET,
+                     id_i, tag.src, tag.vc, tag.seq);
+            end
+            seen[key] = 1'b1;
           end
           head_arrived[NET][id_i] = cycle;
           in_pkt[v] = 1'b1;
@@ -100,19 +116,61 @@ module tb_ep_sink
           expect_seq[tag.src][v]++;
           received[NET][tag.src][id_i]++;
         end
+
+        // Saturation: a tile checks each answer against its open reads
+        if (saturation && NET == NET_RSP && id_i < int'(NODES)) begin
+          int seq;
+          seq = int'(tag.seq);
+          if (!sat_bank_of[id_i].exists(seq)) begin
+            $fatal(1, "tile %0d: answer from bank %0d with tag %0d, which is not outstanding",
+                   id_i, tag.src, seq);
+          end
+          if (sat_bank_of[id_i][seq] != int'(tag.src)) begin
+            $fatal(1, "tile %0d: tag %0d answered by bank %0d, sent to bank %0d", id_i, seq,
+                   tag.src, sat_bank_of[id_i][seq]);
+          end
+          if (int'(tag.len) != SAT_RSP_FLITS) begin
+            $fatal(1, "tile %0d: answer of %0d flits", id_i, tag.len);
+          end
+          if (sat_window) begin
+            sat_flits++;
+          end
+          if (link.tail) begin
+            if (sat_window) begin
+              sat_answers++;
+              sat_round_trip += cycle - sat_issued_at[id_i][seq];
+            end
+            sat_bank_of[id_i].delete(seq);
+            sat_issued_at[id_i].delete(seq);
+          end
+        end
         if (release_q[v].size() >= VC_DEPTH) begin
           $fatal(1, "net %0d endpoint %0d: VC %0d received beyond its credits", NET, id_i, v);
         end
         release_q[v].push_back(cycle + ((sink_delay[NET][id_i] > 0) ? $urandom_range(
                                sink_delay[NET][id_i]) : 0));
+        held_tag[v].push_back(tag);
       end
 
       // Free one slot per VC per cycle, credit registered
       credit = '0;
       for (int v = 0; v < N_VC; v++) begin
-        if (!sink_hold[NET][id_i] && release_q[v].size() > 0 && release_q[v][0] <= cycle) begin
+        bit bank_full;
+        bank_full = saturation && NET == NET_REQ && id_i < int'(NODES) &&
+                    bank_queue[id_i].size() >= SAT_BANK_QUEUE;
+        if (!sink_hold[NET][id_i] && !bank_full && release_q[v].size() > 0 &&
+            release_q[v][0] <= cycle) begin
+          tag_t taken;
           void'(release_q[v].pop_front());
+          taken     = held_tag[v].pop_front();
           credit[v] = 1'b1;
+          if (saturation && NET == NET_REQ && id_i < int'(NODES)) begin
+            sat_req_t request;
+            request.tile  = int'(taken.src);
+            request.seq   = int'(taken.seq);
+            request.ready = cycle + SAT_BANK_LATENCY;
+            bank_queue[id_i].push_back(request);
+          end
         end
       end
       link.credit <= credit;

@@ -68,6 +68,37 @@ module tb_ep_src
         head_sent[NET][id_i] = cycle;
       end
 
+      // Saturation: tiles issue reads, banks answer from their queue
+      if (saturation && !active && id_i < int'(NODES)) begin
+        if (NET == NET_REQ && sat_issue && sat_outstanding(id_i) < SAT_OUTSTANDING) begin
+          active   = 1'b1;
+          cur_dst  = $urandom_range(NODES - 1);
+          cur_dest = dest_of(NET, cur_dst, NODES);
+          cur_vc   = int'(jv_pkg::req_vc(cur_dest));
+          cur_len  = 1;
+          cur_idx  = 0;
+          cur_seq  = sat_next_seq[id_i] % 65536;
+          sat_next_seq[id_i]++;
+          if (sat_bank_of[id_i].exists(cur_seq)) begin
+            $fatal(1, "tile %0d: read tag %0d reused while outstanding", id_i, cur_seq);
+          end
+          sat_bank_of[id_i][cur_seq]   = cur_dst;
+          sat_issued_at[id_i][cur_seq] = cycle;
+        end else if (NET == NET_RSP && bank_queue[id_i].size() > 0 &&
+                     bank_queue[id_i][0].ready <= cycle && bank_next_start[id_i] <= cycle) begin
+          sat_req_t request;
+          request = bank_queue[id_i].pop_front();
+          active   = 1'b1;
+          cur_dst  = request.tile;
+          cur_dest = dest_of(NET, cur_dst, NODES);
+          cur_vc   = (credits[1] > credits[0]) ? 1 : 0;
+          cur_len  = SAT_RSP_FLITS;
+          cur_idx  = 0;
+          cur_seq  = request.seq;
+          bank_next_start[id_i] = cycle + SAT_SERVICE;
+        end
+      end
+
       // Next packet
       if (!active && cmd_count[NET][id_i] > 0 && $urandom_range(99) >= cmd_gap[NET][id_i]) begin
         active = 1'b1;

@@ -7,7 +7,8 @@ module tb_mesh_array
   import tb_mesh_pkg::*;
 #(
     parameter int unsigned COLS = 4,
-    parameter int unsigned ROWS = 4
+    parameter int unsigned ROWS = 4,
+    parameter int unsigned RSP_DEPTH = jv_router_pkg::LINK_DEPTH
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -601,6 +602,106 @@ module tb_mesh_array
   endtask
 
   // ==========================================================================
+  // Injection per VC at the stop
+  // ==========================================================================
+  // Tile 0 streams 5-flit writes to the system port while the port takes
+  // nothing, so VC 1 backs up through the stop into the tile. The system
+  // port's own bank reads on VC 0 must still get out of node 0.
+  task automatic test_vc_interleave();
+    int sys;
+    int prior;
+    int stalled;
+    sys = NODES;
+    sink_hold[NET_REQ][sys] = 1'b1;
+    cmd_dst[NET_REQ][0]     = sys;
+    cmd_len[NET_REQ][0]     = 5;
+    cmd_gap[NET_REQ][0]     = 0;
+    cmd_count[NET_REQ][0]   = 8;
+    repeat (80) @(posedge clk_i);
+    stalled = sent[NET_REQ][0][sys];
+    if (stalled >= 8 || g_node[0].u_tile_src.credits[1] != 0) begin
+      $fatal(1, "VC interleave: tile 0 writes not stalled on VC 1 (%0d sent, %0d credits)",
+             stalled, g_node[0].u_tile_src.credits[1]);
+    end
+
+    for (int bank = 0; bank < NODES; bank += NODES / 4) begin
+      prior = received[NET_REQ][sys][bank];
+      cmd_dst[NET_REQ][sys]   = bank;
+      cmd_len[NET_REQ][sys]   = 1;
+      cmd_count[NET_REQ][sys] = 4;
+      wait_received(NET_REQ, sys, bank, prior + 4, 100);
+    end
+    if (sent[NET_REQ][0][sys] != stalled) begin
+      $fatal(1, "VC interleave: VC 1 moved while the system port held it");
+    end
+
+    sink_hold[NET_REQ][sys] = 1'b0;
+    drain("VC interleave");
+  endtask
+
+  // ==========================================================================
+  // Saturation: every tile a requester, every bank a responder
+  // ==========================================================================
+  // Delivered response flits per cycle against one flit per cycle per bank.
+  // The figure is printed, not judged, because the bandwidth requirement is
+  // set for the whole array. Every read must be answered exactly once by its
+  // bank with its own tag.
+  function automatic int open_reads();
+    int sum;
+    sum = 0;
+    for (int tile = 0; tile < NODES; tile++) begin
+      sum += sat_outstanding(tile);
+    end
+    return sum;
+  endfunction
+
+  task automatic test_saturation(int warmup, int window);
+    int  waited;
+    real peak;
+    real rate;
+    saturation = 1'b1;
+    sat_issue  = 1'b1;
+    repeat (warmup) @(posedge clk_i);
+
+    sat_flits      = 0;
+    sat_answers    = 0;
+    sat_round_trip = 0;
+    sat_occupancy  = 0;
+    sat_window     = 1'b1;
+    repeat (window) begin
+      @(posedge clk_i);
+      sat_occupancy += open_reads();
+    end
+    sat_window = 1'b0;
+    sat_issue  = 1'b0;
+
+    waited = 0;
+    while (open_reads() != 0) begin
+      @(posedge clk_i);
+      waited++;
+      if (waited > 4000) begin
+        $fatal(1, "saturation: %0d reads not answered 4000 cycles after the last issue",
+               open_reads());
+      end
+    end
+    drain("saturation");
+    if (sat_answers == 0) begin
+      $fatal(1, "saturation: no read answered in the measured window");
+    end
+
+    peak = real'(NODES);
+    rate = real'(sat_flits) / real'(window);
+    $display("%0dx%0d saturation, response VC depth %0d: %0d cycles measured after %0d of warm-up",
+             COLS, ROWS, RSP_DEPTH, window, warmup);
+    $display("%0dx%0d saturation: %0.3f response flits per cycle of %0.1f peak, %0.1f%% of peak",
+             COLS, ROWS, rate, peak, 100.0 * rate / peak);
+    $display("%0dx%0d saturation: %0d reads answered, mean round trip %0.1f cycles, %0.2f reads open per tile",
+             COLS, ROWS, sat_answers, real'(sat_round_trip) / real'(sat_answers),
+             real'(sat_occupancy) / real'(window) / real'(NODES));
+    saturation = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Sequencer
   // ==========================================================================
   initial begin
@@ -622,6 +723,10 @@ module tb_mesh_array
       random_traffic(NODES > 4 ? 80 : 200, 60, 8, -1);
       random_traffic(NODES > 4 ? 80 : 200, 0, 20, -1);
       random_traffic(NODES > 4 ? 80 : 200, 30, 0, -1);
+    end else if (test.substr(0, 17) == "mesh_vc_interleave") begin
+      test_vc_interleave();
+    end else if (test.substr(0, 14) == "mesh_saturation") begin
+      test_saturation(2000, 16000);
     end else if (test.substr(0, 14) == "mesh_tile_reset") begin
       test_tile_reset();
     end else begin

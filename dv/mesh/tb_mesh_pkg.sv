@@ -81,6 +81,42 @@ package tb_mesh_pkg;
   longint first_flit[2][MAX_EP];
   longint last_flit[2][MAX_EP];
 
+  // ==========================================================================
+  // Saturation traffic
+  // ==========================================================================
+  // Every tile keeps SAT_OUTSTANDING reads in flight to random banks. A bank
+  // queues SAT_BANK_QUEUE request headers and holds its input credits while
+  // the queue is full. It starts a 4-flit response at most every
+  // SAT_SERVICE cycles, SAT_BANK_LATENCY cycles after taking the request.
+  localparam int SAT_OUTSTANDING  = 16;
+  localparam int SAT_BANK_QUEUE   = 16;
+  localparam int SAT_BANK_LATENCY = 2;
+  localparam int SAT_SERVICE      = 4;
+  localparam int SAT_RSP_FLITS    = 4;
+
+  typedef struct {
+    int     tile;
+    int     seq;
+    longint ready;
+  } sat_req_t;
+
+  bit       saturation;
+  bit       sat_issue;
+  bit       sat_window;
+  sat_req_t bank_queue      [MAX_EP][$];
+  longint   bank_next_start [MAX_EP];
+  int       sat_next_seq    [MAX_EP];
+  int       sat_bank_of     [MAX_EP][int];
+  longint   sat_issued_at   [MAX_EP][int];
+  longint   sat_flits;
+  longint   sat_answers;
+  longint   sat_round_trip;
+  longint   sat_occupancy;
+
+  function automatic int sat_outstanding(int tile);
+    return sat_bank_of[tile].size();
+  endfunction
+
   function automatic void clear_counts();
     for (int net = 0; net < 2; net++) begin
       for (int a = 0; a < MAX_EP; a++) begin
@@ -94,12 +130,26 @@ package tb_mesh_pkg;
         flits_in[net][a]   = 0;
         first_flit[net][a] = -1;
         last_flit[net][a]  = -1;
+        if (net == NET_REQ) begin
+          bank_queue[a].delete();
+          bank_next_start[a] = 0;
+          sat_next_seq[a]    = 0;
+          sat_bank_of[a].delete();
+          sat_issued_at[a].delete();
+        end
         for (int b = 0; b < MAX_EP; b++) begin
           sent[net][a][b]     = 0;
           received[net][a][b] = 0;
         end
       end
     end
+    saturation     = 1'b0;
+    sat_issue      = 1'b0;
+    sat_window     = 1'b0;
+    sat_flits      = 0;
+    sat_answers    = 0;
+    sat_round_trip = 0;
+    sat_occupancy  = 0;
   endfunction
 
 endpackage
