@@ -85,9 +85,12 @@ module tb_ep_sink
           if (in_pkt[v]) begin
             $fatal(1, "net %0d endpoint %0d: VC %0d packets interleaved", NET, id_i, v);
           end
-          // Requests keep their order per source and VC. Responses may
-          // overtake each other, so each must arrive exactly once.
-          if (NET == NET_REQ && int'(tag.seq) != expect_seq[tag.src][v]) begin
+          // Requests keep their order per source and VC. Saturation reads
+          // number every read of a tile, so a bank sees rising numbers with
+          // gaps. Responses may overtake each other, so each must arrive
+          // exactly once.
+          if (NET == NET_REQ && (saturation ? int'(tag.seq) < expect_seq[tag.src][v]
+                                            : int'(tag.seq) != expect_seq[tag.src][v])) begin
             $fatal(1, "net %0d endpoint %0d: from %0d VC %0d seq %0d, expected %0d", NET, id_i,
                    tag.src, v, tag.seq, expect_seq[tag.src][v]);
           end
@@ -113,7 +116,7 @@ module tb_ep_sink
         end
         if (link.tail) begin
           in_pkt[v] = 1'b0;
-          expect_seq[tag.src][v]++;
+          expect_seq[tag.src][v] = int'(tag.seq) + 1;
           received[NET][tag.src][id_i]++;
         end
 
