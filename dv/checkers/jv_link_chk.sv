@@ -4,7 +4,11 @@
 
 module jv_link_chk #(
     parameter string       KIND  = "link",
-    parameter int unsigned DEPTH = jv_pkg::VC_DEPTH
+    parameter int unsigned DEPTH = jv_pkg::VC_DEPTH,
+    // Response link: packets of one flit or four
+    parameter bit          RESPONSE = 1'b0,
+    // Sender admits a head only with credits for its whole packet
+    parameter bit          WHOLE_PACKET = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,6 +41,7 @@ module jv_link_chk #(
   int            shadow_q [N_VC];
   logic          in_pkt_q [N_VC];
   jv_pkg::dest_t pkt_dst_q[N_VC];
+  int            length_q [N_VC];
 
   for (genvar v = 0; v < N_VC; v++) begin : g_vc
     logic sent;
@@ -53,6 +58,7 @@ module jv_link_chk #(
         shadow_q[v] <= shadow_next;
         if (sent) begin
           in_pkt_q[v] <= !tail;
+          length_q[v] <= head ? 1 : length_q[v] + 1;
           if (head) begin
             pkt_dst_q[v] <= dst;
           end
@@ -79,6 +85,23 @@ module jv_link_chk #(
     a_no_interleave :
     assert property (disable iff (!rst_ni || reload_i) sent && in_pkt_q[v] |-> !head)
     else $error("%s %0d/%0d: VC %0d head inside an open packet", KIND, node_i, slot_i, v);
+
+    if (RESPONSE) begin : g_response
+      a_packet_length :
+      assert property (disable iff (!rst_ni || reload_i)
+        sent && tail |-> (head || (length_q[v] + 1 == int'(jv_router_pkg::RSP_LONG_FLITS))))
+      else $error("%s %0d/%0d: VC %0d response packet of %0d flits", KIND, node_i, slot_i, v,
+                  length_q[v] + 1);
+    end
+
+    if (WHOLE_PACKET) begin : g_whole_packet
+      a_packet_room :
+      assert property (disable iff (!rst_ni || reload_i)
+        sent && head && !tail |->
+            (shadow_q[v] + int'(credit[v]) >= int'(jv_router_pkg::RSP_LONG_FLITS)))
+      else $error("%s %0d/%0d: VC %0d head sent without room for its packet", KIND, node_i,
+                  slot_i, v);
+    end
 
     a_dst_stable :
     assert property (disable iff (!rst_ni || reload_i)

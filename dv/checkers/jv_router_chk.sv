@@ -9,8 +9,11 @@ module jv_router_chk
     parameter  int unsigned        MESH_ROWS = 4,
     parameter  logic [N_PORTS-1:0] PORT_EN   = PORTS_ALL,
     parameter  int unsigned        PAYLOAD_W = jv_pkg::REQ_PL_W,
+    parameter  bit                 RESPONSE  = 1'b0,
+    parameter  int unsigned        DEPTH     = LINK_DEPTH,
     localparam int unsigned N_VC      = jv_pkg::N_VC,
-    localparam int unsigned CREDIT_W  = $clog2(jv_pkg::VC_DEPTH + 1)
+    localparam int unsigned CREDIT_W  =
+        $clog2(((DEPTH > jv_pkg::VC_DEPTH) ? DEPTH : jv_pkg::VC_DEPTH) + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,6 +48,7 @@ module jv_router_chk
     input logic [N_PORTS-1:0]                           out_grant_valid,
     input logic [N_PORTS-1:0][PORT_W-1:0]               out_grant_idx,
     input logic [N_PORTS-1:0][  N_VC-1:0]               consume,
+    input logic [N_PORTS-1:0]                           out_vc_pick,
     input logic [N_PORTS-1:0][  N_VC-1:0][CREDIT_W-1:0] credit_cnt_q,
     input logic [N_PORTS-1:0][  N_VC-1:0]               vc_owned_q,
     input logic [N_PORTS-1:0][  N_VC-1:0][  PORT_W-1:0] vc_owner_q
@@ -82,8 +86,9 @@ module jv_router_chk
       // Link rules on both directions
       // ======================================================================
       jv_link_chk #(
-          .KIND ("router input"),
-          .DEPTH(jv_router_pkg::LINK_DEPTH)
+          .KIND    ("router input"),
+          .DEPTH   (DEPTH),
+          .RESPONSE(RESPONSE)
       ) u_in_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
@@ -99,8 +104,10 @@ module jv_router_chk
       );
 
       jv_link_chk #(
-          .KIND ("router output"),
-          .DEPTH((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : jv_router_pkg::LINK_DEPTH)
+          .KIND        ("router output"),
+          .DEPTH       ((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : DEPTH),
+          .RESPONSE    (RESPONSE),
+          .WHOLE_PACKET(1'b0)
       ) u_out_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
@@ -153,7 +160,7 @@ module jv_router_chk
       for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
         a_count_bound :
         assert property (
-          credit_cnt_q[port][vc] <= CREDIT_W'((port == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH))
+          credit_cnt_q[port][vc] <= CREDIT_W'((port == PORT_LOCAL) ? VC_DEPTH : DEPTH))
         else $error("router(%0d,%0d): credit count above VC_DEPTH", X, Y);
 
         a_no_credit_no_grant :
@@ -169,21 +176,29 @@ module jv_router_chk
       logic              winner_vc;
       logic              winner_head;
       logic              winner_tail;
+      logic              grant_out_vc;
 
-      assign winner      = out_grant_idx[port];
-      assign winner_vc   = in_pick_vc[winner];
-      assign winner_head = cand_head[winner][winner_vc];
-      assign winner_tail = cand_tail[winner][winner_vc];
+      assign winner       = out_grant_idx[port];
+      assign winner_vc    = in_pick_vc[winner];
+      assign winner_head  = cand_head[winner][winner_vc];
+      assign winner_tail  = cand_tail[winner][winner_vc];
+      assign grant_out_vc = out_vc_pick[port];
 
       a_head_claims_free_vc :
-      assert property (out_grant_valid[port] && winner_head |-> !vc_owned_q[port][winner_vc])
+      assert property (out_grant_valid[port] && winner_head |-> !vc_owned_q[port][grant_out_vc])
       else $error("router(%0d,%0d): head granted an owned output VC", X, Y);
 
       a_body_follows_owner :
       assert property (
         out_grant_valid[port] && !winner_head |->
-            vc_owned_q[port][winner_vc] && (vc_owner_q[port][winner_vc] == winner))
+            vc_owned_q[port][grant_out_vc] && (vc_owner_q[port][grant_out_vc] == winner))
       else $error("router(%0d,%0d): body flit granted to a VC it does not own", X, Y);
+
+      if (!RESPONSE) begin : g_fixed
+        a_request_vc_fixed :
+        assert property (out_grant_valid[port] |-> (grant_out_vc == winner_vc))
+        else $error("router(%0d,%0d): request packet moved to another VC", X, Y);
+      end
 
       // Grant seen two cycles earlier, against the flit on the link now
       logic [1:0] grant_valid_q;
@@ -197,7 +212,7 @@ module jv_router_chk
         end else begin
           grant_valid_q <= {grant_valid_q[0], out_grant_valid[port]};
         end
-        grant_vc_q   <= {grant_vc_q[0], winner_vc};
+        grant_vc_q   <= {grant_vc_q[0], grant_out_vc};
         grant_head_q <= {grant_head_q[0], winner_head};
         grant_tail_q <= {grant_tail_q[0], winner_tail};
       end
@@ -230,7 +245,7 @@ module jv_router_chk
   // A model of every input VC buffer holds the flits in arrival order. The
   // flit taken from a VC must be its oldest, and the output link must carry
   // it unchanged two cycles later.
-  localparam int unsigned MODEL_DEPTH = VC_DEPTH + 1;
+  localparam int unsigned MODEL_DEPTH = ((DEPTH > VC_DEPTH) ? DEPTH : VC_DEPTH) + 1;
 
   typedef struct packed {
     logic                 head;
@@ -280,9 +295,9 @@ module jv_router_chk
 
       if (PORT_EN[port]) begin : g_on
         a_buffer_bound :
-        assert property (model_cnt_q[port][vc] <= LINK_DEPTH)
-        else $error("router(%0d,%0d): input %0d VC %0d holds more than LINK_DEPTH flits", X, Y,
-                    port, vc);
+        assert property (model_cnt_q[port][vc] <= DEPTH)
+        else $error("router(%0d,%0d): input %0d VC %0d holds more than %0d flits", X, Y,
+                    port, vc, DEPTH);
 
         a_buffer_matches :
         assert property (cand_valid[port][vc] == ((model_cnt_q[port][vc] != 0) || hit[port][vc]))
@@ -313,7 +328,7 @@ module jv_router_chk
       always_ff @(posedge clk_i) begin
         expect_q[out][0]    <= front[winner][winner_vc];
         expect_q[out][1]    <= expect_q[out][0];
-        expect_vc_q[out][0] <= winner_vc;
+        expect_vc_q[out][0] <= out_vc_pick[out];
         expect_vc_q[out][1] <= expect_vc_q[out][0];
       end
 
@@ -326,10 +341,18 @@ module jv_router_chk
     end
   end
 
-  // Progress: a head whose output VC is free and has a credit is granted
-  // within PROGRESS_BOUND cycles while it stays so. The bound is the one the
+  // Progress: a head that has an output VC it may take is granted within
+  // PROGRESS_BOUND cycles while it stays so. On the request network that is
+  // its own VC, free and with a credit. On the response network it is either
+  // VC, free and with credits for the whole packet. The bound is the one the
   // formal progress run checks at the 2x2 corner.
   localparam int unsigned PROGRESS_BOUND = 8;
+
+  function automatic logic vc_open(int unsigned out, int unsigned vc, logic long_packet);
+    int unsigned credits;
+    credits = int'(credit_cnt_q[out][vc]) + int'(out_credit[out][vc]);
+    return !vc_owned_q[out][vc] && (credits >= (long_packet ? RSP_LONG_FLITS : 1));
+  endfunction
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_progress
     for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
@@ -339,9 +362,12 @@ module jv_router_chk
         int unsigned       wait_q;
 
         assign target     = cand_port[port][vc];
-        assign ready_head = cand_valid[port][vc] && cand_head[port][vc] &&
-            ((credit_cnt_q[target][vc] != '0) || out_credit[target][vc]) &&
-            !vc_owned_q[target][vc];
+        if (RESPONSE) begin : g_any_vc
+          assign ready_head = cand_valid[port][vc] && cand_head[port][vc] &&
+              (vc_open(target, 0, 1'b0) || vc_open(target, 1, 1'b0));
+        end else begin : g_fixed_vc
+          assign ready_head = cand_valid[port][vc] && cand_head[port][vc] && vc_open(target, vc, 1'b0);
+        end
 
         always_ff @(posedge clk_i) begin
           if (!rst_ni || !ready_head || taken[port][vc]) begin
@@ -392,11 +418,19 @@ module jv_router_chk
     end
   end
 
-  for (genvar vc = 0; vc < N_VC; vc++) begin : g_count
+  // Response flits may change VC, so only their total is kept
+  if (RESPONSE) begin : g_count_total
     a_flits_conserved :
-    assert property (vc_held_q[vc] == vc_stored[vc])
-    else $error("router(%0d,%0d): VC %0d holds %0d flits, buffers and switch %0d", X, Y, vc,
-                vc_held_q[vc], vc_stored[vc]);
+    assert property (vc_held_q[0] + vc_held_q[1] == vc_stored[0] + vc_stored[1])
+    else $error("router(%0d,%0d): holds %0d flits, buffers and switch %0d", X, Y,
+                vc_held_q[0] + vc_held_q[1], vc_stored[0] + vc_stored[1]);
+  end else begin : g_count
+    for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
+      a_flits_conserved :
+      assert property (vc_held_q[vc] == vc_stored[vc])
+      else $error("router(%0d,%0d): VC %0d holds %0d flits, buffers and switch %0d", X, Y, vc,
+                  vc_held_q[vc], vc_stored[vc]);
+    end
   end
 
 endmodule
@@ -405,5 +439,7 @@ bind jv_router jv_router_chk #(
     .MESH_COLS(MESH_COLS),
     .MESH_ROWS(MESH_ROWS),
     .PORT_EN  (PORT_EN),
-    .PAYLOAD_W(PAYLOAD_W)
+    .PAYLOAD_W(PAYLOAD_W),
+    .RESPONSE (RESPONSE),
+    .DEPTH    (DEPTH)
 ) u_router_chk (.*);

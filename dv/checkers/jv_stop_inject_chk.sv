@@ -6,9 +6,11 @@ module jv_stop_inject_chk #(
     parameter  int unsigned            N_EP     = 2,
     parameter  logic        [N_EP-1:0] EP_EN    = '1,
     parameter  logic [N_EP-1:0][jv_pkg::N_VC-1:0] VC_EN = '1,
+    parameter  int unsigned            LINK_DEPTH = jv_router_pkg::LINK_DEPTH,
     localparam int unsigned            N_VC     = jv_pkg::N_VC,
     localparam int unsigned            EP_W     = (N_EP > 1) ? $clog2(N_EP) : 1,
-    localparam int unsigned            CREDIT_W = $clog2(jv_pkg::VC_DEPTH + 1)
+    localparam int unsigned            CREDIT_W =
+        $clog2(((LINK_DEPTH > jv_pkg::VC_DEPTH) ? LINK_DEPTH : jv_pkg::VC_DEPTH) + 1)
 ) (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -30,6 +32,7 @@ module jv_stop_inject_chk #(
     input logic          [N_VC-1:0][CREDIT_W-1:0] credit_cnt_q,
     input logic          [N_VC-1:0]               lock_q,
     input logic          [N_VC-1:0][    EP_W-1:0] lock_ep_q,
+    input logic          [N_VC-1:0]               vc_request,
     input logic                                   send,
     input logic                                   send_vc,
     input logic          [EP_W-1:0]               send_ep
@@ -47,7 +50,7 @@ module jv_stop_inject_chk #(
   // ==========================================================================
   jv_link_chk #(
       .KIND ("stop injection"),
-      .DEPTH(jv_router_pkg::LINK_DEPTH)
+      .DEPTH(LINK_DEPTH)
   ) u_link (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -64,8 +67,15 @@ module jv_stop_inject_chk #(
 
   for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
     a_count_bound :
-    assert property (credit_cnt_q[vc] <= CREDIT_W'(VC_DEPTH))
-    else $error("stop injection: credit count above VC_DEPTH");
+    assert property (credit_cnt_q[vc] <= CREDIT_W'(LINK_DEPTH))
+    else $error("stop injection: credit count above %0d", LINK_DEPTH);
+
+    // A VC with a flit and a credit waits at most one cycle for the other
+    // VC, also while a packet on the other VC is stalled halfway
+    a_vc_interleave :
+    assert property (vc_request[vc] && !(send && (send_vc == 1'(vc))) |=>
+                         !vc_request[vc] || (send && (send_vc == 1'(vc))))
+    else $error("stop injection: VC %0d held behind the other VC", vc);
 
     // A packet keeps its VC of the router link from head to tail
     a_lock_holds :
@@ -145,7 +155,8 @@ module jv_stop_inject_chk #(
 endmodule
 
 bind jv_stop_inject jv_stop_inject_chk #(
-    .N_EP (N_EP),
-    .EP_EN(EP_EN),
-    .VC_EN(VC_EN)
+    .N_EP      (N_EP),
+    .EP_EN     (EP_EN),
+    .VC_EN     (VC_EN),
+    .LINK_DEPTH(LINK_DEPTH)
 ) u_stop_inject_chk (.*);

@@ -8,7 +8,7 @@ module tb_mesh_array
 #(
     parameter int unsigned COLS = 4,
     parameter int unsigned ROWS = 4,
-    parameter int unsigned RSP_DEPTH = jv_router_pkg::LINK_DEPTH
+    parameter int unsigned RSP_DEPTH = jv_router_pkg::RSP_DEPTH
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -90,7 +90,9 @@ module tb_mesh_array
         .MESH_COLS(COLS),
         .MESH_ROWS(ROWS),
         .PORT_EN  (ROUTER_PORTS),
-        .PAYLOAD_W(RSP_W)
+        .PAYLOAD_W(RSP_W),
+        .RESPONSE (1'b1),
+        .DEPTH    (RSP_DEPTH)
     ) u_rsp_router (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -141,8 +143,9 @@ module tb_mesh_array
     end
 
     jv_mesh_stop #(
-        .HAS_SYS (node == 0),
-        .HAS_SYNC(node == NODES - 1)
+        .HAS_SYS  (node == 0),
+        .HAS_SYNC (node == NODES - 1),
+        .RSP_DEPTH(RSP_DEPTH)
     ) u_stop (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

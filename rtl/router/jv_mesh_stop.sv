@@ -3,8 +3,10 @@
 // ============================================================================
 
 module jv_mesh_stop #(
-    parameter bit HAS_SYS  = 1'b0,
-    parameter bit HAS_SYNC = 1'b0
+    parameter bit          HAS_SYS   = 1'b0,
+    parameter bit          HAS_SYNC  = 1'b0,
+    // Flits the response router buffers per input VC
+    parameter int unsigned RSP_DEPTH = jv_router_pkg::RSP_DEPTH
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -165,9 +167,10 @@ module jv_mesh_stop #(
   assign sync_rsp_i.credit           = rsp_in_credit[RSP_IN_SYNC];
 
   jv_stop_inject #(
-      .N_EP     (3),
-      .EP_EN    (RSP_IN_EN),
-      .PAYLOAD_W(RSP_W)
+      .N_EP      (3),
+      .EP_EN     (RSP_IN_EN),
+      .PAYLOAD_W (RSP_W),
+      .LINK_DEPTH(RSP_DEPTH)
   ) u_rsp_inject (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -8,7 +8,11 @@ module jv_router
     parameter int unsigned               MESH_COLS = 4,
     parameter int unsigned               MESH_ROWS = 4,
     parameter logic        [N_PORTS-1:0] PORT_EN   = PORTS_ALL,
-    parameter int unsigned               PAYLOAD_W = jv_pkg::REQ_PL_W
+    parameter int unsigned               PAYLOAD_W = jv_pkg::REQ_PL_W,
+    // Response network: a head may take either output VC
+    parameter bit                        RESPONSE  = 1'b0,
+    // Flits per input VC, and the credits toward a neighbour router
+    parameter int unsigned               DEPTH     = RESPONSE ? RSP_DEPTH : LINK_DEPTH
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +35,7 @@ module jv_router
 
   localparam int unsigned N_VC = jv_pkg::N_VC;
   localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
-  localparam int unsigned CREDIT_W = $clog2(VC_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(((DEPTH > VC_DEPTH) ? DEPTH : VC_DEPTH) + 1);
 
   // ==========================================================================
   // Link signals by port
@@ -156,7 +160,8 @@ module jv_router
       jv_router_input #(
           .MESH_COLS(MESH_COLS),
           .MESH_ROWS(MESH_ROWS),
-          .PAYLOAD_W(PAYLOAD_W)
+          .PAYLOAD_W(PAYLOAD_W),
+          .DEPTH    (DEPTH)
       ) u_input (
           .clk_i           (clk_i),
           .rst_ni          (rst_ni),
@@ -210,14 +215,18 @@ module jv_router
   logic [N_PORTS-1:0][N_VC-1:0]               credit_ok;
   logic [N_PORTS-1:0][N_VC-1:0]               vc_owned_q;
   logic [N_PORTS-1:0][N_VC-1:0][  PORT_W-1:0] vc_owner_q;
+  logic [N_PORTS-1:0][N_VC-1:0]               room_long;
   logic [N_PORTS-1:0][N_VC-1:0]               consume;
 
   for (genvar out = 0; out < N_PORTS; out++) begin : g_out_vc
     for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
       if (PORT_EN[out]) begin : g_on
-        localparam int unsigned DOWN_DEPTH = (out == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH;
+        localparam int unsigned DOWN_DEPTH = (out == PORT_LOCAL) ? VC_DEPTH : DEPTH;
 
         assign credit_ok[out][vc] = (credit_cnt_q[out][vc] != '0) || out_credit[out][vc];
+        assign room_long[out][vc] =
+            (credit_cnt_q[out][vc] >= CREDIT_W'(RSP_LONG_FLITS)) ||
+            ((credit_cnt_q[out][vc] == CREDIT_W'(RSP_LONG_FLITS - 1)) && out_credit[out][vc]);
 
         always_ff @(posedge clk_i) begin
           if (!rst_ni) begin
@@ -231,10 +240,45 @@ module jv_router
         logic unused_edge_credit;
 
         assign credit_ok[out][vc] = 1'b0;
+        assign room_long[out][vc] = 1'b0;
         assign credit_cnt_q[out][vc] = '0;
         assign unused_edge_credit = ^{out_credit[out][vc], consume[out][vc], credit_cnt_q[out][vc]};
       end
     end
+  end
+
+  // ==========================================================================
+  // Free output VCs of the response network
+  // ==========================================================================
+  // A head takes the lowest free output VC that has a credit.
+  logic [N_PORTS-1:0][N_VC-1:0] free_short;
+  logic [N_PORTS-1:0][N_VC-1:0] free_long;
+  logic [N_PORTS-1:0]           pick_short;
+  logic [N_PORTS-1:0]           pick_long;
+
+  // Output VC held by the packet in flight at each input VC
+  logic [N_PORTS-1:0][N_VC-1:0] path_vc_q;
+
+  if (RESPONSE) begin : g_free
+    // Body flits follow path_vc_q, so the owner record is left to checkers
+    logic unused_owner;
+
+    assign unused_owner = ^{vc_owner_q, room_long};
+
+    for (genvar out = 0; out < N_PORTS; out++) begin : g_out
+      assign free_short[out] = credit_ok[out] & ~vc_owned_q[out];
+      assign free_long[out]  = credit_ok[out] & ~vc_owned_q[out];
+      assign pick_short[out] = !free_short[out][0];
+      assign pick_long[out]  = !free_long[out][0];
+    end
+  end else begin : g_fixed
+    logic unused_free;
+
+    assign free_short  = '0;
+    assign free_long   = '0;
+    assign pick_short  = '0;
+    assign pick_long   = '0;
+    assign unused_free = ^{room_long, free_short, free_long, pick_short, pick_long, path_vc_q};
   end
 
   // ==========================================================================
@@ -252,10 +296,19 @@ module jv_router
       logic [PORT_W-1:0] target;
 
       assign target = cand_port[port][vc];
-      assign eligible[port][vc] =
-          cand_valid[port][vc] && credit_ok[target][vc] &&
-          (cand_head[port][vc] ? !vc_owned_q[target][vc]
-                               : vc_owner_q[target][vc] == PORT_ID);
+
+      if (RESPONSE) begin : g_any_vc
+        assign eligible[port][vc] =
+            cand_valid[port][vc] &&
+            (!cand_head[port][vc] ? credit_ok[target][path_vc_q[port][vc]] :
+             cand_tail[port][vc]  ? (free_short[target] != '0)
+                                  : (free_long[target] != '0));
+      end else begin : g_fixed_vc
+        assign eligible[port][vc] =
+            cand_valid[port][vc] && credit_ok[target][vc] &&
+            (cand_head[port][vc] ? !vc_owned_q[target][vc]
+                                 : vc_owner_q[target][vc] == PORT_ID);
+      end
     end
 
     // Only the index of the VC grant is needed
@@ -323,12 +376,31 @@ module jv_router
 
   assign grant_vc = in_pick_vc;
 
+  // Output VC of each grant
+  logic [N_PORTS-1:0] out_vc_pick;
+
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_out_vc_pick
+    logic [PORT_W-1:0] winner;
+    logic              winner_vc;
+
+    assign winner    = out_grant_idx[out];
+    assign winner_vc = in_pick_vc[winner];
+
+    if (RESPONSE) begin : g_any_vc
+      assign out_vc_pick[out] =
+          !cand_head[winner][winner_vc] ? path_vc_q[winner][winner_vc] :
+          cand_tail[winner][winner_vc]  ? pick_short[out] : pick_long[out];
+    end else begin : g_fixed_vc
+      assign out_vc_pick[out] = winner_vc;
+    end
+  end
+
   // Credit use and VC ownership follow the grants
   always_comb begin
     consume = '0;
     for (int unsigned out = 0; out < N_PORTS; out++) begin
       if (out_grant_valid[out]) begin
-        consume[out][in_pick_vc[out_grant_idx[out]]] = 1'b1;
+        consume[out][out_vc_pick[out]] = 1'b1;
       end
     end
   end
@@ -347,10 +419,27 @@ module jv_router
         if (!rst_ni) begin
           vc_owned_q[out][vc] <= 1'b0;
           vc_owner_q[out][vc] <= PORT_LOCAL;
-        end else if (out_grant_valid[out] && (winner_vc == VC_ID)) begin
-          vc_owned_q[out][vc] <= !cand_tail[winner][vc];
+        end else if (out_grant_valid[out] && (out_vc_pick[out] == VC_ID)) begin
+          vc_owned_q[out][vc] <= !cand_tail[winner][winner_vc];
           vc_owner_q[out][vc] <= winner;
         end
+      end
+    end
+  end
+
+  // A granted head records its output VC for the rest of its packet
+  for (genvar port = 0; port < N_PORTS; port++) begin : g_path
+    for (genvar vc = 0; vc < N_VC; vc++) begin : g_vc
+      if (RESPONSE && PORT_EN[port]) begin : g_on
+        always_ff @(posedge clk_i) begin
+          if (!rst_ni) begin
+            path_vc_q[port][vc] <= 1'b0;
+          end else if (grant[port] && (grant_vc[port] == 1'(vc)) && cand_head[port][vc]) begin
+            path_vc_q[port][vc] <= out_vc_pick[in_target[port]];
+          end
+        end
+      end else begin : g_off
+        assign path_vc_q[port][vc] = 1'b0;
       end
     end
   end
@@ -384,7 +473,7 @@ module jv_router
       always_ff @(posedge clk_i) begin
         if (out_grant_valid[out]) begin
           xbar_in_q[out] <= out_grant_idx[out];
-          xbar_vc_q[out] <= in_pick_vc[out_grant_idx[out]];
+          xbar_vc_q[out] <= out_vc_pick[out];
         end
       end
 

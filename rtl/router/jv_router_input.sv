@@ -8,6 +8,7 @@ module jv_router_input
     parameter  int unsigned MESH_COLS = 4,
     parameter  int unsigned MESH_ROWS = 4,
     parameter  int unsigned PAYLOAD_W = jv_pkg::REQ_PL_W,
+    parameter  int unsigned DEPTH     = LINK_DEPTH,
     localparam int unsigned N_VC      = jv_pkg::N_VC
 ) (
     input logic clk_i,
@@ -49,9 +50,9 @@ module jv_router_input
     logic [PAYLOAD_W-1:0] payload;
   } flit_t;
 
-  localparam int unsigned N_SLOTS = N_VC * LINK_DEPTH;
-  localparam int unsigned SLOT_W = $clog2(LINK_DEPTH);
-  localparam int unsigned COUNT_W = $clog2(LINK_DEPTH + 1);
+  localparam int unsigned N_SLOTS = N_VC * DEPTH;
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   localparam place_t [jv_pkg::MAX_NODES-1:0] PLACE = place_table(MESH_COLS, MESH_ROWS);
 
@@ -73,7 +74,7 @@ module jv_router_input
       };
 
   function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(LINK_DEPTH - 1)) ? '0 : slot + 1'b1;
+    return (slot == SLOT_W'(DEPTH - 1)) ? '0 : slot + 1'b1;
   endfunction
 
   // ==========================================================================
@@ -95,7 +96,7 @@ module jv_router_input
     assign link_hit[vc] = link_valid_i && (link_vc_i == VC_ID);
     assign take[vc]     = grant_i && (grant_vc_i == VC_ID);
     assign stored       = (count_q[vc] != '0);
-    assign front        = slot_q[vc*LINK_DEPTH+int'(rd_ptr_q[vc])];
+    assign front        = slot_q[vc*DEPTH+int'(rd_ptr_q[vc])];
 
     // Only the header of the front slot is read here
     logic unused_front;
@@ -122,10 +123,10 @@ module jv_router_input
       end
     end
 
-    for (genvar slot = 0; slot < LINK_DEPTH; slot++) begin : g_slot
+    for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
       always_ff @(posedge clk_i) begin
         if (link_hit[vc] && (wr_ptr_q[vc] == SLOT_W'(slot))) begin
-          slot_q[vc*LINK_DEPTH+slot] <= link_flit;
+          slot_q[vc*DEPTH+slot] <= link_flit;
         end
       end
     end
@@ -174,7 +175,7 @@ module jv_router_input
   always_ff @(posedge clk_i) begin
     if (grant_i) begin
       for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
-        switch_sel_q[slot] <= (slot == 32'(grant_vc_i) * LINK_DEPTH + 32'(rd_ptr_q[grant_vc_i]));
+        switch_sel_q[slot] <= (slot == 32'(grant_vc_i) * DEPTH + 32'(rd_ptr_q[grant_vc_i]));
       end
     end
   end

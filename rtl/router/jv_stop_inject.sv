@@ -8,6 +8,8 @@ module jv_stop_inject #(
     // VCs that get a buffer at each endpoint
     parameter  logic        [N_EP-1:0][jv_pkg::N_VC-1:0] VC_EN     = '1,
     parameter  int unsigned                              PAYLOAD_W = jv_pkg::REQ_PL_W,
+    // Flits the router input buffers per VC
+    parameter  int unsigned                              LINK_DEPTH = jv_router_pkg::LINK_DEPTH,
     localparam int unsigned                              N_VC      = jv_pkg::N_VC,
     localparam int unsigned                              EP_W      = (N_EP > 1) ? $clog2(N_EP) : 1
 ) (
@@ -39,7 +41,7 @@ module jv_stop_inject #(
 );
 
   localparam int unsigned VC_DEPTH = jv_pkg::VC_DEPTH;
-  localparam int unsigned CREDIT_W = $clog2(VC_DEPTH + 1);
+  localparam int unsigned CREDIT_W = $clog2(((LINK_DEPTH > VC_DEPTH) ? LINK_DEPTH : VC_DEPTH) + 1);
 
   typedef struct packed {
     logic                 head;
@@ -152,7 +154,7 @@ module jv_stop_inject #(
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        credit_cnt_q[vc] <= CREDIT_W'(jv_router_pkg::LINK_DEPTH);
+        credit_cnt_q[vc] <= CREDIT_W'(LINK_DEPTH);
       end else if (link_credit_i[vc] != consume[vc]) begin
         credit_cnt_q[vc] <= consume[vc] ? credit_cnt_q[vc] - 1'b1 : credit_cnt_q[vc] + 1'b1;
       end

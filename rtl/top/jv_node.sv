@@ -112,7 +112,8 @@ module jv_node #(
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
       .PORT_EN  (ROUTER_PORTS),
-      .PAYLOAD_W(RSP_PL_W)
+      .PAYLOAD_W(RSP_PL_W),
+      .RESPONSE (1'b1)
   ) u_rsp_router (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
