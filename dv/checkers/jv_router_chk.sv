@@ -107,7 +107,7 @@ module jv_router_chk
           .KIND        ("router output"),
           .DEPTH       ((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : DEPTH),
           .RESPONSE    (RESPONSE),
-          .WHOLE_PACKET(1'b0)
+          .WHOLE_PACKET(RESPONSE)
       ) u_out_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
@@ -194,7 +194,14 @@ module jv_router_chk
             vc_owned_q[port][grant_out_vc] && (vc_owner_q[port][grant_out_vc] == winner))
       else $error("router(%0d,%0d): body flit granted to a VC it does not own", X, Y);
 
-      if (!RESPONSE) begin : g_fixed
+      if (RESPONSE) begin : g_room
+        a_head_room :
+        assert property (
+          out_grant_valid[port] && winner_head && !winner_tail |->
+              (int'(credit_cnt_q[port][grant_out_vc]) + int'(out_credit[port][grant_out_vc])
+               >= int'(RSP_LONG_FLITS)))
+        else $error("router(%0d,%0d): head granted without room for its packet", X, Y);
+      end else begin : g_fixed
         a_request_vc_fixed :
         assert property (out_grant_valid[port] |-> (grant_out_vc == winner_vc))
         else $error("router(%0d,%0d): request packet moved to another VC", X, Y);
@@ -364,7 +371,7 @@ module jv_router_chk
         assign target     = cand_port[port][vc];
         if (RESPONSE) begin : g_any_vc
           assign ready_head = cand_valid[port][vc] && cand_head[port][vc] &&
-              (vc_open(target, 0, 1'b0) || vc_open(target, 1, 1'b0));
+              (vc_open(target, 0, !cand_tail[port][vc]) || vc_open(target, 1, !cand_tail[port][vc]));
         end else begin : g_fixed_vc
           assign ready_head = cand_valid[port][vc] && cand_head[port][vc] && vc_open(target, vc, 1'b0);
         end

@@ -250,7 +250,8 @@ module jv_router
   // ==========================================================================
   // Free output VCs of the response network
   // ==========================================================================
-  // A head takes the lowest free output VC that has a credit.
+  // A head takes the lowest free output VC that has credits for its whole
+  // packet, so a blocked packet never holds buffers in two routers.
   logic [N_PORTS-1:0][N_VC-1:0] free_short;
   logic [N_PORTS-1:0][N_VC-1:0] free_long;
   logic [N_PORTS-1:0]           pick_short;
@@ -263,11 +264,11 @@ module jv_router
     // Body flits follow path_vc_q, so the owner record is left to checkers
     logic unused_owner;
 
-    assign unused_owner = ^{vc_owner_q, room_long};
+    assign unused_owner = ^vc_owner_q;
 
     for (genvar out = 0; out < N_PORTS; out++) begin : g_out
       assign free_short[out] = credit_ok[out] & ~vc_owned_q[out];
-      assign free_long[out]  = credit_ok[out] & ~vc_owned_q[out];
+      assign free_long[out]  = room_long[out] & ~vc_owned_q[out];
       assign pick_short[out] = !free_short[out][0];
       assign pick_long[out]  = !free_long[out][0];
     end
@@ -340,8 +341,13 @@ module jv_router
   for (genvar out = 0; out < N_PORTS; out++) begin : g_out_arb
     localparam logic [PORT_W-1:0] OUT_ID = PORT_W'(out);
 
+    // Turns that XY routing never takes get no switch path
     for (genvar port = 0; port < N_PORTS; port++) begin : g_req
-      assign out_request[out][port] = in_request[port] && (in_target[port] == OUT_ID);
+      if (turn_allowed(port, out)) begin : g_turn
+        assign out_request[out][port] = in_request[port] && (in_target[port] == OUT_ID);
+      end else begin : g_no_turn
+        assign out_request[out][port] = 1'b0;
+      end
     end
 
     if (PORT_EN[out]) begin : g_on
@@ -447,9 +453,11 @@ module jv_router
   // ==========================================================================
   // Switch and link traversal
   // ==========================================================================
-  logic [N_PORTS-1:0]             xbar_valid_q;
-  logic [N_PORTS-1:0][PORT_W-1:0] xbar_in_q;
-  logic [N_PORTS-1:0]             xbar_vc_q;
+  // The input of each grant is kept one-hot, so the crossbar is an AND-OR
+  // over the inputs that can turn into the output.
+  logic [N_PORTS-1:0]              xbar_valid_q;
+  logic [N_PORTS-1:0][N_PORTS-1:0] xbar_sel_q;
+  logic [N_PORTS-1:0]              xbar_vc_q;
 
   for (genvar out = 0; out < N_PORTS; out++) begin : g_xbar
     if (PORT_EN[out]) begin : g_on
@@ -472,8 +480,29 @@ module jv_router
 
       always_ff @(posedge clk_i) begin
         if (out_grant_valid[out]) begin
-          xbar_in_q[out] <= out_grant_idx[out];
-          xbar_vc_q[out] <= out_vc_pick[out];
+          xbar_sel_q[out] <= out_grant[out];
+          xbar_vc_q[out]  <= out_vc_pick[out];
+        end
+      end
+
+      logic                          switch_head_out;
+      logic                          switch_tail_out;
+      jv_pkg::dest_t                 switch_dst_out;
+      logic          [PAYLOAD_W-1:0] switch_payload_out;
+
+      always_comb begin
+        switch_head_out    = 1'b0;
+        switch_tail_out    = 1'b0;
+        switch_dst_out     = '0;
+        switch_payload_out = '0;
+        for (int unsigned port = 0; port < N_PORTS; port++) begin
+          if (turn_allowed(port, out) && PORT_EN[port]) begin
+            switch_head_out    = switch_head_out | (switch_head[port] & xbar_sel_q[out][port]);
+            switch_tail_out    = switch_tail_out | (switch_tail[port] & xbar_sel_q[out][port]);
+            switch_dst_out     = switch_dst_out | (switch_dst[port] & {jv_pkg::DEST_W{xbar_sel_q[out][port]}});
+            switch_payload_out = switch_payload_out
+                               | (switch_payload[port] & {PAYLOAD_W{xbar_sel_q[out][port]}});
+          end
         end
       end
 
@@ -481,10 +510,10 @@ module jv_router
       // the fields only while valid is asserted
       always_ff @(posedge clk_i) begin
         vc_q      <= xbar_vc_q[out];
-        head_q    <= switch_head[xbar_in_q[out]];
-        tail_q    <= switch_tail[xbar_in_q[out]];
-        dst_q     <= switch_dst[xbar_in_q[out]];
-        payload_q <= switch_payload[xbar_in_q[out]];
+        head_q    <= switch_head_out;
+        tail_q    <= switch_tail_out;
+        dst_q     <= switch_dst_out;
+        payload_q <= switch_payload_out;
       end
 
       assign out_valid[out]   = valid_q;
@@ -497,9 +526,9 @@ module jv_router
       logic unused_edge_xbar;
 
       assign xbar_valid_q[out] = 1'b0;
-      assign xbar_in_q[out]    = '0;
+      assign xbar_sel_q[out]   = '0;
       assign xbar_vc_q[out]    = 1'b0;
-      assign unused_edge_xbar  = ^{xbar_valid_q[out], xbar_in_q[out], xbar_vc_q[out]};
+      assign unused_edge_xbar  = ^{xbar_valid_q[out], xbar_sel_q[out], xbar_vc_q[out]};
       assign out_valid[out]    = 1'b0;
       assign out_vc[out]       = 1'b0;
       assign out_head[out]     = 1'b0;

@@ -120,6 +120,22 @@ package jv_router_pkg;
     return PORT_LOCAL;
   endfunction
 
+  // Turns that XY routing can take. A flit from north or south never turns
+  // east or west, and no flit leaves by the port it came in, except a local
+  // flit for its own node.
+  function automatic logic turn_allowed(int unsigned from_port, int unsigned to_port);
+    if (from_port == 32'(PORT_LOCAL) || to_port == 32'(PORT_LOCAL)) begin
+      return 1'b1;
+    end
+    if (from_port == to_port) begin
+      return 1'b0;
+    end
+    if (from_port == 32'(PORT_NORTH) || from_port == 32'(PORT_SOUTH)) begin
+      return (to_port == 32'(PORT_NORTH)) || (to_port == 32'(PORT_SOUTH));
+    end
+    return 1'b1;
+  endfunction
+
   // Ports of the two corner node classes and of every other node
   localparam logic [N_PORTS-1:0] PORTS_ALL = 5'b11111;
   localparam logic [N_PORTS-1:0] PORTS_FIRST = 5'b01101;

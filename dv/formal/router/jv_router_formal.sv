@@ -12,7 +12,9 @@ module jv_router_formal
     parameter int unsigned PROGRESS_BOUND = 8,
     // Check the framing set or the progress bound instead of the inductive set
     parameter bit          BOUNDED        = 1'b0,
-    parameter bit          PROGRESS       = 1'b0
+    parameter bit          PROGRESS       = 1'b0,
+    // Response router: a head takes either output VC with room for its packet
+    parameter bit          RESPONSE       = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,8 +40,9 @@ module jv_router_formal
   // packet parity and the order mark. The router never reads it.
   localparam int unsigned PAYLOAD_W = PORT_W + 3;
   localparam int unsigned N_NODES   = MESH_COLS * MESH_ROWS;
-  localparam int unsigned CREDIT_W  = $clog2(VC_DEPTH + 1);
-  localparam int unsigned COUNT_W   = 4;
+  localparam int unsigned IN_DEPTH  = RESPONSE ? RSP_DEPTH : LINK_DEPTH;
+  localparam int unsigned CREDIT_W  = $clog2(((IN_DEPTH > VC_DEPTH) ? IN_DEPTH : VC_DEPTH) + 1);
+  localparam int unsigned COUNT_W   = 5;
 
   localparam logic [N_PORTS-1:0] PORT_EN = port_enable(MESH_COLS, MESH_ROWS, X, Y);
 
@@ -80,7 +83,8 @@ module jv_router_formal
       .MESH_COLS(MESH_COLS),
       .MESH_ROWS(MESH_ROWS),
       .PORT_EN  (PORT_EN),
-      .PAYLOAD_W(PAYLOAD_W)
+      .PAYLOAD_W(PAYLOAD_W),
+      .RESPONSE (RESPONSE)
   ) u_router (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -140,6 +144,7 @@ module jv_router_formal
   logic [N_PORTS-1:0][N_VC-1:0]               up_open_q;
   logic [N_PORTS-1:0][N_VC-1:0]               up_parity_q;
   dest_t [N_PORTS-1:0][N_VC-1:0]              up_dst_q;
+  logic [N_PORTS-1:0][N_VC-1:0][2:0]          up_len_q;
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_up
     localparam logic [PORT_W-1:0] PORT_ID = PORT_W'(port);
@@ -166,13 +171,15 @@ module jv_router_formal
 
       always_ff @(posedge clk_i) begin
         if (!rst_ni) begin
-          up_count_q[port][v]  <= CREDIT_W'(LINK_DEPTH);
+          up_count_q[port][v]  <= CREDIT_W'(IN_DEPTH);
           up_open_q[port][v]   <= 1'b0;
           up_parity_q[port][v] <= 1'b0;
+          up_len_q[port][v]    <= '0;
         end else begin
           up_count_q[port][v] <= up_count_q[port][v] - CREDIT_W'(hit) + CREDIT_W'(up_credit[port][v]);
           if (hit) begin
             up_open_q[port][v] <= !in_tail[port];
+            up_len_q[port][v]  <= in_head[port] ? 3'd1 : up_len_q[port][v] + 3'd1;
             if (in_head[port]) begin
               up_parity_q[port][v] <= !up_parity_q[port][v];
               up_dst_q[port][v]    <= dst;
@@ -190,6 +197,11 @@ module jv_router_formal
         // Framing: one packet at a time per VC, destination fixed inside it
         assume (in_head[port] == !up_open_q[port][vc]);
         assume (in_head[port] || (dst == up_dst_q[port][vc]));
+
+        // Response packets are one flit or four
+        if (RESPONSE && !in_head[port]) begin
+          assume (in_tail[port] == (32'(up_len_q[port][vc]) == RSP_LONG_FLITS - 1));
+        end
 
         // Legal XY arrivals inside the mesh
         assume (32'(dst.node) < N_NODES);
@@ -250,6 +262,42 @@ module jv_router_formal
   end
 
   // ==========================================================================
+  // Input port and VC of each flit in the switch stage
+  // ==========================================================================
+  // The router keeps the input one-hot, so its index is rebuilt here.
+  logic [N_PORTS-1:0][PORT_W-1:0] xbar_in;
+
+  always_comb begin
+    for (int unsigned out = 0; out < N_PORTS; out++) begin
+      xbar_in[out] = '0;
+      for (int unsigned port = 0; port < N_PORTS; port++) begin
+        if (u_router.xbar_sel_q[out][port]) begin
+          xbar_in[out] = xbar_in[out] | PORT_W'(port);
+        end
+      end
+    end
+  end
+
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_switch_onehot
+    a_switch_onehot :
+    assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !u_router.xbar_valid_q[out]
+                     || (($countones(u_router.xbar_sel_q[out]) == 1)
+                         && turn_allowed(32'(xbar_in[out]), out)));
+  end
+
+  // The router keeps only the output VC there, which a response router may
+  // change, so the harness records the input VC of every grant.
+  logic [N_PORTS-1:0] switch_in_vc_q;
+
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_switch_vc
+    always_ff @(posedge clk_i) begin
+      if (u_router.out_grant_valid[out]) begin
+        switch_in_vc_q[out] <= u_router.in_pick_vc[u_router.out_grant_idx[out]];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Flits held inside the router
   // ==========================================================================
   // Count of flits of each input VC that arrived and have not yet left on
@@ -268,9 +316,9 @@ module jv_router_formal
 
       for (genvar out = 0; out < N_PORTS; out++) begin : g_out
         assign on_link[out]   = out_valid[out] && (out_ident[out].port == PORT_ID)
-                              && (out_vc[out] == 1'(v));
-        assign in_switch[out] = u_router.xbar_valid_q[out] && (u_router.xbar_in_q[out] == PORT_ID)
-                              && (u_router.xbar_vc_q[out] == 1'(v));
+                              && (out_ident[out].vc == 1'(v));
+        assign in_switch[out] = u_router.xbar_valid_q[out] && (xbar_in[out] == PORT_ID)
+                              && (switch_in_vc_q[out] == 1'(v));
       end
 
       if (PORT_EN[port]) begin : g_on
@@ -330,7 +378,7 @@ module jv_router_formal
     mark_out  = 1'b0;
     star_out  = 1'b0;
     for (int unsigned out = 0; out < N_PORTS; out++) begin
-      if (out_valid[out] && (out_ident[out].port == star_port_q) && (out_vc[out] == star_vc_q)) begin
+      if (out_valid[out] && (out_ident[out].port == star_port_q) && (out_ident[out].vc == star_vc_q)) begin
         star_out = 1'b1;
         if (out_ident[out].mark) begin
           mark_out = 1'b1;
@@ -372,10 +420,26 @@ module jv_router_formal
       logic [PORT_W-1:0] target;
 
       assign target = u_router.cand_port[port][v];
-      assign ready_head[port][v] =
-          u_router.cand_valid[port][v] && u_router.cand_head[port][v]
-          && ((u_router.credit_cnt_q[target][v] != '0) || u_router.out_credit[target][v])
-          && !u_router.vc_owned_q[target][v];
+
+      // A response head may take either VC with credits for its packet
+      if (RESPONSE) begin : g_any_vc
+        logic [N_VC-1:0] open_vc;
+
+        for (genvar w = 0; w < N_VC; w++) begin : g_w
+          assign open_vc[w] = !u_router.vc_owned_q[target][w]
+              && ((CREDIT_W + 1)'(u_router.credit_cnt_q[target][w])
+                  + (CREDIT_W + 1)'(u_router.out_credit[target][w])
+                  >= (CREDIT_W + 1)'(u_router.cand_tail[port][v] ? 1 : RSP_LONG_FLITS));
+        end
+
+        assign ready_head[port][v] = u_router.cand_valid[port][v] && u_router.cand_head[port][v]
+                                     && (open_vc != '0);
+      end else begin : g_own_vc
+        assign ready_head[port][v] =
+            u_router.cand_valid[port][v] && u_router.cand_head[port][v]
+            && ((u_router.credit_cnt_q[target][v] != '0) || u_router.out_credit[target][v])
+            && !u_router.vc_owned_q[target][v];
+      end
       assign taken[port][v] = u_router.grant[port] && (u_router.grant_vc[port] == 1'(v));
 
       always_ff @(posedge clk_i) begin
@@ -405,9 +469,9 @@ module jv_router_formal
     for (int unsigned v = 0; v < N_VC; v++) begin
       for (int unsigned port = 0; port < N_PORTS; port++) begin
         vc_stored[v]  += COUNT_W'(buffer_count[port][v]);
-        vc_stored[v]  += COUNT_W'(u_router.xbar_valid_q[port] && (u_router.xbar_vc_q[port] == 1'(v)));
-        vc_stored[v]  += COUNT_W'(out_valid[port] && (out_vc[port] == 1'(v)));
-        vc_left[v]    += COUNT_W'(out_valid[port] && (out_vc[port] == 1'(v)));
+        vc_stored[v]  += COUNT_W'(u_router.xbar_valid_q[port] && (switch_in_vc_q[port] == 1'(v)));
+        vc_stored[v]  += COUNT_W'(out_valid[port] && (out_ident[port].vc == 1'(v)));
+        vc_left[v]    += COUNT_W'(out_valid[port] && (out_ident[port].vc == 1'(v)));
         vc_arrived[v] += COUNT_W'(sent[port] && (in_vc[port] == 1'(v)));
       end
     end
@@ -435,14 +499,14 @@ module jv_router_formal
 
   assign star_pipe = stored[star_port_q][star_vc_q] - COUNT_W'(buffer_count[star_port_q][star_vc_q]);
 
-  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_full;
-  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_marked;
-  logic [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_at_ahead;
-  ident_t [N_PORTS-1:0][N_VC-1:0][LINK_DEPTH-1:0] slot_ident;
+  logic [N_PORTS-1:0][N_VC-1:0][IN_DEPTH-1:0] slot_full;
+  logic [N_PORTS-1:0][N_VC-1:0][IN_DEPTH-1:0] slot_marked;
+  logic [N_PORTS-1:0][N_VC-1:0][IN_DEPTH-1:0] slot_at_ahead;
+  ident_t [N_PORTS-1:0][N_VC-1:0][IN_DEPTH-1:0] slot_ident;
 
   // Slot distance modulo the buffer depth
   function automatic logic [1:0] slot_age(int unsigned slot, logic [1:0] read_slot);
-    return 2'((slot + LINK_DEPTH - 32'(read_slot)) % LINK_DEPTH);
+    return 2'((slot + IN_DEPTH - 32'(read_slot)) % IN_DEPTH);
   endfunction
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_slot
@@ -450,18 +514,18 @@ module jv_router_formal
       if (PORT_EN[port]) begin : g_ptr
         a_buffer_pointers :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
-                         || ((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[v]) < LINK_DEPTH)
+                         || ((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[v]) < IN_DEPTH)
                              && (u_router.g_input[port].g_on.u_input.wr_ptr_q[v]
                                  == 2'((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[v])
-                                        + 32'(buffer_count[port][v])) % LINK_DEPTH))));
+                                        + 32'(buffer_count[port][v])) % IN_DEPTH))));
       end
 
-      for (genvar k = 0; k < LINK_DEPTH; k++) begin : g_k
+      for (genvar k = 0; k < IN_DEPTH; k++) begin : g_k
         if (PORT_EN[port]) begin : g_on
           logic [FLIT_W-1:0] entry;
           logic [1:0]        age;
 
-          assign entry = u_router.g_input[port].g_on.u_input.slot_q[v*LINK_DEPTH+k];
+          assign entry = u_router.g_input[port].g_on.u_input.slot_q[v*IN_DEPTH+k];
           assign age   = slot_age(k, u_router.g_input[port].g_on.u_input.rd_ptr_q[v]);
           assign slot_ident[port][v][k]    = ident_t'(entry[PAYLOAD_W-1:0]);
           assign slot_full[port][v][k]     = (CREDIT_W'(age) < buffer_count[port][v]);
@@ -489,18 +553,18 @@ module jv_router_formal
       if (PORT_EN[port]) begin : g_on
         logic                   reading;
         logic [1:0]             read_slot;
-        logic [2*LINK_DEPTH-1:0] read_sel;
+        logic [2*IN_DEPTH-1:0] read_sel;
 
-        assign reading   = u_router.xbar_valid_q[out] && (u_router.xbar_in_q[out] == PORT_W'(port));
-        assign read_slot = 2'((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[u_router.xbar_vc_q[out]])
-                               + LINK_DEPTH - 1) % LINK_DEPTH);
-        assign read_sel  = (2*LINK_DEPTH)'(1) << (32'(u_router.xbar_vc_q[out]) * LINK_DEPTH
-                                                 + 32'(read_slot));
+        assign reading   = u_router.xbar_valid_q[out] && (xbar_in[out] == PORT_W'(port));
+        assign read_slot = 2'((32'(u_router.g_input[port].g_on.u_input.rd_ptr_q[switch_in_vc_q[out]])
+                               + IN_DEPTH - 1) % IN_DEPTH);
+        assign read_sel  = (2*IN_DEPTH)'(1) << (32'(switch_in_vc_q[out]) * IN_DEPTH
+                                               + 32'(read_slot));
 
         a_read_slot :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !reading
                          || ((u_router.g_input[port].g_on.u_input.switch_sel_q == read_sel)
-                             && u_router.g_input[port].g_on.u_input.credit_q[u_router.xbar_vc_q[out]]));
+                             && u_router.g_input[port].g_on.u_input.credit_q[switch_in_vc_q[out]]));
       end
     end
   end
@@ -511,19 +575,19 @@ module jv_router_formal
   for (genvar out = 0; out < N_PORTS; out++) begin : g_switch
     ident_t switch_ident;
 
-    assign switch_ident       = ident_t'(u_router.switch_payload[u_router.xbar_in_q[out]]);
+    assign switch_ident       = ident_t'(u_router.switch_payload[xbar_in[out]]);
     assign switch_marked[out] = u_router.xbar_valid_q[out] && switch_ident.mark;
 
     a_switch_ident :
     assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !u_router.xbar_valid_q[out]
-                     || ((switch_ident.port == u_router.xbar_in_q[out])
-                         && (switch_ident.vc == u_router.xbar_vc_q[out])
-                         && (32'(u_router.xbar_in_q[out]) < N_PORTS) && PORT_EN[u_router.xbar_in_q[out]]));
+                     || ((switch_ident.port == xbar_in[out])
+                         && (switch_ident.vc == switch_in_vc_q[out])
+                         && (32'(xbar_in[out]) < N_PORTS) && PORT_EN[xbar_in[out]]));
 
     a_output_ident :
     assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !out_valid[out]
-                     || ((out_ident[out].vc == out_vc[out]) && (32'(out_ident[out].port) < N_PORTS)
-                         && PORT_EN[out_ident[out].port]));
+                     || ((RESPONSE || (out_ident[out].vc == out_vc[out]))
+                         && (32'(out_ident[out].port) < N_PORTS) && PORT_EN[out_ident[out].port]));
   end
 
   // An input is granted at most once per cycle, so each stage holds at most
@@ -535,7 +599,7 @@ module jv_router_formal
     logic [N_PORTS-1:0] on_link_any;
 
     for (genvar out = 0; out < N_PORTS; out++) begin : g_out
-      assign in_switch_any[out] = u_router.xbar_valid_q[out] && (u_router.xbar_in_q[out] == PORT_ID);
+      assign in_switch_any[out] = u_router.xbar_valid_q[out] && (xbar_in[out] == PORT_ID);
       assign on_link_any[out]   = out_valid[out] && (out_ident[out].port == PORT_ID);
     end
 
@@ -582,10 +646,10 @@ module jv_router_formal
     end
     for (int unsigned out = 0; out < N_PORTS; out++) begin
       if (switch_marked[out]
-          && ((u_router.xbar_in_q[out] != star_port_q) || (u_router.xbar_vc_q[out] != star_vc_q))) begin
+          && ((xbar_in[out] != star_port_q) || (switch_in_vc_q[out] != star_vc_q))) begin
         mark_elsewhere = 1'b1;
       end
-      if (out_marked[out] && ((out_ident[out].port != star_port_q) || (out_vc[out] != star_vc_q))) begin
+      if (out_marked[out] && ((out_ident[out].port != star_port_q) || (out_ident[out].vc != star_vc_q))) begin
         mark_elsewhere = 1'b1;
       end
     end
@@ -621,7 +685,7 @@ module jv_router_formal
                         + (CREDIT_W + 1)'(arrive);
 
         // The local output feeds a stop, the others a router input
-        localparam int unsigned DOWN_DEPTH = (port == PORT_LOCAL) ? VC_DEPTH : LINK_DEPTH;
+        localparam int unsigned DOWN_DEPTH = (port == PORT_LOCAL) ? VC_DEPTH : IN_DEPTH;
 
         // Credit counter range
         a_credit_bound :
@@ -642,11 +706,13 @@ module jv_router_formal
         a_input_credit_conserved :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE
                          || ((CREDIT_W + 2)'(up_count_q[port][v]) + (CREDIT_W + 2)'(buffer_count[port][v])
-                             + (CREDIT_W + 2)'(up_credit[port][v]) == (CREDIT_W + 2)'(LINK_DEPTH)));
+                             + (CREDIT_W + 2)'(up_credit[port][v]) == (CREDIT_W + 2)'(IN_DEPTH)));
 
-        // VC kept from input to output
-        a_vc_kept :
-        assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !arrive || (out_ident[port].vc == out_vc[port]));
+        // Request VC kept from input to output
+        if (!RESPONSE) begin : g_vc_kept
+          a_vc_kept :
+          assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || !arrive || (out_ident[port].vc == out_vc[port]));
+        end
 
         // Nothing lost or duplicated, per input VC
         a_flits_conserved :
@@ -664,8 +730,18 @@ module jv_router_formal
           a_no_interleave :
           assert property (@(posedge clk_i) !rst_ni || !arrive || out_head[port]
                            || ((out_ident[port].port == down_ident_q[port][v].port)
+                               && (out_ident[port].vc == down_ident_q[port][v].vc)
                                && (out_ident[port].parity == down_ident_q[port][v].parity)
                                && (out_dst[port] == down_dst_q[port][v])));
+        end
+
+        // A response head of four flits arrives only with room for all of
+        // them, so its packet never straddles two routers
+        if (BOUNDED && !PROGRESS && RESPONSE) begin : g_room
+          a_packet_room :
+          assert property (@(posedge clk_i) !rst_ni || !arrive || !out_head[port] || out_tail[port]
+                           || ((CREDIT_W + 1)'(down_occ_q[port][v]) + (CREDIT_W + 1)'(RSP_LONG_FLITS)
+                               <= (CREDIT_W + 1)'(DOWN_DEPTH)));
         end
 
         if (PROGRESS) begin : g_progress
