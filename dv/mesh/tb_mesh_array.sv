@@ -511,18 +511,24 @@ module tb_mesh_array
   // ==========================================================================
   // The tile's sink holds every credit, so that the stop runs out on both
   // VCs. After the tile reset the stop must deliver four flits per VC again.
+  // Responses go one at a time, because the response router picks the VC. A
+  // response that finds the tile's VC full waits in the stop, and once the
+  // stop's buffer of that VC is full the router turns to the other VC.
   task automatic fill_tile(int tile, int bank);
-    int prior;
-    prior = received[NET_RSP][bank][tile];
+    int sent_one;
     sink_hold[NET_RSP][tile] = 1'b1;
-    for (int vc = 0; vc < N_VC; vc++) begin
+    sent_one = 0;
+    while (tile_credits[tile] != 0) begin
+      if (sent_one == 4 * jv_pkg::VC_DEPTH) begin
+        $fatal(1, "tile reset: stop still holds %0d credits for tile %0d after %0d responses",
+               tile_credits[tile], tile, sent_one);
+      end
       cmd_dst[NET_RSP][bank]   = tile;
       cmd_len[NET_RSP][bank]   = 1;
-      cmd_vc[NET_RSP][bank]    = vc;
-      cmd_count[NET_RSP][bank] = jv_pkg::VC_DEPTH;
-      wait_received(NET_RSP, bank, tile, prior + (vc + 1) * jv_pkg::VC_DEPTH, 400);
+      cmd_count[NET_RSP][bank] = 1;
+      sent_one++;
+      repeat (24) @(posedge clk_i);
     end
-    cmd_vc[NET_RSP][bank] = -1;
     repeat (4) @(posedge clk_i);
     if (tile_credits[tile] != 0) begin
       $fatal(1, "tile reset: stop still holds %0d credits for tile %0d", tile_credits[tile], tile);

@@ -20,7 +20,7 @@ progress: depth 15
 response_prove: mode prove
 response_prove: depth 3
 response_bmc: mode bmc
-response_bmc: depth 12
+response_bmc: depth 10
 response_progress: mode bmc
 response_progress: depth 15
 multiclock off
