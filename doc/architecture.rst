@@ -98,12 +98,15 @@ Node (x, y) has id ``y*MESH_COLS + x``. A destination is a node id and a 2-bit
 endpoint: ``EP_TILE`` and ``EP_BANK`` at every node, ``EP_SYS`` (system port)
 at node 0 and ``EP_SYNC`` (synchronization unit) at the last node. The stop
 joins the local ports of both routers to the endpoints of its node. It
-arbitrates injection per network by packet (round robin, never splitting a
-packet) and steers each ejected packet to the endpoint named in its head, with
-a buffer per endpoint so that one stalled endpoint does not block another.
-The buffers exist only on the VCs an endpoint can receive: requests to the
-bank and the synchronization unit use VC 0 and requests to the system port
-VC 1.
+arbitrates injection per network and per VC. On each VC the endpoints take
+turns by packet, and a packet is never split within its VC, but flits of
+packets on the two VCs interleave on the router link. A packet stalled on one
+VC therefore never holds the link for the other. Every endpoint (NI, bank,
+system port, synchronization unit) has its own buffer per VC at the stop. The
+stop steers each ejected packet to the endpoint named in its head, with a
+buffer per endpoint so that one stalled endpoint does not block another. The
+buffers exist only on the VCs an endpoint can use: requests to the bank and
+the synchronization unit use VC 0 and requests to the system port VC 1.
 
 Each tile is one power domain, gated as a whole. The node domain (routers,
 stop, bank) is always on, because traffic for other tiles crosses the node and
@@ -144,27 +147,69 @@ router. A link (``jv_link_if``) carries per flit a valid bit, the VC, head and
 tail flags, the destination and a payload, and returns one credit pulse per
 VC. A flit is transferred in every cycle in which ``valid`` is high. The
 sender must hold a credit for the flit's VC, and it holds as many credits per
-VC as the receiver buffers after reset: ``LINK_DEPTH`` (3) on a link into a
-router input, which covers the router's credit round trip of three cycles,
-and ``VC_DEPTH`` (4) on every other link. The receiver returns one credit when it frees a
-buffer entry. A one-flit packet has both ``head`` and ``tail`` set, and the
-destination is repeated in every flit.
+VC as the receiver buffers after reset. The depths are given in the table
+below. The receiver returns one credit when it frees a buffer entry. A
+one-flit packet has both ``head`` and ``tail`` set, and the destination is
+repeated in every flit.
+
+.. list-table:: Receiver buffers per VC
+   :header-rows: 1
+   :widths: 34 22 12 32
+
+   * - Receiver
+     - Parameter
+     - Flits
+     - Reason
+   * - Request router input
+     - ``LINK_DEPTH``
+     - 3
+     - Credit round trip of three cycles
+   * - Response router input
+     - ``RSP_DEPTH``
+     - 4
+     - Longest response packet
+   * - Stop, bank, NI, system port, synchronization unit
+     - ``VC_DEPTH``
+     - 4
+     -
 
 Routers have five ports, two VCs per port, XY routing, credit flow control
-and wormhole switching within a VC. A flit takes two cycles per hop. A router
-never changes a packet's VC. On the request network the VC is
+and wormhole switching within a VC. A flit takes two cycles per hop, and
+allocation completes in the first of them. The same ``jv_router`` serves both
+networks, and its ``RESPONSE`` parameter selects the VC rule of the response
+network. A router builds switch paths only for the turns that XY routing
+takes, so a flit from north or south never leaves east or west, and the bound
+checkers flag a head that would need such a turn.
+
+On the request network a router never changes a packet's VC. The VC is
 ``jv_pkg::req_vc(dst)``, 1 for the system port and 0 for every other
 destination, so every request of one source and destination follows one path
 in FIFO order and an AXI stall never blocks shared-memory or synchronization
-traffic. On the response network the sender may use either VC, because every
-requester reorders responses by tag. The stop's ejection buffers and the
-bank's input queue are bypassed when empty.
+traffic.
+
+On the response network the sender may use either VC, and at every hop a head
+flit takes the lowest output VC that is free and has credits for its whole
+packet. The rest of the packet follows on that VC. A response packet is one
+flit or four (``jv_pkg::rsp_flits``), so a head without ``tail`` is the first
+of four and needs four credits (``RSP_LONG_FLITS``). A packet that blocks
+downstream is then held by one router only and frees the links behind it, and
+a packet whose VC is taken can use the other one. Responses of one source may
+overtake each other, which every requester allows because it reorders by tag.
+The bound checkers reject a response packet of any other length. The stop's
+ejection buffers and the bank's input queue are bypassed when empty.
 
 The networks cannot deadlock. XY routing has no cyclic channel dependency
-within a network and VC. A requester reserves reorder space before it sends a
-request, so the response network always drains. Banks and the system port
-stall request input only while waiting for their own response output or for
-AXI. The synchronization unit never stalls its request input.
+within a network, and a response that changes VC moves only to a later link
+of its XY path, so the response network stays acyclic over both VCs. A
+requester reserves reorder space before it sends a request, so the response
+network always drains. Banks and the system port stall request input only
+while waiting for their own response output or for AXI. The system port also
+stalls while a DMA claim on a DRAM line waits for its bank read. That read
+goes from the system port to a bank on request VC 0, and the stop at node 0
+always lets it out, because it interleaves VCs and a DRAM write stalled on
+VC 1 holds only VC 1. The bank answers on the response network, which drains,
+so the claim completes and releases the line. The synchronization unit never
+stalls its request input.
 
 4.2 Packet formats
 ------------------

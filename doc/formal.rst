@@ -54,8 +54,9 @@ Every unit has three kinds of task, described in the table below.
 -----------------
 
 The harness ``jv_router_formal`` holds one ``jv_router`` at the position
-given below. The buffer depth and VC count come from ``jv_pkg`` and are the
-shipped values.
+given below. The ``prove``, ``bmc`` and ``progress`` tasks check the request
+router and the ``response_`` tasks the response router (``RESPONSE`` 1),
+each at its shipped buffer depth.
 
 .. list-table:: Router proof configuration
    :header-rows: 1
@@ -75,7 +76,10 @@ shipped values.
      - Carries the flit identity below, never read by the router
    * - ``N_VC``, ``VC_DEPTH``
      - 2, 4
-     - From ``jv_pkg``
+     - From ``jv_pkg``, ``VC_DEPTH`` at the local output
+   * - Input depth
+     - 3 or 4
+     - ``LINK_DEPTH`` for requests, ``RSP_DEPTH`` for responses
 
 The payload of every flit holds its input port, its input VC, a parity bit
 that toggles with each packet of that input VC, and a mark bit. The harness
@@ -87,10 +91,12 @@ writes these fields itself, so the router sees ordinary data.
 Each built input port is driven by a sender model and each built output port
 feeds a receiver model.
 
-* A sender starts with ``VC_DEPTH`` credits per VC and sends a flit only with
-  a credit held or arriving in that cycle.
+* A sender starts with as many credits per VC as the input buffers and sends
+  a flit only with a credit held or arriving in that cycle. It does not wait
+  for room for a whole packet.
 * On each VC a sender opens a packet with a head, sends body flits without a
-  head, closes it with a tail and keeps the destination fixed inside it.
+  head, closes it with a tail and keeps the destination fixed inside it. A
+  response packet is one flit or four.
 * A head names a node inside the mesh. Its XY route never leaves by the port
   it came in, and a head from north or south never turns east or west.
 * A receiver frees a buffered flit at any time, including one that arrives in
@@ -113,7 +119,8 @@ cycles of ``clk_i``.
      - Task
      - Result
    * - ``a_credit_bound``
-     - Every output credit counter stays at or below ``VC_DEPTH``.
+     - Every output credit counter stays at or below the depth of its
+       receiver.
      - ``prove``
      - Proved
    * - ``a_credit_no_underflow``
@@ -123,13 +130,13 @@ cycles of ``clk_i``.
      - Proved
    * - ``a_credit_conserved``
      - Per output VC, counter plus flits in the switch and output stages plus
-       flits held downstream plus credits on the way back equals
-       ``VC_DEPTH``.
+       flits held downstream plus credits on the way back equals the depth
+       of the receiver.
      - ``prove``
      - Proved
    * - ``a_input_credit_conserved``
      - Per input VC, sender credits plus buffered flits plus credits on the
-       way back equals ``VC_DEPTH``.
+       way back equals the input depth.
      - ``prove``
      - Proved
    * - ``a_no_flit_without_credit``
@@ -137,7 +144,7 @@ cycles of ``clk_i``.
      - ``prove``
      - Proved
    * - ``a_vc_kept``
-     - Every output flit leaves on the VC it arrived on.
+     - Every request flit leaves on the VC it arrived on.
      - ``prove``
      - Proved
    * - ``a_flits_conserved``
@@ -146,7 +153,7 @@ cycles of ``clk_i``.
      - ``prove``
      - Proved
    * - ``a_vc_flits_conserved``
-     - The same count per VC over all ports.
+     - The same count per input VC over all ports.
      - ``prove``
      - Proved
    * - ``a_order_older``, ``a_order_mark``
@@ -162,23 +169,38 @@ cycles of ``clk_i``.
    * - ``a_head_opens``
      - On each output VC a flit is a head exactly when no packet is open.
      - ``bmc``
-     - Bounded, 12
+     - Bounded, 12 (10 for responses)
    * - ``a_no_interleave``
      - Inside an open packet on an output VC every flit has the input port,
-       packet parity and destination of its head.
+       input VC, packet parity and destination of its head.
      - ``bmc``
-     - Bounded, 12
+     - Bounded, 12 (10 for responses)
+   * - ``a_packet_room``
+     - A response head of four flits reaches a receiver that has room for all
+       four.
+     - ``response_bmc``
+     - Bounded, 10
    * - ``a_progress``
-     - A head at the front of an input VC whose output VC is free and has a
-       credit is granted within 8 cycles while it stays so.
+     - A head at the front of an input VC is granted within 8 cycles while it
+       has an output VC it may take. For a request that is its own VC, free
+       and with a credit. For a response it is either VC, free and with
+       credits for the whole packet.
      - ``progress``
      - Bounded, 15
 
+Every property of the ``prove``, ``bmc`` and ``progress`` rows is checked
+again by the ``response_`` task of the same mode, except ``a_vc_kept``, which
+holds on the request network only. A response flit keeps its identity but
+may change VC, so the counts and the order of an input VC follow the input
+VC written in its payload.
+
 The helper invariants of the ``prove`` set state that buffer slots, switch
-registers and output registers hold flits of the right port and VC, that each
-stage holds at most one flit of each input, that buffer pointers agree with
-the count and that the mark is found exactly once, at the position its count
-of older flits gives.
+registers and output registers hold flits of the right port and VC, that the
+crossbar select is one-hot and names an XY turn, that each stage holds at
+most one flit of each input, that buffer pointers agree with the count and
+that the mark is found exactly once, at the position its count of older
+flits gives. The router keeps only the output VC of a flit in its switch
+stage, so the harness records the input VC of each grant beside it.
 
 The progress bound was chosen from counterexamples. With the bound set to 6
 a trace of 12 cycles reaches it: three inputs contend for the local output
@@ -196,6 +218,8 @@ excluded.
   and no progress bound is established for it. The simulation checker
   applies the bound of 8 cycles at every position, and the mesh tests pass
   with it, which is evidence but not proof.
+* Response buffers deeper than ``RSP_DEPTH``. The mesh bench runs 6 and 8
+  flits in simulation only.
 * A reset after the first cycle.
 * The mesh stop (``jv_mesh_stop``) and the injection and ejection logic.
 * Routing correctness beyond the legal-arrival assumption. The route table is
@@ -382,8 +406,11 @@ where each property lives.
    * - ``jv_router_chk.a_head_claims_free_vc``, ``a_body_follows_owner``,
        ``jv_link_chk.a_head_first``, ``a_no_interleave``
      - ``a_head_opens``, ``a_no_interleave``
-   * - ``jv_router_chk.a_vc_kept``, ``a_flit_intact``
+   * - ``jv_router_chk.a_vc_kept``, ``a_request_vc_fixed``, ``a_flit_intact``
      - ``a_vc_kept``
+   * - ``jv_router_chk.a_head_room``, ``jv_link_chk.a_packet_room``,
+       ``a_packet_length``
+     - ``a_packet_room``
    * - ``jv_router_chk.a_buffer_matches``, ``a_flits_conserved``
      - ``a_flits_conserved``, ``a_vc_flits_conserved``
    * - ``jv_router_chk.a_take_oldest``, ``a_flit_intact``
@@ -410,17 +437,20 @@ where each property lives.
    * - ``jv_smem_bank_chk.a_rsp_no_stall``
      - ``a_egress_progress``
    * - ``jv_router_chk.a_progress``
-     - ``a_progress``, with the same bound of 8 cycles
+     - ``a_progress``, with the same bound of 8 cycles and the same rule per
+       network
 
 
 5 Results
 =========
 
-The table below gives the result of each task from one run of
-``dv/bin/run_formal``, the command behind ``make formal``, with all six tasks
-in parallel on the shared project machine. Times are wall clock and depend on
-the load of the machine. This run took 44 s in all, and an earlier run of the
-same tasks under heavier load took 152 s.
+The table below gives the result of each task. The bank rows come from one
+run of ``dv/bin/run_formal``, the command behind ``make formal``, with all six
+tasks of that time in parallel on the shared project machine, which took 44 s
+in all. The router rows come from a later run of the six router tasks, each
+started alone with ``sby -f jv_router.sby TASK`` on tree ``00d4a88`` while the
+machine carried a load of about 25. Times are wall clock and depend on the
+load of the machine.
 
 .. list-table:: Task results
    :header-rows: 1
@@ -433,15 +463,27 @@ same tasks under heavier load took 152 s.
    * - ``router/jv_router:prove``
      - Proof, k-induction depth 3
      - PASS
-     - 27 s
+     - 110 s
    * - ``router/jv_router:bmc``
      - Bounded, 12 cycles
      - PASS
-     - 39 s
+     - 224 s
    * - ``router/jv_router:progress``
      - Bounded, 15 cycles
      - PASS
-     - 23 s
+     - 17 s
+   * - ``router/jv_router:response_prove``
+     - Proof, k-induction depth 3
+     - PASS
+     - 191 s
+   * - ``router/jv_router:response_bmc``
+     - Bounded, 10 cycles
+     - PASS
+     - 245 s
+   * - ``router/jv_router:response_progress``
+     - Bounded, 15 cycles
+     - PASS
+     - 26 s
    * - ``smem/jv_smem_bank:prove``
      - Proof, k-induction depth 3
      - PASS
@@ -455,9 +497,13 @@ same tasks under heavier load took 152 s.
      - PASS
      - 43 s
 
-The depths are set by run time. The framing check of the router grows about
-twofold per cycle past 12 cycles, and the tracked-request check of the bank
-did not finish its eighth cycle within five minutes, so neither goes deeper.
+The depths are set by run time. The framing check of the request router
+grows about twofold per cycle past 12 cycles. That of the response router,
+with its four-flit packets, reached its tenth cycle after 260 s and had not
+finished its eleventh four minutes later, when the run was stopped, so it
+stops at 10 cycles. The
+tracked-request check of the bank did not finish its eighth cycle within five
+minutes. None of them goes deeper.
 
 6 Partition Controller
 ======================

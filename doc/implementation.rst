@@ -797,6 +797,163 @@ Two arrays of other units are listed below for comparison.
      - 512 per port
      - Below 4,096 bits. The queue drives the requester's response port.
 
+3.5 Response Router
+-------------------
+
+The response router (``jv_router`` with ``RESPONSE`` 1) lets a head take the
+lowest output VC that is free and has credits for its whole packet, and its
+inputs hold ``RSP_DEPTH`` (4) flits per VC (architecture section 4.1). The
+request router keeps its fixed VCs and three flits per VC. Both routers now
+build crossbar paths only for the turns that XY routing takes (17 of 25),
+with the input of each grant kept one-hot, which removed the 5:1 crossbar
+multiplexer and its select buffers.
+
+3.5.1 Saturation Sweep
+^^^^^^^^^^^^^^^^^^^^^^
+
+The ``mesh_saturation`` tests run the 4x4 mesh alone. Every tile keeps 16
+reads of 64 bytes outstanding to uniformly random banks, and every bank
+queues 16 request headers and starts one 4-flit response at most every 4
+cycles, 2 cycles after it takes the request. After 2,000 cycles of warm-up
+the test counts the response flits delivered to the tiles in 16,000 cycles,
+against a peak of one flit per cycle per bank. It fails if a read is not
+answered exactly once, by its own bank and with its own tag, within 4,000
+cycles after issue stops. No throughput floor is checked, because the
+bandwidth requirement applies to the whole array (``smem_bw_uniform``).
+
+The results are given in the table below. Each figure was printed by
+``dv/bin/run_tests --test TEST`` with seed 209 on the commit named in the
+row. Only the last design is in the repository. The first row is the router
+of ``c9677f9``, run with the saturation test of ``cdcce86``, and the second
+row is the allocator of ``afb88c2``, which took any free VC with a single
+credit. The depth is set by the test (``+rsp_depth``), which selects one of
+three 4x4 meshes of the mesh bench.
+
+.. list-table:: Mesh saturation, 4x4, seed 209
+   :header-rows: 1
+   :widths: 26 8 14 10 12 12 18
+
+   * - Response VC rule
+     - Depth
+     - Flits per cycle
+     - Of peak
+     - Round trip
+     - Reads open per tile
+     - Test, commit
+   * - Fixed VC (before)
+     - 3
+     - 9.105
+     - 56.9%
+     - 110.5
+     - 15.73
+     - ``mesh_saturation_4x4``, ``cdcce86``
+   * - Any free VC, one credit
+     - 4
+     - 11.028
+     - 68.9%
+     - 91.3
+     - 15.75
+     - ``mesh_saturation_4x4``, ``afb88c2``
+   * - Any free VC, one credit
+     - 6
+     - 11.395
+     - 71.2%
+     - 88.4
+     - 15.75
+     - ``mesh_saturation_4x4_depth6``, ``afb88c2``
+   * - Any free VC, one credit
+     - 8
+     - 11.636
+     - 72.7%
+     - 86.6
+     - 15.74
+     - ``mesh_saturation_4x4_depth8``, ``afb88c2``
+   * - Any free VC, room for the packet
+     - 4
+     - 9.339
+     - 58.4%
+     - 108.3
+     - 15.79
+     - ``mesh_saturation_4x4``, ``00d4a88``
+   * - Any free VC, room for the packet
+     - 6
+     - 10.489
+     - 65.6%
+     - 95.9
+     - 15.76
+     - ``mesh_saturation_4x4_depth6``, ``00d4a88``
+   * - Any free VC, room for the packet
+     - 8
+     - 11.166
+     - 69.8%
+     - 90.3
+     - 15.76
+     - ``mesh_saturation_4x4_depth8``, ``00d4a88``
+
+The round trip is the mean from the issue of a read to its last response
+flit, in cycles. The depth 6 and 8 rows of ``afb88c2`` were run with a list
+file holding only those two lines of ``dv/tests.list``, because that commit
+did not list them yet.
+
+Admission with room for the whole packet costs throughput at the depth the
+budget allows. At 4 flits per VC a VC can take a read response only when it
+is empty downstream, with all four credits back, and the mesh delivers 58.4%
+of peak against 68.9% for the same depth with a single credit. It reaches
+the single-credit figure only at 8 flits (69.8%). Each flit of depth adds about
+1,460 flip-flops to the response router (five inputs, two VCs, 146-bit
+flits), and the router at 4 flits already holds
+28,717 cells against its budget of 30,000, so the depth stays at 4. The
+response rule of architecture section 4 and this result disagree, and the
+choice between them is open.
+
+3.5.2 Synthesis
+^^^^^^^^^^^^^^^
+
+Both routers and the stop were synthesized on the RTL of tree ``84865a0``,
+which ``00d4a88`` does not change, with ``NUM_CORES=2``. The table below gives the results in the form of section 3.
+The router and stop rows of section 3, the router row of section 3.1 and the
+node and array rows of section 4 were measured on the earlier router and no
+longer hold for this tree. They were not run again.
+
+.. list-table:: Router and stop synthesis at 400 MHz
+   :header-rows: 1
+   :widths: 18 9 9 9 9 26 20
+
+   * - Block
+     - Cells
+     - Budget
+     - Flip-flops
+     - Slack (ps)
+     - Worst endpoint (start)
+     - Command
+   * - ``jv_router``, request, five ports
+     - 22,416
+     - 30,000
+     - 5,586
+     - +267.80
+     - ``g_input[4].g_on.u_input/route_q[0]`` (``local_i.dst[5]``)
+     - ``make synth TOP=jv_router FILELIST=rtl/router/router.f``
+   * - ``jv_router``, response, five ports
+     - 28,717
+     - 30,000
+     - 6,799
+     - +147.10
+     - ``path_vc_q[7]`` (``local_i.dst[2]``)
+     - ``make synth TOP=jv_router FILELIST=rtl/router/router.f PARAMS="RESPONSE 1 PAYLOAD_W 137"``
+   * - ``jv_mesh_stop``, ``HAS_SYS 1``
+     - 43,322
+     - none
+     - 8,183
+     - +35.10
+     - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
+     - ``make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
+
+A response router input holds 1,192 flip-flops in 4,992 cells, against 940
+flip-flops in 3,773 cells for a request input. The stop differs from the
+earlier run only in the credit count of its response injection, which now
+starts at ``RSP_DEPTH``, and its worst path is the ejection path of section
+3.2, timed with the exception of section 2.1.
+
 4 Array
 =======
 
