@@ -912,6 +912,29 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        and the run must fail
      - exists
    * - top2x2
+     - ``vc_dma_claim_hang``
+     - DMA channel 0 of P2 moves a block to DRAM with AXI writes stalled, so
+       it still claims the block's last line when its buffer is full. Stores
+       of both P2 tiles to that line fill the system port's wait entries and
+       stop its VC 1 input, and a 64-byte DRAM write of tile 0 is left open on
+       VC 1 of the node 0 injection link. Once the writes are released the
+       channel must end within 40,000 cycles. The block, the claimed line and
+       every write of tile 0 are compared in DRAM, and the model checks the
+       transfer against the stores that waited on it
+     - exists
+   * - top2x2
+     - ``vc_bank_reads``
+     - Tile 0 of P0 runs four bursts of 64 strided 8-byte reads of its bank,
+       each dispatched just before a jump to a return line fetched from
+       DRAM. A fifth burst waits on a mailbox in its cached line while the P2
+       tiles stream DRAM writes and AXI READY is held low for 8,000 cycles.
+       Once VC 1 has backed up the host releases it, and its four posted
+       DRAM stores leave tile 0's VC 1 without a credit ahead of its reads
+       and its fetch. Every read of the fifth burst must complete while the
+       fetch waits, with a latency (first presentation at the NI to the last
+       beat) at most 8 cycles above the longest of the four unloaded bursts
+     - exists
+   * - top2x2
      - ``axil_map_random``
      - Random accesses over the whole AXI4-Lite map against a register model
      - exists

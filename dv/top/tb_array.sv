@@ -1561,6 +1561,7 @@ module tb_array
     `include "dv/top/tb_target_tests.svh"
     `include "dv/top/tb_dma_tests.svh"
     `include "dv/top/tb_vec_tests.svh"
+    `include "dv/top/tb_vc_tests.svh"
   endclass
 
   // Tiles a program does not use are clock-gated before it starts. They
@@ -2061,6 +2062,22 @@ module tb_array
     end
   end
 
+  initial begin
+    wait (dispatched);
+    if (test_name == "vc_dma_claim_hang") begin
+      sys_tests::test_vc_dma_claim_hang();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "vc_bank_reads") begin
+      sys_tests::test_vc_bank_reads();
+      test_done = 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -2104,6 +2121,7 @@ module tb_array
                                         "dma_order_random"});
     named = named || (test_name inside {"axil_access_corners", "top_gate_rsp_window",
                                         "dma_read_decerr"});
+    named = named || (test_name inside {"vc_dma_claim_hang", "vc_bank_reads"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

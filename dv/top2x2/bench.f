@@ -6,6 +6,7 @@ dv/top/tb_axi_dram.sv
 dv/top/tb_axil_host.sv
 dv/top/tb_pwr_switch.sv
 dv/top/tb_fetch_latency.sv
+dv/top/tb_vc_mon.sv
 dv/top/tb_array.sv
 -GMESH_COLS=2
 -GMESH_ROWS=2
