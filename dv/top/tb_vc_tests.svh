@@ -31,6 +31,8 @@
       localparam int          CHANNEL     = 0;
       localparam int          CLAIM_PART  = 2;
       localparam int          WRITER      = 0;
+      localparam int          ROLE_CLAIM  = 1;
+      localparam int          ROLE_WRITER = 2;
       localparam int          WORDS       = 512;
       localparam logic [31:0] SOURCE      = 32'h0500_0000;
       localparam logic [31:0] TARGET      = 32'h0510_0000;
@@ -64,8 +66,10 @@
       dma_compare_shared(CLAIM_PART, SHARED, SOURCE, WORDS, "block into P2");
 
       // Roles, and the writer's loop warmed in its instruction cache
-      set_role(WRITER, 2, longint'(WRITE_AREA), WRITES);
-      for (int t = 0; t < N_TILES; t++) if (claimers[t]) set_role(t, 1, longint'(LINE), STORES);
+      set_role(WRITER, ROLE_WRITER, longint'(WRITE_AREA), WRITES);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (claimers[t]) set_role(t, ROLE_CLAIM, longint'(LINE), STORES);
+      end
       start_roles(claimers | tile_bit(WRITER));
       wait_progress(claimers | tile_bit(WRITER), 0, 100000, "roles parked");
       host_send(MBOX_P0, 32'h0, 32'h1);
@@ -185,6 +189,8 @@
     // unloaded one.
     static task automatic test_vc_bank_reads();
       localparam int          READER         = 0;
+      localparam int          ROLE_READER    = 1;
+      localparam int          ROLE_WRITER    = 2;
       localparam int          BURST_READS    = 64;
       localparam int          BASE_BURSTS    = 4;
       localparam int unsigned STALL          = 8000;
@@ -206,9 +212,9 @@
       for (int p = 1; p < tb_vc_pkg::N_PHASES; p++) tb_vc_pkg::clear_phase(p);
 
       // Unloaded bursts
-      set_role(READER, 1, longint'(RESULTS));
+      set_role(READER, ROLE_READER, longint'(RESULTS));
       for (int t = 0; t < N_TILES; t++) begin
-        if (writers[t]) set_role(t, 2, longint'(WRITE_AREA) + longint'('h1_0000 * t));
+        if (writers[t]) set_role(t, ROLE_WRITER, longint'(WRITE_AREA) + longint'('h1_0000 * t));
       end
       tb_vc_pkg::phase = 1;
       start_roles(tile_bit(READER));
