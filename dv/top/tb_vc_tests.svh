@@ -28,24 +28,25 @@
     // router (0,0) while their tails stay in the stop. When the writes are
     // released, the channel's next bank read must still leave node 0 on VC 0.
     static task automatic test_vc_dma_claim_hang();
-      localparam int          CHANNEL     = 0;
-      localparam int          CLAIM_PART  = 2;
-      localparam int          WRITER      = 0;
-      localparam int          ROLE_CLAIM  = 1;
-      localparam int          ROLE_WRITER = 2;
-      localparam int          WORDS       = 512;
-      localparam logic [31:0] SOURCE      = 32'h0500_0000;
-      localparam logic [31:0] TARGET      = 32'h0510_0000;
-      localparam logic [31:0] LINE        = TARGET + 32'(64 * (WORDS - 1));
-      localparam logic [31:0] SHARED      = 32'h0000_4000;
-      localparam logic [31:0] WRITE_AREA  = 32'h0520_0000;
-      localparam int          STORES      = 6;
-      localparam int          WRITES      = 512;
-      localparam int          MBOX_P0     = 0;
-      localparam int          MBOX_P2     = 4 * CLAIM_PART;
-      localparam int unsigned SETTLE      = 200;
-      localparam int unsigned STATE_LIMIT = 20000;
-      localparam int unsigned HANG_LIMIT  = 40000;
+      localparam int          CHANNEL      = 0;
+      localparam int          CLAIM_PART   = 2;
+      localparam int          WRITER       = 0;
+      localparam int          ROLE_CLAIM   = 1;
+      localparam int          ROLE_WRITER  = 2;
+      localparam int          WORDS        = 512;
+      localparam logic [31:0] SOURCE       = 32'h0500_0000;
+      localparam logic [31:0] TARGET       = 32'h0510_0000;
+      localparam logic [31:0] LINE         = TARGET + 32'(64 * (WORDS - 1));
+      localparam logic [31:0] SHARED       = 32'h0000_4000;
+      localparam logic [31:0] WRITE_AREA   = 32'h0520_0000;
+      localparam int          STORES       = 6;
+      localparam int          WAIT_ENTRIES = 4;
+      localparam int          WRITES       = 512;
+      localparam int          MBOX_P0      = 0;
+      localparam int          MBOX_P2      = 4 * CLAIM_PART;
+      localparam int unsigned SETTLE       = 200;
+      localparam int unsigned STATE_LIMIT  = 20000;
+      localparam int unsigned HANG_LIMIT   = 40000;
       logic [N_TILES-1:0] claimers;
       logic [31:0]        status;
       logic [63:0]        want;
@@ -93,11 +94,13 @@
                        held_reads));
       end
 
-      // Claimed stores fill the wait entries and stop VC 1 at the system port
+      // Claimed stores fill the wait entries and stop VC 1 at the system port.
+      // The input stops with one more request to the line than there are
+      // wait entries.
       for (int t = 0; t < N_TILES; t++) if (claimers[t]) host_send(MBOX_P2, 32'h0, 32'(t));
       start = cycle;
       do begin
-        reached = tb_vc_pkg::line_heads[tb_vc_pkg::LINK_SYS_IN][0] >= 5
+        reached = tb_vc_pkg::line_heads[tb_vc_pkg::LINK_SYS_IN][0] > WAIT_ENTRIES
             && vc_sys_in_full() >= SETTLE;
         if (!reached) repeat (8) @(posedge clk);
       end while (!reached && cycle - start < STATE_LIMIT);
