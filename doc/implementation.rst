@@ -906,6 +906,13 @@ flits), and the router at 4 flits already holds
 response rule of architecture section 4 and this result disagree, and the
 choice between them is open.
 
+On the whole array the shipped router of ``00d4a88`` gives 50.9% of peak in
+``smem_bw_uniform`` (``dv/bin/run_tests --test smem_bw_uniform``), with 12.4
+to 12.8 reads outstanding per tile and a loaded round trip of 88 to 97
+cycles. The unloaded read from the farthest bank stays at 40 cycles
+(``dv/bin/run_tests --test latency_far_bank``). The array was not run with
+the single-credit allocator of ``afb88c2``.
+
 3.5.2 Synthesis
 ^^^^^^^^^^^^^^^
 
