@@ -359,6 +359,18 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - ``mesh_tile_reset_4x4``, ``mesh_tile_reset_2x2``
      - Credit reload toward a tile leaving reset, isolation
      - exists
+   * - mesh
+     - ``mesh_vc_interleave_4x4``, ``mesh_vc_interleave_2x2``
+     - A system-port bank read on request VC 0 leaves node 0 while a tile's
+       5-flit DRAM writes hold VC 1 full up to the tile
+     - exists
+   * - mesh
+     - ``mesh_saturation_4x4``, ``mesh_saturation_4x4_depth6``,
+       ``mesh_saturation_4x4_depth8``
+     - Every tile keeps 16 reads open to random banks served at the bank
+       rate, every read answered exactly once with its tag, delivered flits
+       per cycle printed for response VC depths 4, 6 and 8
+     - exists
    * - partctrl
      - ``partctrl_reset_table``, ``partctrl_ack_wait``
      - Reset table and epoch-0 delivery with acknowledgement wait
