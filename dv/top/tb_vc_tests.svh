@@ -28,22 +28,25 @@
     // router (0,0) while their tails stay in the stop. When the writes are
     // released, the channel's next bank read must still leave node 0 on VC 0.
     static task automatic test_vc_dma_claim_hang();
-      localparam int          CHANNEL     = 0;
-      localparam int          CLAIM_PART  = 2;
-      localparam int          WRITER      = 0;
-      localparam int          WORDS       = 512;
-      localparam logic [31:0] SOURCE      = 32'h0500_0000;
-      localparam logic [31:0] TARGET      = 32'h0510_0000;
-      localparam logic [31:0] LINE        = TARGET + 32'(64 * (WORDS - 1));
-      localparam logic [31:0] SHARED      = 32'h0000_4000;
-      localparam logic [31:0] WRITE_AREA  = 32'h0520_0000;
-      localparam int          STORES      = 6;
-      localparam int          WRITES      = 512;
-      localparam int          MBOX_P0     = 0;
-      localparam int          MBOX_P2     = 4 * CLAIM_PART;
-      localparam int unsigned SETTLE      = 200;
-      localparam int unsigned STATE_LIMIT = 20000;
-      localparam int unsigned HANG_LIMIT  = 40000;
+      localparam int          CHANNEL      = 0;
+      localparam int          CLAIM_PART   = 2;
+      localparam int          WRITER       = 0;
+      localparam int          ROLE_CLAIM   = 1;
+      localparam int          ROLE_WRITER  = 2;
+      localparam int          WORDS        = 512;
+      localparam logic [31:0] SOURCE       = 32'h0500_0000;
+      localparam logic [31:0] TARGET       = 32'h0510_0000;
+      localparam logic [31:0] LINE         = TARGET + 32'(64 * (WORDS - 1));
+      localparam logic [31:0] SHARED       = 32'h0000_4000;
+      localparam logic [31:0] WRITE_AREA   = 32'h0520_0000;
+      localparam int          STORES       = 6;
+      localparam int          WAIT_ENTRIES = 4;
+      localparam int          WRITES       = 512;
+      localparam int          MBOX_P0      = 0;
+      localparam int          MBOX_P2      = 4 * CLAIM_PART;
+      localparam int unsigned SETTLE       = 200;
+      localparam int unsigned STATE_LIMIT  = 20000;
+      localparam int unsigned HANG_LIMIT   = 40000;
       logic [N_TILES-1:0] claimers;
       logic [31:0]        status;
       logic [63:0]        want;
@@ -64,8 +67,10 @@
       dma_compare_shared(CLAIM_PART, SHARED, SOURCE, WORDS, "block into P2");
 
       // Roles, and the writer's loop warmed in its instruction cache
-      set_role(WRITER, 2, longint'(WRITE_AREA), WRITES);
-      for (int t = 0; t < N_TILES; t++) if (claimers[t]) set_role(t, 1, longint'(LINE), STORES);
+      set_role(WRITER, ROLE_WRITER, longint'(WRITE_AREA), WRITES);
+      for (int t = 0; t < N_TILES; t++) begin
+        if (claimers[t]) set_role(t, ROLE_CLAIM, longint'(LINE), STORES);
+      end
       start_roles(claimers | tile_bit(WRITER));
       wait_progress(claimers | tile_bit(WRITER), 0, 100000, "roles parked");
       host_send(MBOX_P0, 32'h0, 32'h1);
@@ -89,11 +94,13 @@
                        held_reads));
       end
 
-      // Claimed stores fill the wait entries and stop VC 1 at the system port
+      // Claimed stores fill the wait entries and stop VC 1 at the system port.
+      // The input stops with one more request to the line than there are
+      // wait entries.
       for (int t = 0; t < N_TILES; t++) if (claimers[t]) host_send(MBOX_P2, 32'h0, 32'(t));
       start = cycle;
       do begin
-        reached = tb_vc_pkg::line_heads[tb_vc_pkg::LINK_SYS_IN][0] >= 5
+        reached = tb_vc_pkg::line_heads[tb_vc_pkg::LINK_SYS_IN][0] > WAIT_ENTRIES
             && vc_sys_in_full() >= SETTLE;
         if (!reached) repeat (8) @(posedge clk);
       end while (!reached && cycle - start < STATE_LIMIT);
@@ -185,6 +192,8 @@
     // unloaded one.
     static task automatic test_vc_bank_reads();
       localparam int          READER         = 0;
+      localparam int          ROLE_READER    = 1;
+      localparam int          ROLE_WRITER    = 2;
       localparam int          BURST_READS    = 64;
       localparam int          BASE_BURSTS    = 4;
       localparam int unsigned STALL          = 8000;
@@ -206,9 +215,9 @@
       for (int p = 1; p < tb_vc_pkg::N_PHASES; p++) tb_vc_pkg::clear_phase(p);
 
       // Unloaded bursts
-      set_role(READER, 1, longint'(RESULTS));
+      set_role(READER, ROLE_READER, longint'(RESULTS));
       for (int t = 0; t < N_TILES; t++) begin
-        if (writers[t]) set_role(t, 2, longint'(WRITE_AREA) + longint'('h1_0000 * t));
+        if (writers[t]) set_role(t, ROLE_WRITER, longint'(WRITE_AREA) + longint'('h1_0000 * t));
       end
       tb_vc_pkg::phase = 1;
       start_roles(tile_bit(READER));
