@@ -359,6 +359,18 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - ``mesh_tile_reset_4x4``, ``mesh_tile_reset_2x2``
      - Credit reload toward a tile leaving reset, isolation
      - exists
+   * - mesh
+     - ``mesh_vc_interleave_4x4``, ``mesh_vc_interleave_2x2``
+     - A system-port bank read on request VC 0 leaves node 0 while a tile's
+       5-flit DRAM writes hold VC 1 full up to the tile
+     - exists
+   * - mesh
+     - ``mesh_saturation_4x4``, ``mesh_saturation_4x4_depth6``,
+       ``mesh_saturation_4x4_depth8``
+     - Every tile keeps 16 reads open to random banks served at the bank
+       rate, every read answered exactly once with its tag, delivered flits
+       per cycle printed for response VC depths 4, 6 and 8
+     - exists
    * - partctrl
      - ``partctrl_reset_table``, ``partctrl_ack_wait``
      - Reset table and epoch-0 delivery with acknowledgement wait
@@ -912,6 +924,29 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        and the run must fail
      - exists
    * - top2x2
+     - ``vc_dma_claim_hang``
+     - DMA channel 0 of P2 moves a block to DRAM with AXI writes stalled, so
+       it still claims the block's last line when its buffer is full. Stores
+       of both P2 tiles to that line fill the system port's wait entries and
+       stop its VC 1 input, and a 64-byte DRAM write of tile 0 is left open on
+       VC 1 of the node 0 injection link. Once the writes are released the
+       channel must end within 40,000 cycles. The block, the claimed line and
+       every write of tile 0 are compared in DRAM, and the model checks the
+       transfer against the stores that waited on it
+     - exists
+   * - top2x2
+     - ``vc_bank_reads``
+     - Tile 0 of P0 runs four bursts of 64 strided 8-byte reads of its bank,
+       each dispatched just before a jump to a return line fetched from
+       DRAM. A fifth burst waits on a mailbox in its cached line while the P2
+       tiles stream DRAM writes and AXI READY is held low for 8,000 cycles.
+       Once VC 1 has backed up the host releases it, and its four posted
+       DRAM stores leave tile 0's VC 1 without a credit ahead of its reads
+       and its fetch. Every read of the fifth burst must complete while the
+       fetch waits, with a latency (first presentation at the NI to the last
+       beat) at most 8 cycles above the longest of the four unloaded bursts
+     - exists
+   * - top2x2
      - ``axil_map_random``
      - Random accesses over the whole AXI4-Lite map against a register model
      - exists
@@ -1059,7 +1094,10 @@ Verilator, so every bin is a statement of its own.
    * - NI arbitration
      - ``jv_ni_cov``
      - ``c_ni_arb_two``, ``c_ni_arb_three``: requests presented on two or on
-       all three requester ports in one cycle
+       all three requester ports in one cycle. ``c_ni_arb_three`` is left out
+       of the goal in ``dv/coverage/exclusions.tsv``, because the core never
+       presents a scalar LSU and a VLSU request together, which
+       ``a_lsu_vlsu_apart`` checks
    * - Reorder
      - ``jv_ni_cov``
      - ``c_ni_rsp_out_of_order``: a response for a tag other than the oldest

@@ -529,6 +529,14 @@ module tb_array
     end
   endtask
 
+  // Round-trip breakdown of shared-memory reads, with +bw_breakdown
+  task automatic print_bw_breakdown();
+    int unsigned errors;
+    if (!$test$plusargs("bw_breakdown")) return;
+    errors = jv_bw_mon_pkg::report(MESH_COLS, MESH_ROWS, tile_mask);
+    if (errors != 0) fail($sformatf("bandwidth monitors: %0d errors", errors));
+  endtask
+
   // Trace comparison runs after the simulation, when every trace is closed
   task automatic request_compare();
     if (!compare) return;
@@ -574,6 +582,7 @@ module tb_array
     repeat (FIGURE_SETTLE) @(posedge clk);
     print_figures();
     print_mem_counters();
+    print_bw_breakdown();
     judge_tohost();
     if ($test$plusargs("axi_err_once") && u_dram.once_ranges_spent() == 0) begin
       fail("no read reached the range of +axi_err_once");
@@ -1561,6 +1570,7 @@ module tb_array
     `include "dv/top/tb_target_tests.svh"
     `include "dv/top/tb_dma_tests.svh"
     `include "dv/top/tb_vec_tests.svh"
+    `include "dv/top/tb_vc_tests.svh"
   endclass
 
   // Tiles a program does not use are clock-gated before it starts. They
@@ -2061,6 +2071,22 @@ module tb_array
     end
   end
 
+  initial begin
+    wait (dispatched);
+    if (test_name == "vc_dma_claim_hang") begin
+      sys_tests::test_vc_dma_claim_hang();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "vc_bank_reads") begin
+      sys_tests::test_vc_bank_reads();
+      test_done = 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -2104,6 +2130,7 @@ module tb_array
                                         "dma_order_random"});
     named = named || (test_name inside {"axil_access_corners", "top_gate_rsp_window",
                                         "dma_read_decerr"});
+    named = named || (test_name inside {"vc_dma_claim_hang", "vc_bank_reads"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

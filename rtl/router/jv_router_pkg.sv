@@ -29,6 +29,14 @@ package jv_router_pkg;
   // The router's local output feeds the stop, which keeps jv_pkg::VC_DEPTH.
   localparam int unsigned LINK_DEPTH = 3;
 
+  // Response routers buffer four flits per VC, the longest response packet,
+  // because a head is sent only when its whole packet fits downstream.
+  localparam int unsigned RSP_DEPTH = 4;
+
+  // A response packet is one flit or four (jv_pkg::rsp_flits). A head
+  // without its tail set is therefore the first of four.
+  localparam int unsigned RSP_LONG_FLITS = 4;
+
   // ==========================================================================
   // Elaboration-time helpers
   // ==========================================================================
@@ -110,6 +118,22 @@ package jv_router_pkg;
       return PORT_NORTH;
     end
     return PORT_LOCAL;
+  endfunction
+
+  // Turns that XY routing can take. A flit from north or south never turns
+  // east or west, and no flit leaves by the port it came in, except a local
+  // flit for its own node.
+  function automatic logic turn_allowed(int unsigned from_port, int unsigned to_port);
+    if (from_port == 32'(PORT_LOCAL) || to_port == 32'(PORT_LOCAL)) begin
+      return 1'b1;
+    end
+    if (from_port == to_port) begin
+      return 1'b0;
+    end
+    if (from_port == 32'(PORT_NORTH) || from_port == 32'(PORT_SOUTH)) begin
+      return (to_port == 32'(PORT_NORTH)) || (to_port == 32'(PORT_SOUTH));
+    end
+    return 1'b1;
   endfunction
 
   // Ports of the two corner node classes and of every other node
