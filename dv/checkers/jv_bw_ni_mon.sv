@@ -62,15 +62,14 @@ module jv_bw_ni_mon
     logic [63:0]                    oldest_at;
   } read_t;
 
-  bit         enabled;
-  read_t      reads[$];
-  longint     first_seq;
-  int         next_send;
-  longint     tag_seq    [N_TAGS];
-  bit         vlsu_busy  [N_TAGS];
-  bit         other_busy [N_TAGS];
-  dest_t      other_dst  [N_TAGS];
-  bit         started;
+  bit          enabled;
+  read_t       reads      [$];
+  longint      first_seq;
+  longint      tag_seq    [N_TAGS];
+  bit          vlsu_busy  [N_TAGS];
+  bit          other_busy [N_TAGS];
+  dest_t       other_dst  [N_TAGS];
+  bit          started;
   tile_stats_t stats;
 
   initial enabled = $test$plusargs("bw_breakdown");
@@ -183,7 +182,6 @@ module jv_bw_ni_mon
                                              reads.size()));
       reads_open -= reads.size();
       reads.delete();
-      next_send = 0;
       foreach (vlsu_busy[i]) vlsu_busy[i] = 1'b0;
       started = 1'b0;
       stats   = '0;
@@ -221,27 +219,31 @@ module jv_bw_ni_mon
         reads_open += 1;
       end
 
-      // Request head, from this or another requester
+      // Request head, from this or another requester. Each request VC keeps
+      // acceptance order, so the head can only be the oldest unsent VLSU
+      // request of its VC.
       if (tx_valid && tx_head) begin
-        while (next_send < reads.size() && !reads[next_send].routed) next_send++;
-        if (next_send < reads.size() && reads[next_send].dst == tx_dst &&
-            reads[next_send].op == head.op && reads[next_send].size == head.size &&
-            reads[next_send].net_addr == head.addr) begin
+        int oldest;
+        oldest = -1;
+        foreach (reads[i]) begin
+          if (oldest < 0 && reads[i].routed && !reads[i].sent &&
+              req_vc(reads[i].dst) == req_vc(tx_dst)) begin
+            oldest = i;
+          end
+        end
+        if (vlsu_busy[head.tag] || other_busy[head.tag]) begin
+          error($sformatf("tile %0d: tag %0d sent while in use", node_i, head.tag));
+        end
+        if (oldest >= 0 && reads[oldest].dst == tx_dst && reads[oldest].op == head.op &&
+            reads[oldest].size == head.size && reads[oldest].net_addr == head.addr) begin
           if (head.src != dest_t'({node_i, EP_TILE})) begin
             error($sformatf("tile %0d: head source %h", node_i, head.src));
           end
-          if (vlsu_busy[head.tag] || other_busy[head.tag]) begin
-            error($sformatf("tile %0d: tag %0d sent while in use", node_i, head.tag));
-          end
-          reads[next_send].sent = 1'b1;
-          reads[next_send].tag  = head.tag;
-          tag_seq[head.tag]     = first_seq + next_send;
-          vlsu_busy[head.tag]   = 1'b1;
-          next_send++;
+          reads[oldest].sent  = 1'b1;
+          reads[oldest].tag   = head.tag;
+          tag_seq[head.tag]   = first_seq + oldest;
+          vlsu_busy[head.tag] = 1'b1;
         end else begin
-          if (vlsu_busy[head.tag] || other_busy[head.tag]) begin
-            error($sformatf("tile %0d: tag %0d sent while in use", node_i, head.tag));
-          end
           other_busy[head.tag] = 1'b1;
           other_dst[head.tag]  = tx_dst;
         end
@@ -308,7 +310,6 @@ module jv_bw_ni_mon
             finish(reads.pop_front());
             if (reads.size() != 0) reads[0].oldest_at = 64'($time);
             first_seq += 1;
-            if (next_send > 0) next_send--;
             reads_open -= 1;
             stats.open = reads.size();
             tiles[node_i] = stats;
