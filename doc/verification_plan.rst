@@ -1336,6 +1336,181 @@ The rates below have no limit in the requirements. They are printed as
      - ``vec_rate_seg_stride``
      - ``make test``
 
+6.1 Shared-Memory Read Breakdown
+--------------------------------
+
+With ``+bw_breakdown`` three bound monitors follow every VLSU read of
+shared memory from the requester port of the NI to the bank and back, and
+``smem_bw_uniform`` prints the result before it judges the run. The
+monitors sit at unit ports only. ``jv_bw_ni_mon`` is bound to ``jv_ni``
+(VLSU port, request and response links, tile configuration),
+``jv_bw_bank_mon`` to ``jv_smem_bank`` (request and response links, and
+``cand_valid_o`` and ``issue_i`` of ``u_ingress``, which mark the issue of
+the oldest request in stage I), and ``jv_bw_router_mon`` to the input links
+of every router. The round trip is split into the segments below.
+
+.. list-table:: Round-trip segments
+   :header-rows: 1
+   :widths: 26 37 37
+
+   * - Segment
+     - Starts
+     - Ends
+   * - NI and request network
+     - Request taken at the VLSU port of the NI
+     - Head on the bank's request link
+   * - Bank input queue
+     - Head on the bank's request link
+     - Issue in stage I
+   * - Bank service
+     - Issue in stage I
+     - First response flit on the bank's response link
+   * - Response network
+     - First response flit out of the bank
+     - Last flit on the NI's response link
+   * - NI reorder wait
+     - Last flit on the NI's response link
+     - Last beat taken by the VLSU
+
+A request taken at the VLSU port is expected on the request link with the
+destination and bank-local address that the tile's partition entry gives
+(Julier-VPU Architecture, section 3), with its own op and size. The NI
+injects the requests of each request VC in the order it took them, so
+every head is compared with the oldest VLSU request not yet sent on the
+same VC, and a head that differs belongs to another requester. The tag of
+the matched head then finds the bank's record of the request, keyed by
+source and tag and checked against bank and address, and the response
+flits. A bank serves requests in arrival
+order, so each issue takes the oldest waiting head, and each first
+response flit must carry the source and tag of the oldest issued request.
+Every beat the VLSU takes is compared with the flit of the same tag and
+beat.
+
+The reorder wait is also split at the later of the last flit and the
+delivery of the next older read. The first part is the time spent behind
+older reads and the second the read's own delivery. The test fails when
+any of the events below is seen.
+
+* A VLSU request that is answered but was never sent, or a response flit
+  whose tag is not outstanding.
+* A tag sent while still in use, or a beat that differs from its flit.
+* An issue with no head waiting, or a bank response that is not for the
+  oldest issued request.
+* A bank response to a tile that its NI never receives, or a VLSU request
+  still open when the breakdown is printed.
+* A segment that is negative or not a whole number of clock periods, or a
+  read whose segments do not add up to its round trip. The segments come
+  from time stamps at their two ends and the round trip is counted in edges
+  of the NI clock while the read is open. Because the stamps telescope, the
+  sum alone only catches a clock that stops or skips. A wrong match is
+  caught by a negative segment, the bank and address check and the data
+  comparison.
+* No matched read at all.
+
+Occupancies are sampled in every cycle in which a VLSU read is open
+anywhere in the array. A bank's queue holds the heads that have arrived
+and not issued. A router input VC holds the flits received on that link
+and VC whose credit has not yet been returned. Per tile the monitor also
+counts, from its first request to its last response, the mean number of
+reads open, the cycles in which fewer than 16 were open and the VLSU
+presented no request, the cycles in which the NI refused a request and the
+cycles in which the VLSU held a response back.
+
+The breakdown below was printed by ``make test TEST_ARGS="--test
+smem_bw_uniform"`` on two commits, each with 8,192 reads matched and no
+monitor error. Commit dbd7f59 holds the RTL of c9677f9 with the monitors,
+and d70ca2f adds the response router in which a head takes any free VC with
+room for its whole packet. Each cell gives the mean and the 95th percentile
+in cycles.
+
+.. list-table:: Round trip of smem_bw_uniform, mean and 95th percentile
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Segment
+     - dbd7f59
+     - d70ca2f
+   * - NI and request network
+     - 10.2, 15
+     - 10.2, 15
+   * - Bank input queue
+     - 6.6, 42
+     - 4.4, 33
+   * - Bank service
+     - 9.0, 25
+     - 8.2, 24
+   * - Response network
+     - 25.9, 50
+     - 29.3, 59
+   * - NI reorder wait
+     - 37.7, 87
+     - 38.8, 92
+   * - Of which behind older reads
+     - 33.9, 83
+     - 34.9, 88
+   * - Round trip
+     - 89.4, 129
+     - 90.9, 135
+   * - Bandwidth (figure 0)
+     - 51.6%
+     - 50.9%
+
+The issue side and the queues of the same runs are summarized below, as
+the range over the 16 tiles, banks or routers.
+
+.. list-table:: Issue side and occupancy of smem_bw_uniform
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - dbd7f59
+     - d70ca2f
+   * - Reads open per tile, mean
+     - 12.2 to 12.8
+     - 12.2 to 12.7
+   * - Cycles with a free tag and no request, per tile
+     - 2,592 to 2,745 of 3,577 to 3,846
+     - 2,598 to 2,750 of 3,634 to 3,901
+   * - Cycles the NI refused a request, or the VLSU held a response
+     - 0
+     - 0
+   * - Bank queue heads, mean and peak
+     - 0.02 to 2.63, peak 15
+     - 0.04 to 1.79, peak 17
+   * - Request router VC 0 flits, mean per router
+     - 0.34 to 0.64
+     - 0.33 to 0.63
+   * - Response router flits per router, VC 0 and VC 1, mean
+     - 2.42 to 5.94 and 1.56 to 4.32
+     - 2.36 to 6.33 and 1.94 to 5.75
+   * - Fullest response input buffer, flits
+     - 3, its whole depth
+     - 4, its whole depth
+
+The NI reorder wait is the largest segment in both runs, and nearly all of
+it is spent behind older reads. A read's own four beats take about four
+cycles, the VLSU never holds a response and the NI never refuses a request.
+The wait is therefore the in-order return turning the spread of the bank
+and response segments into a delay for every younger read. Those segments
+together take 41 to 42 cycles on average. The response network alone
+takes 26 to 29, more than the 17 cycles that section 11.1 of the Julier-VPU
+Architecture budgets for all four flits of a read from the farthest bank.
+The request side is not the limit. Request VC 0 holds well under one flit
+per router, the request segment has a 95th percentile of 15 cycles, and
+the bank queues average under three heads, so request VC 0 is not held
+behind a full bank queue.
+
+The response router change moves waiting out of the bank queue and into
+the response network (mean 25.9 to 29.3 cycles) with both VCs in use, and
+leaves the round trip and the bandwidth where they were. On the issue side
+every tile keeps only 12.2 to 12.8 of its 16 reads open, and in about 70% of
+its cycles the VLSU has a free tag and presents no request. By Little's law
+16 reads open at the same 90-cycle round trip would reach about 71%, before
+the extra load lengthens the round trip, so the
+two changes that the figures point to are a shorter tail in the response
+network and bank service, which shortens the reorder wait, and a VLSU that
+keeps its 16 tags in use.
+
 7 Vector Unit
 =============
 
