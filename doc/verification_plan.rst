@@ -1417,11 +1417,13 @@ presented no request, the cycles in which the NI refused a request and the
 cycles in which the VLSU held a response back.
 
 The breakdown below was printed by ``make test TEST_ARGS="--test
-smem_bw_uniform"`` on two commits, each with 8,192 reads matched and no
-monitor error. Commit dbd7f59 holds the RTL of c9677f9 with the monitors,
-and d70ca2f adds the response router in which a head takes any free VC with
-room for its whole packet. Each cell gives the mean and the 95th percentile
-in cycles.
+smem_bw_uniform"``, each run with 8,192 reads matched and no monitor error.
+Commit dbd7f59 holds the RTL of c9677f9 with the monitors, and d70ca2f adds
+the response router in which a head takes any free VC with room for its
+whole packet. Commit c7d5604 adds an NI with one injection queue per request
+VC and printed every figure of d70ca2f unchanged, because the test sends no
+request on VC 1 while it measures. Each cell gives the mean and the 95th
+percentile in cycles.
 
 .. list-table:: Round trip of smem_bw_uniform, mean and 95th percentile
    :header-rows: 1
@@ -1429,7 +1431,7 @@ in cycles.
 
    * - Segment
      - dbd7f59
-     - d70ca2f
+     - d70ca2f, c7d5604
    * - NI and request network
      - 10.2, 15
      - 10.2, 15
@@ -1464,7 +1466,7 @@ the range over the 16 tiles, banks or routers.
 
    * - Figure
      - dbd7f59
-     - d70ca2f
+     - d70ca2f, c7d5604
    * - Reads open per tile, mean
      - 12.2 to 12.8
      - 12.2 to 12.7
@@ -1502,7 +1504,8 @@ behind a full bank queue.
 
 The response router change moves waiting out of the bank queue and into
 the response network (mean 25.9 to 29.3 cycles) with both VCs in use, and
-leaves the round trip and the bandwidth where they were. On the issue side
+leaves the round trip and the bandwidth where they were. The NI change does
+not touch this traffic. On the issue side
 every tile keeps only 12.2 to 12.8 of its 16 reads open, and in about 70% of
 its cycles the VLSU has a free tag and presents no request. By Little's law
 16 reads open at the same 90-cycle round trip would reach about 71%, before
