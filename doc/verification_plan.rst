@@ -1180,9 +1180,9 @@ limit.
      - Test
      - Make target
    * - Move of four tiles while a third partition streams a FIR from shared
-       memory
+       memory (section 6.1)
      - 2,000 cycles, at most 2% loss
-     - ``top_perf_move``
+     - ``top_perf_move``, ``top_perf_move_vec``, ``top_perf_move_banks``
      - ``make test``
    * - Uniform random 64-byte reads from all 16 tiles
      - at least 70% of peak bank bandwidth
@@ -1256,15 +1256,6 @@ limit.
      - ``vec_rate_seg_unchecked``
      - ``make test``
 
-``top_perf_move`` runs the same layout twice, separated by an array reset:
-P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7 and banks 4 to 7,
-and P2 tiles 8 to 15 and banks 8 to 15. P2 streams the 64-tap FIR kernel of
-``fir_tcm_mac_rate`` with its samples and results in shared memory, and P1
-runs scalar traffic. The FIR blocks that P2 completes in a 30,000-cycle
-window are counted in both runs. In the second run tiles 4 to 7 move to P0
-a quarter of the way into the window. The move time is counted from the
-``COMMIT`` write to the rise of ``irq_o``, and the test prints both figures.
-
 The rows marked as architecture rates are not requirements. They come from
 the vector throughput specification of the Julier-VPU Architecture
 (sections 5.4 and 5.5): unit-stride segment and mask accesses move one
@@ -1332,6 +1323,191 @@ The rates below have no limit in the requirements. They are printed as
        registers each, cycles for 8 back to back (figures 6 and 7)
      - ``vec_rate_seg_stride``
      - ``make test``
+
+6.1 Move Target
+---------------
+
+The move target is measured on the 4x4 bench with the layout of most
+partition tests: P0 holds tiles 0 to 3 and banks 0 to 3, P1 tiles 4 to 7
+and banks 4 to 7, and P2 tiles 8 to 15 and banks 8 to 15. Every P2 tile
+streams the 64-tap FIR kernel of ``fir_tcm_mac_rate`` with its samples and
+results in shared memory, taps in the TCM, and writes a progress word to
+DRAM after each block of 64 outputs. Each test runs one 30,000-cycle window
+twice from array reset, first without the move and then with it, and
+compares P2's throughput over the same cycles. The move starts a quarter of
+the way into the window. Its time is counted from the cycle the ``COMMIT``
+write is presented to the rise of ``irq_o``. The three tests differ in what
+the other partitions run and in what the commit changes, as listed below.
+
+.. list-table:: Move target tests
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Traffic of P0 and P1
+     - Commit
+   * - ``top_perf_move``
+     - Tiles 4 to 7 run scalar stores, loads and AMOs on their window,
+       tiles 0 to 3 are idle
+     - Tiles 4 to 7 move to P0, which keeps banks 0 to 3
+   * - ``top_perf_move_vec``
+     - Tiles 4 to 7 run 256-byte ``vle64.v`` and ``vse64.v`` pairs on their
+       window with 16 requests per pass, tiles 0 to 3 are idle
+     - As ``top_perf_move``. ``COMMIT`` is written once every moving tile
+       holds at least four vector requests, and each must still hold one
+       when the write is accepted
+   * - ``top_perf_move_banks``
+     - Tiles 4 to 7 as in ``top_perf_move_vec``, tiles 0 to 3 run scalar
+       traffic
+     - Tiles 4 to 7 and banks 4 to 7 move to P0, P1 becomes invalid, so
+       banks 4 to 7 change owner and all eight tiles of P0 drain
+
+6.1.1 Throughput
+^^^^^^^^^^^^^^^^
+
+Throughput is counted at each P2 tile's vector memory port, where the
+testbench stamps every last response beat accepted by the VLSU. A FIR block
+takes 64 unaligned 128-byte loads and one 256-byte store, about 190
+completions, so the eight tiles complete about 19,000 in a window and one
+completion is about 0.005% of it. The loss is one minus the ratio of the
+completions with the move to those without, both counted over window cycles
+0 to 29,999. The test fails above 2% loss or above 2,000 move cycles, and
+prints the loss over the cycles from the first host write of the move to
+2,000 cycles after done, the mean delay of each tile's last completion, the
+whole FIR blocks of the old count, and the mean round trip at P2's scalar
+and vector memory ports in both runs.
+
+Both runs must start at the same phase of the FIR. Each run waits 64 cycles
+after reset, reseeds the simulator's random generator with the test seed,
+loads the program, writes the table and starts the tiles. The DRAM and host
+models then draw the same latencies and ready patterns in both runs. The
+window opens in the cycle tile 8's second progress word reaches DRAM,
+polled every cycle. The test compares the stamps of every P2 completion
+before the first host write of the move and fails if any differs between
+the runs, so the two windows are known to be aligned to the cycle.
+
+``top_perf_move`` keeps the scenario, window, move, limits and seed of the
+earlier test that counted whole FIR blocks, and counts the same work about
+190 times more finely, so it replaces that test.
+
+6.1.2 Flit Waits
+^^^^^^^^^^^^^^^^
+
+Monitors bound to every router, to both halves of every mesh stop and to
+every bank count, per cycle of the window, the P2 flits that wait and the
+cause. They see only the links (valid, VC, head, tail, destination, payload
+and credit) and the bank's configuration sideband. A flit belongs to the
+partition in its request head, and a response to the partition of its
+destination tile. Responses to the system port belong to no partition.
+The system port, the synchronization unit and the NIs are not monitored.
+
+Each monitor keeps a copy of every input VC buffer. A head flit that
+leaves is matched to the input whose front head has the same destination
+and payload, and a body flit to the input that holds the output VC. The
+monitor learns each input's output per destination from the heads it sees
+leave. It follows the flits held downstream of each output VC from the
+flits sent and the credits returned, against a depth of three request flits
+on a link into a router input and four elsewhere, raised to the most ever
+held. A flit that leaves without a match, or a credit returned with nothing
+held, fails the test, because the counts would then not hold.
+
+A P2 flit waits in a cycle when it is at the front of its input VC buffer,
+has stayed at least the shortest stay seen at that kind of unit (two cycles
+in a router, none in a stop), and does not leave. The cycle is put down to the first cause in the table below.
+
+.. list-table:: Wait causes at routers and stops
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cause
+     - Condition
+   * - sequence
+     - The output it needs is the tile output of a stop whose tile domain is
+       in reset or isolated
+   * - other link, own
+     - The output it needs sends a flit of another partition (other link) or
+       of P2 (own) in that cycle
+   * - other VC
+     - Every output VC it may take is held by a packet of another partition
+       that has not sent its tail
+   * - other credit
+     - No output VC it may take has room for it (one flit, or four at the
+       head of a four-flit response), and the flits held downstream include
+       one of another partition
+   * - own
+     - The output VCs are held or full with P2 flits only
+   * - no cause
+     - An output VC is free and has room, and the flit still stays
+
+At a bank, a P2 request waits in every cycle from its head arriving to its
+last response flit leaving in which no P2 response flit leaves. The cycle
+is put down to other link when the bank sends another partition's response,
+to sequence while the bank's configuration epoch differs from its
+acknowledged epoch, and to own otherwise.
+
+A P2 flit waited behind the moving partitions in a cycle counted as other
+link, other VC or other credit, and behind the controller's sequence in a
+cycle counted as sequence. No-cause waits are frequent in both runs (about
+18,500 before the move), so only their difference between the runs means
+anything. A no-cause wait between the first host write and done that the
+run without the move does not have in the same cycles would also point at
+the sequence, so both counts are printed. The test prints the counts of
+both runs before, during and after the move, and each site with waits
+behind other partitions or a change of 50 or more. It fails on any sequence wait,
+because the Julier-VPU Architecture (section 7.2) states that no step of
+the sequence stalls another partition.
+
+6.1.3 Results
+^^^^^^^^^^^^^
+
+The figures below were measured by ``make test`` on the 4x4 bench, one seed
+per test. The loss and the wait counts cover the 30,000-cycle window, and
+the local loss the cycles from the first host write of the move to 2,000
+cycles after done.
+
+.. list-table:: Move target figures
+   :header-rows: 1
+   :widths: 25 11 15 11 11 14 13
+
+   * - Test (seed)
+     - Move cycles
+     - Completions without, with
+     - Loss
+     - Local loss
+     - Waits behind other, without, with
+     - Sequence waits
+   * - ``top_perf_move`` (518)
+     - 62
+     - 18,997, 18,985
+     - 0.063%
+     - -1.208%
+     - 58, 109
+     - 0
+   * - ``top_perf_move_vec`` (519)
+     - 111
+     - 19,126, 19,081
+     - 0.235%
+     - -1.378%
+     - 1, 312
+     - 0
+   * - ``top_perf_move_banks`` (520)
+     - 120
+     - 19,077, 19,048
+     - 0.152%
+     - 0.459%
+     - 165, 284
+     - 0
+
+The no-cause waits between the first host write and done are equal in both
+runs of every test, except for one more in ``top_perf_move``. The added
+waits behind other partitions sit on P2's path to and from the system port
+at node 0: at the response side of the node 0 stop, in the response routers
+of nodes 0 to 3 and in the request router of node 4. After the move the
+moved tiles use banks 0 to 3, so their responses share that path. The
+monitors find no wait caused by the commit sequence, and in two tests P2
+runs faster than without the move while the moving tiles drain. Note that the two runs draw different DRAM
+latencies once their traffic differs, so part of a loss of a few tenths of
+a percent can come from that difference rather than from the move.
 
 7 Vector Unit
 =============

@@ -1140,6 +1140,81 @@ module tb_array
     end
   end
 
+  // Vector memory completions of every tile, and the COMMIT and interrupt
+  // cycles, for the move target
+  bit              perf_record = 1'b0;
+  longint unsigned perf_stamps[N_TILES][$];
+  longint unsigned perf_commit_at;
+  longint unsigned perf_irq_at;
+  int unsigned     perf_open[N_TILES];
+
+  // Round trips at the scalar and vector memory ports, summed while recording
+  longint unsigned perf_sent   [2][N_TILES][$];
+  longint unsigned perf_latency[2][N_TILES];
+  longint unsigned perf_replies[2][N_TILES];
+
+  for (genvar n = 0; n < N_TILES; n++) begin : g_perf_stamp
+    always @(posedge clk) begin
+      if (rst_eff && perf_record && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_valid
+          && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_ready
+          && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_last) begin
+        perf_stamps[n].push_back(cycle);
+      end
+    end
+
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      logic probe_req_valid;
+      logic probe_req_ready;
+      logic probe_rsp_valid;
+      logic probe_rsp_ready;
+      logic probe_rsp_last;
+
+      if (port == 0) begin : g_scalar
+        assign probe_req_valid = dut.g_node[n].u_node.u_tile.lsu_mem.req_valid;
+        assign probe_req_ready = dut.g_node[n].u_node.u_tile.lsu_mem.req_ready;
+        assign probe_rsp_valid = dut.g_node[n].u_node.u_tile.lsu_mem.rsp_valid;
+        assign probe_rsp_ready = dut.g_node[n].u_node.u_tile.lsu_mem.rsp_ready;
+        assign probe_rsp_last  = dut.g_node[n].u_node.u_tile.lsu_mem.rsp_last;
+      end else begin : g_vector
+        assign probe_req_valid = dut.g_node[n].u_node.u_tile.vlsu_mem.req_valid;
+        assign probe_req_ready = dut.g_node[n].u_node.u_tile.vlsu_mem.req_ready;
+        assign probe_rsp_valid = dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_valid;
+        assign probe_rsp_ready = dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_ready;
+        assign probe_rsp_last  = dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_last;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_eff) begin
+          perf_sent[port][n].delete();
+        end else if (tb_wait_pkg::active) begin
+          if (probe_rsp_valid && probe_rsp_ready && probe_rsp_last
+              && perf_sent[port][n].size() != 0) begin
+            longint unsigned sent;
+            sent = perf_sent[port][n].pop_front();
+            if (perf_record) begin
+              perf_latency[port][n] += cycle - sent;
+              perf_replies[port][n]++;
+            end
+          end
+          if (probe_req_valid && probe_req_ready) perf_sent[port][n].push_back(cycle);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_eff && perf_record) begin
+      if (s_axil_awvalid && s_axil_awready
+          && {s_axil_awaddr[REG_AW-1:2], 2'b00} == REG_COMMIT) begin
+        perf_commit_at = cycle;
+        for (int t = 0; t < N_TILES; t++) begin
+          perf_open[t] = model_ref.outstanding(t, jv_ref_pkg::PORT_VLSU);
+        end
+      end
+      if (irq_o && perf_irq_at < perf_commit_at) perf_irq_at = cycle;
+    end
+  end
+
   // Fullest the first mailbox of P0 gets while the gap window is open
   int unsigned mbox_fill_max;
 
@@ -1218,6 +1293,8 @@ module tb_array
   localparam int          PERF_LOSS_PCT = 2;
   localparam logic [63:0] PERF_FIR      = 1;
   localparam logic [63:0] PERF_FREE     = 2;
+  localparam logic [63:0] PERF_VECTOR   = 3;
+  localparam int          PERF_LOCAL    = 2000;
 
   import jv_ref_dma_pkg::*;
 
@@ -1807,6 +1884,22 @@ module tb_array
 
   initial begin
     wait (dispatched);
+    if (test_name == "top_perf_move_vec") begin
+      sys_tests::test_top_perf_move_vec();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
+    if (test_name == "top_perf_move_banks") begin
+      sys_tests::test_top_perf_move_banks();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
     if (test_name == "partctrl_abort_gated") begin
       sys_tests::test_abort_gated();
       test_done = 1'b1;
@@ -2104,6 +2197,7 @@ module tb_array
                                         "dma_order_random"});
     named = named || (test_name inside {"axil_access_corners", "top_gate_rsp_window",
                                         "dma_read_decerr"});
+    named = named || (test_name inside {"top_perf_move_vec", "top_perf_move_banks"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

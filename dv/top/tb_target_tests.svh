@@ -80,58 +80,332 @@
       finish_part_test();
     endtask
 
-    // Throughput of P2's FIR stream over one window, with and without a move
-    // of four tiles from P1 to P0 inside it
+    // =========================================================================
+    // Move target
+    // =========================================================================
+    typedef enum int {
+      MOVE_SCALAR,
+      MOVE_VECTOR,
+      MOVE_BANKS
+    } move_case_e;
 
-    static task automatic perf_run(bit with_move, output longint unsigned blocks,
-                                   output longint unsigned move_cycles);
-      logic [63:0] earlier[N_TILES];
+    typedef struct {
+      longint unsigned move_cycles;
+      longint unsigned begin_at;
+      longint unsigned commit_at;
+      longint unsigned done_at;
+      longint unsigned blocks;
+      longint unsigned latency[2];
+      longint unsigned replies[2];
+      int unsigned     open[N_TILES];
+    } perf_result_t;
+
+    static longint unsigned perf_base[N_TILES][$];
+    static longint unsigned perf_moved[N_TILES][$];
+
+    // One window of P2's FIR stream, with or without the move. Both runs
+    // start from reset with the random generator reseeded, so the DRAM model
+    // answers alike and the two runs match cycle for cycle until the move.
+    static task automatic perf_run(move_case_e kind, bit with_move, output perf_result_t result);
+      logic [N_TILES-1:0] started;
+      logic [63:0]        earlier[N_TILES];
+      longint unsigned    origin;
+      longint unsigned    start;
+      tb_wait_pkg::active = 1'b1;
+      repeat (64) @(posedge clk);
+      void'($urandom(seed));
       begin_part_test("top_perf_move");
       layout_three();
+
+      // Roles
+      started = ~P0_TILES;
+      if (kind == MOVE_BANKS) started = '1;
       for (int t = 0; t < N_TILES; t++) begin
-        u_dram.poke64(role_addr(t, R_MODE), t >= 8 ? PERF_FIR : (t >= 4 ? PERF_FREE : 64'd0));
-        u_dram.poke64(role_addr(t, R_STOP), 64'd0);
-        u_dram.poke64(role_addr(t, R_PROGRESS), 64'd0);
+        logic [63:0] mode;
+        mode = 64'd0;
+        if (t >= P2_FIRST) mode = PERF_FIR;
+        else if (t >= P1_FIRST) mode = kind == MOVE_SCALAR ? PERF_FREE : PERF_VECTOR;
+        else if (kind == MOVE_BANKS) mode = PERF_FREE;
+        set_role(t, int'(mode));
+        tb_wait_pkg::tile_part[t] = t >= P2_FIRST ? 2 : (t >= P1_FIRST ? 1 : 0);
       end
-      start_roles(tile_run(4, 12));
-      wait_progress(tile_run(8, 8), 2, 200000, "FIR start");
-      for (int t = 0; t < N_TILES; t++) earlier[t] = progress(t);
-      move_cycles = 0;
+      start_roles(started);
+
+      // Window from the end of the second FIR block of the first P2 tile
+      start = cycle;
+      while (progress(P2_FIRST) < 2 && cycle - start < 200000) @(posedge clk);
+      if (progress(P2_FIRST) < 2) fail("FIR start: no second block within 200000 cycles");
+      for (int t = 0; t < N_TILES; t++) begin
+        earlier[t] = progress(t);
+        perf_stamps[t].delete();
+        for (int port = 0; port < 2; port++) begin
+          perf_latency[port][t] = 0;
+          perf_replies[port][t] = 0;
+        end
+      end
+      origin                      = cycle;
+      perf_commit_at              = 0;
+      perf_irq_at                 = 0;
+      perf_record                 = 1'b1;
+      tb_wait_pkg::run            = int'(with_move);
+      tb_wait_pkg::start_time     = $time;
+      tb_wait_pkg::enable         = 1'b1;
+      result.move_cycles          = 0;
+      result.begin_at             = PERF_WINDOW;
       fork
         repeat (PERF_WINDOW) @(posedge clk);
         if (with_move) begin
           repeat (PERF_WINDOW / 4) @(posedge clk);
-          part_members(0, tile_run(0, 8));
-          part_members(1, '0);
-          commit(PRES_OK, move_cycles);
+          result.begin_at = cycle - origin;
+          if (kind == MOVE_BANKS) begin
+            part_define(0, 1'b1, QUARTER_LOG2 + 1, bank_run(0, 2 * QUARTER),
+                        tile_run(0, 2 * QUARTER));
+            part_define(1, 1'b0, 0, '0, '0);
+          end else begin
+            part_members(0, tile_run(0, 2 * QUARTER));
+            part_members(1, '0);
+          end
+
+          // With vector traffic, COMMIT follows a cycle in which every
+          // moving tile holds at least four vector requests
+          if (kind != MOVE_SCALAR) begin
+            start = cycle;
+            while (!perf_all_open(4) && cycle - start < MOVE_LIMIT) @(posedge clk);
+          end
+          commit(PRES_OK, result.move_cycles);
+          for (int t = P1_FIRST; t < P2_FIRST; t++) tb_wait_pkg::tile_part[t] = 0;
         end
       join
-      blocks = 0;
-      for (int t = 8; t < N_TILES; t++) blocks += progress(t) - earlier[t];
-      $display("tb: %0d FIR blocks in the window, move %0d cycles", blocks, move_cycles);
+      tb_wait_pkg::enable = 1'b0;
+      perf_record         = 1'b0;
+
+      // Results relative to the window
+      result.commit_at = perf_commit_at > origin ? perf_commit_at - origin : 0;
+      result.done_at   = perf_irq_at > perf_commit_at ? perf_irq_at - origin : 0;
+      result.open      = perf_open;
+      result.blocks    = 0;
+      result.latency   = '{0, 0};
+      result.replies   = '{0, 0};
+      for (int t = P2_FIRST; t < N_TILES; t++) begin
+        result.blocks += progress(t) - earlier[t];
+        for (int port = 0; port < 2; port++) begin
+          result.latency[port] += perf_latency[port][t];
+          result.replies[port] += perf_replies[port][t];
+        end
+      end
+      for (int t = 0; t < N_TILES; t++) begin
+        if (with_move) perf_moved[t].delete();
+        else perf_base[t].delete();
+        foreach (perf_stamps[t][i]) begin
+          if (with_move) perf_moved[t].push_back(perf_stamps[t][i] - origin);
+          else perf_base[t].push_back(perf_stamps[t][i] - origin);
+        end
+      end
       stop_roles();
+      tb_wait_pkg::active = 1'b0;
+    endtask
+
+    static function automatic bit perf_all_open(int unsigned least);
+      for (int t = P1_FIRST; t < P2_FIRST; t++) begin
+        if (model_ref.outstanding(t, jv_ref_pkg::PORT_VLSU) < least) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    static function automatic string mean(longint unsigned sum, longint unsigned count);
+      return count == 0 ? "n/a" : $sformatf("%0.2f", real'(sum) / real'(count));
+    endfunction
+
+    // Completions of P2 in [first, last) of the window
+    static function automatic longint unsigned perf_count(bit moved, longint unsigned first,
+                                                          longint unsigned last);
+      longint unsigned sum;
+      sum = 0;
+      for (int t = P2_FIRST; t < N_TILES; t++) begin
+        if (moved) begin
+          foreach (perf_moved[t][i]) if (perf_moved[t][i] >= first && perf_moved[t][i] < last) sum++;
+        end else begin
+          foreach (perf_base[t][i]) if (perf_base[t][i] >= first && perf_base[t][i] < last) sum++;
+        end
+      end
+      return sum;
+    endfunction
+
+    static function automatic string percent(longint base, longint moved);
+      if (base == 0) return "n/a";
+      return $sformatf("%0.3f%%", 100.0 * real'(base - moved) / real'(base));
+    endfunction
+
+    static function automatic longint unsigned other_waits(int which, int first, int last);
+      return tb_wait_pkg::span(which, first, last, tb_wait_pkg::WAIT_OTHER_LINK)
+           + tb_wait_pkg::span(which, first, last, tb_wait_pkg::WAIT_OTHER_HOLD)
+           + tb_wait_pkg::span(which, first, last, tb_wait_pkg::WAIT_OTHER_CREDIT);
+    endfunction
+
+    // Change of all P2 waits at one site between the runs
+    static function automatic longint perf_site_change(int site);
+      longint change;
+      change = 0;
+      for (int cause = 0; cause < tb_wait_pkg::N_CAUSES; cause++) begin
+        change += longint'(tb_wait_pkg::per_site[1][site][cause])
+                - longint'(tb_wait_pkg::per_site[0][site][cause]);
+      end
+      return change < 0 ? -change : change;
+    endfunction
+
+    // Waits of P2 flits by phase of the move run, both runs over the same cycles
+    static task automatic perf_waits(perf_result_t moved);
+      int    bounds[4];
+      string phase[3];
+      bounds = '{0, int'(moved.begin_at), int'(moved.done_at) + 1, PERF_WINDOW};
+      phase  = '{"before the move", "host writes to done", "after the move"};
+      for (int p = 0; p < 3; p++) begin
+        for (int which = 0; which < 2; which++) begin
+          $display("tb: waits %-20s %-12s other %6d  sequence %4d  no-cause %6d  own %7d",
+                   phase[p], which == 0 ? "without move" : "with move",
+                   other_waits(which, bounds[p], bounds[p+1]),
+                   tb_wait_pkg::span(which, bounds[p], bounds[p+1], tb_wait_pkg::WAIT_SEQUENCE),
+                   tb_wait_pkg::span(which, bounds[p], bounds[p+1], tb_wait_pkg::WAIT_FREE),
+                   tb_wait_pkg::span(which, bounds[p], bounds[p+1], tb_wait_pkg::WAIT_OWN));
+        end
+      end
+      $display("tb: FIGURE p2_waits_behind_other %0d without the move, %0d with it",
+               other_waits(0, 0, PERF_WINDOW), other_waits(1, 0, PERF_WINDOW));
+      $display("tb: FIGURE p2_waits_behind_sequence %0d, no-cause waits from the host writes to done %0d without the move and %0d with it",
+               tb_wait_pkg::span(1, 0, PERF_WINDOW, tb_wait_pkg::WAIT_SEQUENCE),
+               tb_wait_pkg::span(0, bounds[1], bounds[2], tb_wait_pkg::WAIT_FREE),
+               tb_wait_pkg::span(1, bounds[1], bounds[2], tb_wait_pkg::WAIT_FREE));
+
+      // Sites where P2 waited more behind other traffic with the move
+      for (int site = 0; site < tb_wait_pkg::N_SITES; site++) begin
+        longint unsigned base_other;
+        longint unsigned move_other;
+        base_other = tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OTHER_LINK]
+                   + tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OTHER_HOLD]
+                   + tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OTHER_CREDIT];
+        move_other = tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_LINK]
+                   + tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_HOLD]
+                   + tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_CREDIT];
+        if (move_other != 0 || base_other != 0
+            || tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_SEQUENCE] != 0
+            || perf_site_change(site) >= 50) begin
+          $display("tb: site %-24s other %5d -> %5d (link %0d, vc %0d, credit %0d), sequence %0d, own %0d -> %0d, no-cause %0d -> %0d",
+                   tb_wait_pkg::site_name(site), base_other, move_other,
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_LINK],
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_HOLD],
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_CREDIT],
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_SEQUENCE],
+                   tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OWN],
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OWN],
+                   tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_FREE],
+                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_FREE]);
+        end
+      end
+      $display("tb: monitors: %0d unmatched flits, %0d matched by destination only, %0d stray credits",
+               tb_wait_pkg::unmatched, tb_wait_pkg::loose, tb_wait_pkg::stray_credits);
+      $display("tb: monitors: shortest stay %0d (request router), %0d (response router), %0d (stop, requests), %0d (stop, responses)",
+               tb_wait_pkg::min_delay[0], tb_wait_pkg::min_delay[1], tb_wait_pkg::min_delay[2],
+               tb_wait_pkg::min_delay[3]);
+      if (tb_wait_pkg::unmatched != 0 || tb_wait_pkg::stray_credits != 0) begin
+        fail("wait monitors lost track of the flits, so their counts do not hold");
+      end
+      if (tb_wait_pkg::span(1, 0, PERF_WINDOW, tb_wait_pkg::WAIT_SEQUENCE) != 0) begin
+        fail("P2 flits waited behind the commit sequence");
+      end
+    endtask
+
+    static task automatic perf_move_test(move_case_e kind);
+      perf_result_t    base;
+      perf_result_t    moved;
+      longint unsigned base_count;
+      longint unsigned move_count;
+      longint unsigned local_base;
+      longint unsigned local_move;
+      longint          delay;
+      int              delayed;
+      tb_wait_pkg::clear_all();
+      perf_run(kind, 1'b0, base);
+      apply_reset(8);
+      perf_run(kind, 1'b1, moved);
+
+      // Same cycles up to the first host write of the move
+      for (int t = P2_FIRST; t < N_TILES; t++) begin
+        foreach (perf_moved[t][i]) begin
+          if (perf_moved[t][i] >= moved.begin_at) break;
+          if (i >= perf_base[t].size() || perf_base[t][i] != perf_moved[t][i]) begin
+            fail($sformatf("tile %0d: completion %0d at window cycle %0d with the move, %0d without it, before the move starts",
+                           t, i, perf_moved[t][i], i < perf_base[t].size() ? perf_base[t][i] : 0));
+            break;
+          end
+        end
+      end
+
+      // Delay of the last completion both runs reach in the window, mean
+      // over the P2 tiles
+      delay   = 0;
+      delayed = 0;
+      for (int t = P2_FIRST; t < N_TILES; t++) begin
+        int last;
+        last = perf_base[t].size() < perf_moved[t].size() ? perf_base[t].size() - 1
+                                                          : perf_moved[t].size() - 1;
+        if (last >= 0) begin
+          delay += longint'(perf_moved[t][last]) - longint'(perf_base[t][last]);
+          delayed++;
+        end
+      end
+
+      base_count = perf_count(1'b0, 0, PERF_WINDOW);
+      move_count = perf_count(1'b1, 0, PERF_WINDOW);
+      local_base = perf_count(1'b0, moved.begin_at, moved.done_at + PERF_LOCAL);
+      local_move = perf_count(1'b1, moved.begin_at, moved.done_at + PERF_LOCAL);
+      for (int t = P1_FIRST; t < P2_FIRST; t++) begin
+        $display("tb: tile %0d had %0d vector requests open at the COMMIT", t, moved.open[t]);
+      end
+      $display("tb: move begins at window cycle %0d, COMMIT accepted at %0d, done at %0d",
+               moved.begin_at, moved.commit_at, moved.done_at);
+      $display("tb: FIR blocks in the window %0d without the move, %0d with it", base.blocks,
+               moved.blocks);
+      $display("tb: FIGURE p2_completions %0d without the move, %0d with it, loss %s, limit %0d%%",
+               base_count, move_count, percent(base_count, move_count), PERF_LOSS_PCT);
+      $display("tb: FIGURE p2_local_loss %s over the %0d cycles from the first host write to %0d after done",
+               percent(local_base, local_move), moved.done_at + PERF_LOCAL - moved.begin_at,
+               PERF_LOCAL);
+      $display("tb: FIGURE p2_delay %0.1f cycles at the end of the window, mean of %0d tiles",
+               delayed == 0 ? 0.0 : real'(delay) / real'(delayed), delayed);
+      $display("tb: FIGURE move_cycles %0d limit %0d", moved.move_cycles, MOVE_LIMIT);
+      $display("tb: P2 scalar round trip %s cycles over %0d without the move, %s over %0d with it",
+               mean(base.latency[0], base.replies[0]), base.replies[0],
+               mean(moved.latency[0], moved.replies[0]), moved.replies[0]);
+      $display("tb: P2 vector round trip %s cycles over %0d without the move, %s over %0d with it",
+               mean(base.latency[1], base.replies[1]), base.replies[1],
+               mean(moved.latency[1], moved.replies[1]), moved.replies[1]);
+      perf_waits(moved);
+
+      if (moved.move_cycles == 0 || moved.move_cycles > MOVE_LIMIT) begin
+        fail($sformatf("move of four tiles took %0d cycles", moved.move_cycles));
+      end
+      if (base_count == 0 || move_count * 100 < base_count * (100 - PERF_LOSS_PCT)) begin
+        fail($sformatf("P2 completed %0d vector accesses with the move against %0d without",
+                       move_count, base_count));
+      end
+      if (kind != MOVE_SCALAR) begin
+        for (int t = P1_FIRST; t < P2_FIRST; t++) begin
+          if (moved.open[t] == 0) fail($sformatf("tile %0d had no vector request open at the COMMIT", t));
+        end
+      end
+      finish_part_test();
     endtask
 
     static task automatic test_top_perf_move();
-      longint unsigned base_blocks;
-      longint unsigned move_blocks;
-      longint unsigned move_cycles;
-      longint unsigned unused;
-      perf_run(1'b0, base_blocks, unused);
-      $display("tb: FIGURE fir_blocks %0d without the move", base_blocks);
-      apply_reset(8);
-      perf_run(1'b1, move_blocks, move_cycles);
-      $display("tb: FIGURE move_cycles %0d limit %0d", move_cycles, MOVE_LIMIT);
-      $display("tb: FIGURE fir_blocks %0d without the move, %0d with it, loss limit %0d%%",
-               base_blocks, move_blocks, PERF_LOSS_PCT);
-      if (move_cycles == 0 || move_cycles > MOVE_LIMIT) begin
-        fail($sformatf("move of four tiles took %0d cycles", move_cycles));
-      end
-      if (base_blocks == 0 || move_blocks * 100 < base_blocks * (100 - PERF_LOSS_PCT)) begin
-        fail($sformatf("FIR throughput %0d blocks with the move against %0d without", move_blocks,
-                       base_blocks));
-      end
-      finish_part_test();
+      perf_move_test(MOVE_SCALAR);
+    endtask
+
+    static task automatic test_top_perf_move_vec();
+      perf_move_test(MOVE_VECTOR);
+    endtask
+
+    static task automatic test_top_perf_move_banks();
+      perf_move_test(MOVE_BANKS);
     endtask
 
     // DMA partition layout, as layout_three writes it

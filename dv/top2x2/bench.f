@@ -2,6 +2,7 @@ dv/top/sim.vlt
 -f rtl/jv_array_2x2.f
 -f dv/checkers/all_chk.f
 -f dv/model/model.f
+-f dv/top/wait.f
 dv/top/tb_axi_dram.sv
 dv/top/tb_axil_host.sv
 dv/top/tb_pwr_switch.sv

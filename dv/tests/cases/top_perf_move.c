@@ -1,5 +1,5 @@
 /* ============================================================================
- * top_perf_move.c : FIR stream from shared memory, or traffic, per hart
+ * top_perf_move.c : FIR stream, scalar or vector traffic, per hart
  * ============================================================================
  * march: zve64x
  */
@@ -12,13 +12,16 @@
 #define C_STOP       1
 #define C_PROGRESS   2
 
-enum { MODE_IDLE, MODE_FIR, MODE_FREE };
+enum { MODE_IDLE, MODE_FIR, MODE_FREE, MODE_VECTOR };
 
 /* Each hart streams its own samples and results in its partition's window */
 #define X_SMEM(h)    JV_SMEM(int16_t, 0x10000 + 0x1000 * ((h) % 8))
 #define Y_SMEM(h)    JV_SMEM(int32_t, 0x18000 + 0x1000 * ((h) % 8))
 #define H_TCM        JV_TCM(int16_t, 0x2800)
 #define SLOT(h)      JV_SMEM(uint64_t, 0x1000 + 0x100 * (h))
+#define AREA(h)      JV_SMEM(uint64_t, 0x20000 + 0x1000 * ((h) % 8))
+#define AREA_WORDS   512
+#define GROUP_WORDS  32
 
 static void fir_stream(uint64_t hart, volatile uint64_t *c)
 {
@@ -57,6 +60,39 @@ static void traffic(uint64_t hart, volatile uint64_t *c)
   }
 }
 
+/* Two 256-byte loads and two 256-byte stores per pass, each store taking the
+ * register the other load filled, so a pass keeps 16 requests in flight */
+static void vector_traffic(uint64_t hart, volatile uint64_t *c)
+{
+  uint64_t *area = (uint64_t *)AREA(hart);
+  uint64_t vl;
+  asm volatile("vsetvli %0, %1, e64, m8, ta, ma\n\t"
+               "vmv.v.i v0, 0\n\t"
+               "vmv.v.i v8, 0"
+               : "=&r"(vl)
+               : "r"(GROUP_WORDS));
+  for (unsigned w = 0; w < AREA_WORDS; w += GROUP_WORDS) {
+    asm volatile("vse64.v v0, (%0)" : : "r"(area + w) : "memory");
+  }
+  for (uint64_t i = 0;; i++) {
+    uint64_t *low = area + GROUP_WORDS * (i % 4);
+    uint64_t *high = low + AREA_WORDS / 2;
+    asm volatile("vle64.v v0, (%0)\n\t"
+                 "vse64.v v8, (%1)\n\t"
+                 "vle64.v v8, (%2)\n\t"
+                 "vse64.v v0, (%3)"
+                 :
+                 : "r"(low), "r"(high), "r"(low + 4 * GROUP_WORDS), "r"(high + 4 * GROUP_WORDS)
+                 : "memory");
+    if ((i & 15) == 15) {
+      c[C_PROGRESS] = i + 1;
+      if (c[C_STOP]) {
+        return;
+      }
+    }
+  }
+}
+
 int main(uint64_t hart)
 {
   volatile uint64_t *c = CTRL(hart);
@@ -64,6 +100,8 @@ int main(uint64_t hart)
     fir_stream(hart, c);
   } else if (c[C_MODE] == MODE_FREE) {
     traffic(hart, c);
+  } else if (c[C_MODE] == MODE_VECTOR) {
+    vector_traffic(hart, c);
   }
   return 0;
 }
