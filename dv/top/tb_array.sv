@@ -1154,14 +1154,6 @@ module tb_array
   longint unsigned perf_replies[2][N_TILES];
 
   for (genvar n = 0; n < N_TILES; n++) begin : g_perf_stamp
-    always @(posedge clk) begin
-      if (rst_eff && perf_record && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_valid
-          && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_ready
-          && dut.g_node[n].u_node.u_tile.vlsu_mem.rsp_last) begin
-        perf_stamps[n].push_back(cycle);
-      end
-    end
-
     for (genvar port = 0; port < 2; port++) begin : g_port
       logic probe_req_valid;
       logic probe_req_ready;
@@ -1194,6 +1186,7 @@ module tb_array
             if (perf_record) begin
               perf_latency[port][n] += cycle - sent;
               perf_replies[port][n]++;
+              if (port == 1) perf_stamps[n].push_back(cycle);
             end
           end
           if (probe_req_valid && probe_req_ready) perf_sent[port][n].push_back(cycle);

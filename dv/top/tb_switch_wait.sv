@@ -96,7 +96,6 @@ module tb_switch_wait
     bit     open;
     bit     other_hold;
     bit     other_credit;
-    bit     held;
     port = flit.head ? route[queue / N_VC][flit.dst] : packet_out[queue];
     if (port < 0) return WAIT_NO_ROUTE;
     if (out_block[port]) return WAIT_SEQUENCE;
@@ -105,13 +104,11 @@ module tb_switch_wait
     open         = 1'b0;
     other_hold   = 1'b0;
     other_credit = 1'b0;
-    held         = 1'b0;
     for (int vc = 0; vc < N_VC; vc++) begin
       bit usable;
       usable = flit.head ? (!REQUESTS || vc == int'(flit.vc)) : vc == packet_vc[queue];
       if (usable) begin
         if (flit.head && owner[port][vc] >= 0) begin
-          held = 1'b1;
           if (owner_part[port][vc] != watched_part) other_hold = 1'b1;
         end else if (downstream[port][vc].size() + need > depth[port][vc]) begin
           if (has_other(port, vc)) other_credit = 1'b1;
@@ -122,7 +119,7 @@ module tb_switch_wait
     end
     if (open) return WAIT_FREE;
     if (other_hold) return WAIT_OTHER_HOLD;
-    if (other_credit && !held) return WAIT_OTHER_CREDIT;
+    if (other_credit) return WAIT_OTHER_CREDIT;
     return WAIT_OWN;
   endfunction
 

@@ -223,9 +223,13 @@
       sum = 0;
       for (int t = P2_FIRST; t < N_TILES; t++) begin
         if (moved) begin
-          foreach (perf_moved[t][i]) if (perf_moved[t][i] >= first && perf_moved[t][i] < last) sum++;
+          foreach (perf_moved[t][i]) begin
+            if (perf_moved[t][i] >= first && perf_moved[t][i] < last) sum++;
+          end
         end else begin
-          foreach (perf_base[t][i]) if (perf_base[t][i] >= first && perf_base[t][i] < last) sum++;
+          foreach (perf_base[t][i]) begin
+            if (perf_base[t][i] >= first && perf_base[t][i] < last) sum++;
+          end
         end
       end
       return sum;
@@ -271,8 +275,9 @@
       end
       $display("tb: FIGURE p2_waits_behind_other %0d without the move, %0d with it",
                other_waits(0, 0, PERF_WINDOW), other_waits(1, 0, PERF_WINDOW));
-      $display("tb: FIGURE p2_waits_behind_sequence %0d, no-cause waits from the host writes to done %0d without the move and %0d with it",
-               tb_wait_pkg::span(1, 0, PERF_WINDOW, tb_wait_pkg::WAIT_SEQUENCE),
+      $display("tb: FIGURE p2_waits_behind_sequence %0d",
+               tb_wait_pkg::span(1, 0, PERF_WINDOW, tb_wait_pkg::WAIT_SEQUENCE));
+      $display("tb: no-cause waits from the host writes to done %0d without the move, %0d with it",
                tb_wait_pkg::span(0, bounds[1], bounds[2], tb_wait_pkg::WAIT_FREE),
                tb_wait_pkg::span(1, bounds[1], bounds[2], tb_wait_pkg::WAIT_FREE));
 
@@ -289,21 +294,23 @@
         if (move_other != 0 || base_other != 0
             || tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_SEQUENCE] != 0
             || perf_site_change(site) >= 50) begin
-          $display("tb: site %-24s other %5d -> %5d (link %0d, vc %0d, credit %0d), sequence %0d, own %0d -> %0d, no-cause %0d -> %0d",
+          $display("tb: site %-24s other %5d -> %5d (link %0d, vc %0d, credit %0d), %s",
                    tb_wait_pkg::site_name(site), base_other, move_other,
                    tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_LINK],
                    tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_HOLD],
                    tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OTHER_CREDIT],
-                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_SEQUENCE],
-                   tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OWN],
-                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OWN],
-                   tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_FREE],
-                   tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_FREE]);
+                   $sformatf("sequence %0d, own %0d -> %0d, no-cause %0d -> %0d",
+                             tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_SEQUENCE],
+                             tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_OWN],
+                             tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_OWN],
+                             tb_wait_pkg::per_site[0][site][tb_wait_pkg::WAIT_FREE],
+                             tb_wait_pkg::per_site[1][site][tb_wait_pkg::WAIT_FREE]));
         end
       end
-      $display("tb: monitors: %0d unmatched flits, %0d matched by destination only, %0d stray credits",
-               tb_wait_pkg::unmatched, tb_wait_pkg::loose, tb_wait_pkg::stray_credits);
-      $display("tb: monitors: shortest stay %0d (request router), %0d (response router), %0d (stop, requests), %0d (stop, responses)",
+      $display("tb: monitors: %0d unmatched flits, %0d matched by destination only, %0d %s",
+               tb_wait_pkg::unmatched, tb_wait_pkg::loose, tb_wait_pkg::stray_credits,
+               "stray credits");
+      $display("tb: monitors: shortest stay in routers %0d and %0d, in stops %0d and %0d cycles",
                tb_wait_pkg::min_delay[0], tb_wait_pkg::min_delay[1], tb_wait_pkg::min_delay[2],
                tb_wait_pkg::min_delay[3]);
       if (tb_wait_pkg::unmatched != 0 || tb_wait_pkg::stray_credits != 0) begin
@@ -333,8 +340,9 @@
         foreach (perf_moved[t][i]) begin
           if (perf_moved[t][i] >= moved.begin_at) break;
           if (i >= perf_base[t].size() || perf_base[t][i] != perf_moved[t][i]) begin
-            fail($sformatf("tile %0d: completion %0d at window cycle %0d with the move, %0d without it, before the move starts",
-                           t, i, perf_moved[t][i], i < perf_base[t].size() ? perf_base[t][i] : 0));
+            fail($sformatf("tile %0d: completion %0d at cycle %0d with the move, %0d without %s",
+                           t, i, perf_moved[t][i], i < perf_base[t].size() ? perf_base[t][i] : 0,
+                           "it, before the move starts"));
             break;
           end
         end
@@ -367,7 +375,7 @@
                moved.blocks);
       $display("tb: FIGURE p2_completions %0d without the move, %0d with it, loss %s, limit %0d%%",
                base_count, move_count, percent(base_count, move_count), PERF_LOSS_PCT);
-      $display("tb: FIGURE p2_local_loss %s over the %0d cycles from the first host write to %0d after done",
+      $display("tb: FIGURE p2_local_loss %s over %0d cycles, host writes to %0d after done",
                percent(local_base, local_move), moved.done_at + PERF_LOCAL - moved.begin_at,
                PERF_LOCAL);
       $display("tb: FIGURE p2_delay %0.1f cycles at the end of the window, mean of %0d tiles",
@@ -390,7 +398,9 @@
       end
       if (kind != MOVE_SCALAR) begin
         for (int t = P1_FIRST; t < P2_FIRST; t++) begin
-          if (moved.open[t] == 0) fail($sformatf("tile %0d had no vector request open at the COMMIT", t));
+          if (moved.open[t] == 0) begin
+            fail($sformatf("tile %0d had no vector request open at the COMMIT", t));
+          end
         end
       end
       finish_part_test();
