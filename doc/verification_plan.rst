@@ -1218,7 +1218,7 @@ limit.
      - Test
      - Make target
    * - Move of four tiles while a third partition streams a FIR from shared
-       memory (section 6.1)
+       memory (section 6.2)
      - 2,000 cycles, at most 2% loss
      - ``top_perf_move``, ``top_perf_move_vec``, ``top_perf_move_banks``
      - ``make test``
@@ -1578,7 +1578,7 @@ the other partitions run and in what the commit changes, as listed below.
      - Tiles 4 to 7 and banks 4 to 7 move to P0, P1 becomes invalid, so
        banks 4 to 7 change owner and all eight tiles of P0 drain
 
-6.1.1 Throughput
+6.2.1 Throughput
 ^^^^^^^^^^^^^^^^
 
 Throughput is counted at each P2 tile's vector memory port, where the
@@ -1606,7 +1606,7 @@ the runs, so the two windows are known to be aligned to the cycle.
 earlier test that counted whole FIR blocks, and counts the same work about
 190 times more finely, so it replaces that test.
 
-6.1.2 Flit Waits
+6.2.2 Flit Waits
 ^^^^^^^^^^^^^^^^
 
 Monitors bound to every router, to both halves of every mesh stop and to
@@ -1673,7 +1673,7 @@ behind other partitions or a change of 50 or more. It fails on any sequence wait
 because the Julier-VPU Architecture (section 7.2) states that no step of
 the sequence stalls another partition.
 
-6.1.3 Results
+6.2.3 Results
 ^^^^^^^^^^^^^
 
 The figures below were measured by ``make test`` on the 4x4 bench, one seed
