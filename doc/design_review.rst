@@ -9,7 +9,8 @@ The plan of the array was reviewed against concrete cases before design work,
 and reviewed again once the partition controller and the bank were planned in
 detail. Findings 22 to 27 come from a review of the change that bounds the
 load and store groups by the pool of remote requests instead of by
-instruction slots. Every fault found is listed below with its failing case, its severity,
+instruction slots, and findings 28 to 31 from a review of the response
+network's change for the bandwidth target. Every fault found is listed below with its failing case, its severity,
 the fix taken into the specification and what covers it. A covering test is
 named as it appears in the test list, or as planned and marked "not yet
 built" when it does not exist yet. ``make model`` names the Murphi runs of the
@@ -282,3 +283,50 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - One pool of 16 shared by loads and stores.
      - ``vlsu_remote_pool`` (loads behind 16 slow DRAM stores take each tag
        as it frees)
+   * - 28
+     - DMA channel 0 has claimed DRAM line L and not yet sent its bank read
+       R. Tile requests to L fill the system port's wait buffer, so request
+       VC 1 backs up into router (0,0). Tile 0 starts a 5-flit DRAM write
+       whose first flits fill the local VC 1 buffer. If the stop never splits
+       a packet, R cannot be injected on VC 0, L is never released, and both
+       partitions hang.
+     - Critical
+     - The stop arbitrates injection per VC and interleaves packets of
+       different VCs on the link, and the deadlock argument names the DMA
+       claim (Julier-VPU Architecture, sections 2 and 4). The stop already
+       did so, so no RTL changed.
+     - ``vc_dma_claim_hang`` (the case at array level, 480 VC 0 heads pass
+       the held VC 1 packet), ``mesh_vc_interleave_4x4``,
+       ``mesh_vc_interleave_2x2``
+   * - 29
+     - Tile 0 misses its instruction cache on DRAM-window code while another
+       partition holds the DRAM port stalled, and the VLSU's next bank reads
+       wait behind that miss in the NI's single injection order.
+     - Major
+     - The NI keeps one injection queue per request VC and acceptance order
+       only within each VC.
+     - ``vc_bank_reads`` (64 bank reads during an 8,000-cycle AXI stall,
+       each within the unloaded latency plus 8 cycles)
+   * - 30
+     - 51.6% of peak is 2.06 reads per cycle. At a loaded round trip of 86
+       to 95 cycles that is 11 to 12 reads per tile in flight, not 13, and at
+       that occupancy 70% needs a round trip of 63 to 70 cycles.
+     - Major
+     - The round trip is split by counters and the issue side is measured
+       (free VLSU tag with no request, NI refusals).
+     - ``smem_bw_uniform`` with ``+bw_breakdown`` (Julier-VPU Verification
+       Plan, section 6.1)
+   * - 31
+     - Seven flits per response VC at 140 bits is 9,800 flip-flops per
+       router, over its budget before the allocators, and at depth 8 a VC
+       holding a blocked read and an acknowledge admits a new read whose last
+       flit stays upstream.
+     - Major
+     - Depth 4 per response VC. The rule that a head takes a VC only with
+       room for its whole packet was built and measured, and then replaced
+       by the rule that a head takes any free VC with a credit, because the
+       saturation sweep and the bandwidth test gave more with it. A second
+       review of that replacement found no fault in deadlock freedom, packet
+       order, responses to gated tiles or reconfiguration.
+     - ``mesh_saturation_4x4`` and its depth 6 and 8 lines (Julier-VPU
+       Implementation, section 3.5), the router's synthesis
