@@ -369,14 +369,18 @@ instruction completes.
 
 The vector unit may lower ``idle`` and raise ``vload_unsent`` and
 ``vstore_unsent`` one cycle after it accepts an instruction, but not later.
-A completion pulse may come in the acceptance cycle or later. The core
-registers both unsent flags before they hold a scalar access in W, so a
-falling flag releases such an access one cycle later. A TCM load in M is held
-by ``vstore_unsent`` as it arrives. An interrupt is taken, and a stop request
-reports the tile stopped, only once ``idle`` is high. CSR accesses
-to ``vxsat`` and ``vcsr`` and every ``fence`` also wait for ``idle``. Scalar
-stores leave the core when they retire, which satisfies the store-buffer rule
-for vector memory instructions.
+A completion pulse comes in the cycle after acceptance or later. The core
+registers ``mem_done``, ``mem_fault`` and ``mem_trim`` with their fields
+before W acts on them, so an instruction that waits for its check leaves W
+one cycle after its pulse. It also registers both unsent flags before they
+hold a scalar access in W or a TCM load in M, so a falling flag releases such
+an access one cycle later. ``remote_below_limit`` is registered in the core
+too, and a memory instruction is never dispatched in the cycle after another.
+An interrupt is taken only once ``idle`` is high, and a stop request reports
+the tile stopped one cycle after that. CSR accesses to ``vxsat`` and ``vcsr``
+and every ``fence`` also wait for ``idle``, which stays low until a pending
+``vxsat_set`` has been written. Scalar stores leave the core when they
+retire, which satisfies the store-buffer rule for vector memory instructions.
 
 5.3 Vector sequencer
 --------------------
@@ -763,13 +767,24 @@ the arbiter.
    * - Vector dispatch (``vdisp``), ``ready``
      - Sequencer
      - Acceptance flag of the dispatch buffer
-   * - Vector dispatch (``vdisp``), ``remote_below_limit``
+   * - Vector dispatch (``vdisp``), completion (``mem_*``)
+     - Both
+     - Registers in the sequencer loaded from ``vmem.chk_*``, and registers
+       in the core ahead of W
+   * - Vector dispatch (``vdisp``), ``xres``, ``vxsat_set`` and ``bus_err``
      - Sequencer
-     - Room flag, cleared in the cycle after a memory instruction is taken
-   * - Vector dispatch (``vdisp``), unsent flags into W
+     - Registers loaded from the cross-lane unit, the lanes and the VLSU
+   * - Vector dispatch (``vdisp``), ``idle`` and unsent flags
+     - Both
+     - The VLSU's ``idle``, ``ld_unsent`` and ``st_unsent`` are registered
+       in the sequencer before they join its own state. The core samples
+       both unsent flags before the W-stage and M-stage order holds
+   * - Vector dispatch (``vdisp``), ``remote_below_limit``
+     - Both
+     - Room flag of the sequencer, sampled again in the core
+   * - Tile stop report (``tcfg.stopped``)
      - Core
-     - ``vload_unsent`` and ``vstore_unsent`` sampled before the W-stage
-       order hold
+     - The vector unit's ``idle`` is sampled in the core
 
 The lane loads the read register of a VLSU port with the register named by
 ``rd_reg`` in every cycle in which ``rd_en`` is asserted, so the data arrives
@@ -800,15 +815,66 @@ leaves the return stage. The register releases of unit-stride loads
 (``wr_rel``) are delayed with it, and the end of a load waits until the
 named register is empty.
 
-Two open points remain. The store-data name (``sr_id``, ``sr_reg``) is
+The status that the VLSU, the cross-lane unit and the lanes send to the core
+crosses the sequencer, and the core's own inputs from the sequencer reach its
+fetch stage, its TCM request and the NI. Each such path is cut by a register,
+which delays the event by one cycle. The table below gives the cycles added
+against the same design without these registers, not counting the registers
+that the VLSU places on its own outputs.
+
+.. list-table:: Cycles added by the boundary registers
+   :header-rows: 1
+   :widths: 34 12 12 42
+
+   * - Register
+     - Unit
+     - Cycles
+     - Delayed event
+   * - Check result (``mem_*``)
+     - Sequencer
+     - 1
+     - Retirement, trap or trim of a memory instruction dispatched without
+       ``range_ok``
+   * - Check result ahead of W
+     - Core
+     - 1
+     - The same, so such an instruction leaves W two cycles later in all
+   * - ``xres_valid`` and ``xres``
+     - Sequencer
+     - 1
+     - Retirement of ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m``
+   * - ``vxsat_set`` and ``bus_err``
+     - Sequencer
+     - 1
+     - The ``vxsat`` write and the bus-error interrupt, and with them ``idle``
+   * - VLSU ``idle``, ``ld_unsent`` and ``st_unsent``
+     - Sequencer
+     - 1
+     - Release of scalar accesses, fences, interrupts and stops after the
+       VLSU's last request or last activity
+   * - ``vstore_unsent`` ahead of the M-stage hold
+     - Core
+     - 1
+     - A TCM load behind a vector store
+   * - ``remote_below_limit``
+     - Core
+     - 1
+     - Dispatch of a vector memory instruction once the room flag rises
+   * - ``idle`` ahead of ``tcfg.stopped``
+     - Core
+     - 1
+     - The stop report to the NI
+
+Because the VLSU's flags now reach the sequencer's output a cycle late, the
+sequencer counts a load or store as unsent, and itself as busy, for the two
+cycles after it sends the command. This covers the VLSU whether it raises its
+flags one or two cycles after it takes a command.
+
+One open point remains. The store-data name (``sr_id``, ``sr_reg``) is
 selected in the VLSU with ``sr_gnt``, because a refused read is named again
 from the read stage, so that path starts and ends in the sequencer and
 crosses the boundary twice. The load write avoids this with the sequencer's
 own copy of the name, which the store-data read does not yet have.
-Also, ``vstore_unsent`` holds a TCM load in M without a register. It is
-formed from VLSU and sequencer flip-flops and enters the stall of the core
-in its last gate. A register there would cost the FIR kernel one cycle for
-every block of outputs.
 
 6 Shared-Memory Bank
 ====================

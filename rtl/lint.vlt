@@ -10,10 +10,11 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/jv_pkg.sv"
 // req_vc reads only the endpoint field of its destination argument
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_pkg.sv" -match "*'dst'*"
 
-// vtype and vstart travel at XLEN width; the vector unit reads the defined
-// vtype fields and a vstart below VLMAX only
+// vtype, vstart and vl travel at XLEN width; each side reads the defined
+// vtype fields and a vstart or vl up to VLMAX only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv" -match "*'vtype'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv" -match "*'mem_fault_vstart'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_vdisp_if.sv" -match "*'mem_new_vl'*"
 
 // The core reads only the window fields of the tile configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_tcfg_if.sv" -match "*'cfg'*"

@@ -68,6 +68,9 @@ module jv_core_chk
     input logic        vdisp_mem_done,
     input logic        vdisp_mem_fault,
     input logic        vdisp_mem_trim,
+    input logic        vchk_done_q,
+    input logic        vchk_fault_q,
+    input logic        vchk_trim_q,
     input logic        vdisp_xres_valid,
     input logic        vdisp_idle
 );
@@ -175,7 +178,7 @@ module jv_core_chk
   logic completion;
 
   assign vdisp_fire = vdisp_valid && vdisp_ready;
-  assign completion = vdisp_mem_done || vdisp_mem_fault || vdisp_mem_trim || vdisp_xres_valid;
+  assign completion = vchk_done_q || vchk_fault_q || vchk_trim_q || vdisp_xres_valid;
 
   // Dispatch only from W, with every older instruction retired without a trap
   a_vdisp_in_w: assert property (
@@ -195,7 +198,12 @@ module jv_core_chk
       w_vsent_q
   );
   a_completion_single: assert property (
-    $onehot0({vdisp_mem_done, vdisp_mem_fault, vdisp_mem_trim, vdisp_xres_valid})
+    $onehot0({vchk_done_q, vchk_fault_q, vchk_trim_q, vdisp_xres_valid})
+  );
+
+  // A check result reaches the port only while its instruction waits in W
+  a_check_not_at_dispatch: assert property (
+    vdisp_mem_done || vdisp_mem_fault || vdisp_mem_trim |-> w_vsent_q
   );
   a_completion_expected: assert property (
     completion |-> w_valid_q && (w_vsent_q || (vdisp_fire && (w_ctrl_q.vxres || w_ctrl_q.vmem)))
@@ -204,16 +212,16 @@ module jv_core_chk
     vdisp_xres_valid |-> w_ctrl_q.vxres && w_retire
   );
   a_mem_completion_for_memory: assert property (
-    vdisp_mem_done || vdisp_mem_fault || vdisp_mem_trim |-> w_ctrl_q.vmem && !w_ctrl_q.vxres
+    vchk_done_q || vchk_fault_q || vchk_trim_q |-> w_ctrl_q.vmem && !w_ctrl_q.vxres
   );
-  a_fault_traps: assert property (vdisp_mem_fault |-> w_trap);
+  a_fault_traps: assert property (vchk_fault_q |-> w_trap);
 
   // Nothing younger retires while a dispatched instruction waits
   a_wait_holds_w: assert property (
     w_vsent_q && !w_free |=> w_vsent_q && $stable(w_pc_q)
   );
   a_wait_no_retire: assert property (w_vsent_q && w_retire |-> completion);
-  a_no_trap_completion_lost: assert property (w_vsent_q && w_trap |-> vdisp_mem_fault);
+  a_no_trap_completion_lost: assert property (w_vsent_q && w_trap |-> vchk_fault_q);
 
   // Interrupts and stops wait for the vector unit
   a_irq_idle: assert property (w_irq |-> vec_idle);
@@ -278,6 +286,9 @@ bind jv_core jv_core_chk u_core_chk (
     .vdisp_mem_done(vdisp.mem_done),
     .vdisp_mem_fault(vdisp.mem_fault),
     .vdisp_mem_trim(vdisp.mem_trim),
+    .vchk_done_q   (vchk_done_q),
+    .vchk_fault_q  (vchk_fault_q),
+    .vchk_trim_q   (vchk_trim_q),
     .vdisp_xres_valid(vdisp.xres_valid),
     .vdisp_idle    (vdisp.idle)
 );

@@ -755,6 +755,19 @@ module jv_core
   logic        vload_unsent;
   logic        vstore_unsent;
 
+  logic        remote_room_q;
+  logic        remote_room;
+  logic        vec_idle_q;
+
+  // Vector check results, one cycle behind the port
+  logic        vchk_done_q;
+  logic        vchk_fault_q;
+  logic        vchk_trim_q;
+  logic [7:0]  vchk_vstart_q;
+  logic [8:0]  vchk_new_vl_q;
+  logic [63:0] vchk_addr_q;
+  logic [4:0]  vchk_cause_q;
+
   assign csr_write   = (w_instr_q[13:12] == 2'b01) || (w_instr_q[19:15] != 5'd0);
   assign w_csr_vxsat = (w_instr_q[31:20] == 12'h009) || (w_instr_q[31:20] == 12'h00F);
 
@@ -773,29 +786,62 @@ module jv_core
   assign w_go        = w_valid_q && !w_stop && !w_irq && !w_irq_wait && !w_exception;
   assign w_mem       = (w_ctrl_q.mem != MEM_NONE);
 
-  // Scalar order behind vector memory instructions. W samples the unsent
-  // flags before they hold the LSU, to keep the vector unit off the stall
-  // path into fetch. The sent bits cover the cycle after a dispatch until
-  // the sampled flag arrives, and a falling flag holds W one cycle longer.
-  // A TCM load in M takes the store flag as it comes, so that it does not
-  // lose a cycle after every vector store, and the LSU applies it last.
+  // Scalar order behind vector memory instructions. The unsent flags are
+  // sampled before they hold the LSU, to keep the vector unit off the stall
+  // path into fetch and off the TCM request. The sent bits cover the cycle
+  // after a dispatch until the sampled flag arrives, and a falling flag holds
+  // a scalar access one cycle longer.
   assign vload_unsent  = vload_unsent_q || vload_sent_q;
   assign vstore_unsent = vstore_unsent_q || vstore_sent_q;
-  assign m_order_hold  = vdisp.vstore_unsent || vstore_sent_q || (w_valid_q && w_ctrl_q.vstore);
+  assign m_order_hold  = vstore_unsent || (w_valid_q && w_ctrl_q.vstore);
   assign w_order_hold  = w_mem && (w_region_q != RGN_TREG) &&
                          ((w_region_q == RGN_TCM &&
                            (w_ctrl_q.mem == MEM_LOAD || w_ctrl_q.mem == MEM_LR)) ? 1'b0 :
                           (vload_unsent || vstore_unsent));
 
+  // The check results are sampled before W acts on them. A result that
+  // retires or traps in W moves the stage handshakes and the fetch address,
+  // and a port there would join the vector unit's timing to the instruction
+  // cache's.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      vchk_done_q  <= 1'b0;
+      vchk_fault_q <= 1'b0;
+      vchk_trim_q  <= 1'b0;
+    end else begin
+      vchk_done_q  <= vdisp.mem_done;
+      vchk_fault_q <= vdisp.mem_fault;
+      vchk_trim_q  <= vdisp.mem_trim;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    vchk_vstart_q <= vdisp.mem_fault_vstart[7:0];
+    vchk_new_vl_q <= vdisp.mem_new_vl[8:0];
+    vchk_addr_q   <= vdisp.mem_fault_addr;
+    vchk_cause_q  <= vdisp.mem_fault_cause;
+  end
+
+  // The remote room flag is sampled here as well, because it already leaves
+  // a register of the sequencer that the dispatch handshake returns to. The
+  // sample is a cycle old, so a memory dispatch also waits out the cycle
+  // after the previous one, which the sequencer has not yet counted.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) remote_room_q <= 1'b0;
+    else remote_room_q <= vdisp.remote_below_limit;
+  end
+
+  assign remote_room = remote_room_q && !vload_sent_q && !vstore_sent_q;
+
   // Only unit-stride forms carry a range result, the rest wait for the VLSU
   assign w_vrange_ok = w_range_ok_q && w_ctrl_q.vrange;
   assign w_vwait     = w_ctrl_q.vxres || (w_ctrl_q.vmem && !w_vrange_ok);
   assign vdisp.valid = w_go && w_ctrl_q.vec && !w_vsent_q &&
-                       (!w_ctrl_q.vmem || vdisp.remote_below_limit || w_vshown_q);
+                       (!w_ctrl_q.vmem || remote_room || w_vshown_q);
   assign vdisp_fire  = vdisp.valid && vdisp.ready;
   assign w_vwaiting  = w_vsent_q || (vdisp_fire && w_vwait);
-  assign w_vfault    = w_go && w_vwaiting && w_ctrl_q.vmem && vdisp.mem_fault;
-  assign w_vtrim     = w_go && w_vwaiting && w_ctrl_q.vmem && vdisp.mem_trim;
+  assign w_vfault    = w_go && w_vwaiting && w_ctrl_q.vmem && vchk_fault_q;
+  assign w_vtrim     = w_go && w_vwaiting && w_ctrl_q.vmem && vchk_trim_q;
 
   // A completion may arrive in the dispatch cycle itself
   always_comb begin
@@ -804,7 +850,7 @@ module jv_core
     end else if (w_ctrl_q.vxres) begin
       w_vdone = vdisp.xres_valid;
     end else begin
-      w_vdone = vdisp.mem_done || vdisp.mem_trim;
+      w_vdone = vchk_done_q || vchk_trim_q;
     end
   end
 
@@ -866,8 +912,8 @@ module jv_core
       w_trap_cause = EXC_ILLEGAL;
       w_trap_tval  = {32'd0, w_instr_q};
     end else if (w_vfault) begin
-      w_trap_cause = {1'b0, vdisp.mem_fault_cause};
-      w_trap_tval  = vdisp.mem_fault_addr;
+      w_trap_cause = {1'b0, vchk_cause_q};
+      w_trap_tval  = vchk_addr_q;
     end else if (!w_exception) begin
       w_trap_cause = ((w_ctrl_q.mem == MEM_LOAD) || (w_ctrl_q.mem == MEM_LR)) ?
                      EXC_LACCESS : EXC_SACCESS;
@@ -945,7 +991,15 @@ module jv_core
     end
   end
 
-  assign tcfg.stopped = halted_q && lsu_idle && !refill_busy && vec_idle;
+  // The NI sees the vector unit's idle flag through a register of the core,
+  // because the flag already crosses from the sequencer. Nothing is dispatched
+  // while halted, so the sample only delays the report by a cycle.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) vec_idle_q <= 1'b0;
+    else vec_idle_q <= vec_idle;
+  end
+
+  assign tcfg.stopped = halted_q && lsu_idle && !refill_busy && vec_idle_q;
 
   // Write-back
   always_comb begin
@@ -1012,9 +1066,9 @@ module jv_core
       .vset_vtype_i  (w_store_q),
       .vec_done_i    (w_retire && w_ctrl_q.vec),
       .vtrim_i       (w_retire && w_vtrim),
-      .vtrim_vl_i    (vdisp.mem_new_vl),
+      .vtrim_vl_i    (64'(vchk_new_vl_q)),
       .vfault_i      (w_vfault),
-      .vfault_vstart_i(vdisp.mem_fault_vstart[7:0]),
+      .vfault_vstart_i(vchk_vstart_q),
       .vxsat_set_i   (vdisp.vxsat_set),
       .vs_off_o      (vs_off),
       .vstart_o      (vstart),

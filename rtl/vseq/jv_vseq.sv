@@ -412,19 +412,83 @@ module jv_vseq
     else noop_check_q <= noop_check;
   end
 
-  assign disp.mem_done = (vmem.chk_valid && !vmem.chk_fault && !vmem.chk_trim) || noop_check_q;
-  assign disp.mem_fault = vmem.chk_valid && vmem.chk_fault;
-  assign disp.mem_fault_vstart = 64'(vmem.chk_vstart);
-  assign disp.mem_fault_addr = vmem.chk_addr;
-  assign disp.mem_fault_cause = vmem.chk_cause;
-  assign disp.mem_trim = vmem.chk_valid && !vmem.chk_fault && vmem.chk_trim;
-  assign disp.mem_new_vl = 64'(vmem.chk_vstart);
-  assign disp.xres_valid = vxl.xres_valid;
-  assign disp.xres = vxl.xres;
-  assign disp.vxsat_set = arith.vxsat;
-  assign disp.idle = queue_empty && (entry_valid == '0) && xl_idle && vmem.idle;
-  assign disp.vload_unsent = vmem.ld_unsent || ld_queued;
-  assign disp.vstore_unsent = vmem.st_unsent || st_queued;
+  // ==========================================================================
+  // Unit status to the core and the NI
+  // ==========================================================================
+  // Every flag that the VLSU, the cross-lane unit or the lanes send on to the
+  // core passes a register here, so that no path crosses two unit boundaries.
+  logic                     chk_valid_q;
+  logic                     chk_fault_q;
+  logic                     chk_trim_q;
+  logic      [  VL_W-1:0]   chk_vstart_q;
+  logic      [      63:0]   chk_addr_q;
+  logic      [       4:0]   chk_cause_q;
+  logic                     xres_valid_q;
+  logic      [      63:0]   xres_q;
+  logic                     vxsat_q;
+  logic                     bus_err_q;
+  logic      [      63:0]   bus_err_addr_q;
+  logic                     lsu_idle_q;
+  logic                     ld_unsent_q;
+  logic                     st_unsent_q;
+  logic      [       1:0]   ld_sent_q;
+  logic      [       1:0]   st_sent_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      chk_valid_q  <= 1'b0;
+      xres_valid_q <= 1'b0;
+      vxsat_q      <= 1'b0;
+      bus_err_q    <= 1'b0;
+      lsu_idle_q   <= 1'b1;
+      ld_unsent_q  <= 1'b0;
+      st_unsent_q  <= 1'b0;
+      ld_sent_q    <= '0;
+      st_sent_q    <= '0;
+    end else begin
+      chk_valid_q  <= vmem.chk_valid;
+      xres_valid_q <= vxl.xres_valid;
+      vxsat_q      <= arith.vxsat;
+      bus_err_q    <= vmem.bus_err;
+      lsu_idle_q   <= vmem.idle;
+      ld_unsent_q  <= vmem.ld_unsent;
+      st_unsent_q  <= vmem.st_unsent;
+      ld_sent_q    <= {ld_sent_q[0], mem_fire && !mem_head.store};
+      st_sent_q    <= {st_sent_q[0], mem_fire && mem_head.store};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    chk_fault_q    <= vmem.chk_fault;
+    chk_trim_q     <= vmem.chk_trim;
+    chk_vstart_q   <= vmem.chk_vstart;
+    chk_addr_q     <= vmem.chk_addr;
+    chk_cause_q    <= vmem.chk_cause;
+    xres_q         <= vxl.xres;
+    bus_err_addr_q <= vmem.bus_err_addr;
+  end
+
+  assign disp.mem_done         = (chk_valid_q && !chk_fault_q && !chk_trim_q) || noop_check_q;
+  assign disp.mem_fault        = chk_valid_q && chk_fault_q;
+  assign disp.mem_fault_vstart = 64'(chk_vstart_q);
+  assign disp.mem_fault_addr   = chk_addr_q;
+  assign disp.mem_fault_cause  = chk_cause_q;
+  assign disp.mem_trim         = chk_valid_q && !chk_fault_q && chk_trim_q;
+  assign disp.mem_new_vl       = 64'(chk_vstart_q);
+  assign disp.xres_valid       = xres_valid_q;
+  assign disp.xres             = xres_q;
+  assign disp.vxsat_set        = vxsat_q;
+  assign disp.bus_err          = bus_err_q;
+  assign disp.bus_err_addr     = bus_err_addr_q;
+
+  // A command leaves the queue a cycle or two before the VLSU flags it
+  // through the register above, so the two cycles after it count as unsent
+  // and busy. A pending saturation or bus error also holds idle low, so the
+  // core reads vxsat or takes the interrupt only after the write has landed.
+  assign disp.idle = queue_empty && (entry_valid == '0) && xl_idle && lsu_idle_q &&
+                     (ld_sent_q == '0) && (st_sent_q == '0) && !vxsat_q && !bus_err_q;
+  assign disp.vload_unsent  = ld_unsent_q || ld_queued || (ld_sent_q != '0);
+  assign disp.vstore_unsent = st_unsent_q || st_queued || (st_sent_q != '0);
 
   // The room flag goes to the core's dispatch handshake from a register, so
   // no path runs from the VLSU through this unit into the core. A memory
@@ -441,8 +505,6 @@ module jv_vseq
   end
 
   assign disp.remote_below_limit = below_limit_q;
-  assign disp.bus_err = vmem.bus_err;
-  assign disp.bus_err_addr = vmem.bus_err_addr;
 
   // The load-store unit takes no pc, so the dispatched one is dropped here
   /* verilator lint_off UNUSEDSIGNAL */
