@@ -843,7 +843,7 @@ module jv_core
   assign w_vfault    = w_go && w_vwaiting && w_ctrl_q.vmem && vchk_fault_q;
   assign w_vtrim     = w_go && w_vwaiting && w_ctrl_q.vmem && vchk_trim_q;
 
-  // A completion may arrive in the dispatch cycle itself
+  // Retirement at dispatch, or on the completion the instruction waits for
   always_comb begin
     if (!w_vwaiting) begin
       w_vdone = vdisp_fire;
