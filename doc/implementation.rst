@@ -567,7 +567,8 @@ result is taken from the runs of section 3 and section 4.2.
      - One multiplexer level
 
 The tile misses setup on the path from the VLSU through the sequencer into the
-core that section 4.2.2 describes. The VLSU misses against its output budget
+core that section 4.2.2 describes. On tree ``f70faa5`` that path is cut and the
+tile meets setup (section 4.2.3). The VLSU misses against its output budget
 on the same path. The system port misses by 35 ps against its input budget
 only, as described in section 3, and meets setup in the array level.
 
@@ -1139,6 +1140,73 @@ system port from the DRAM table read (``u_sys_port/u_dram/tbl_rd_out_o``)
 through the DMA mover to the AXI read address register
 (``u_sys_port/u_dma_axi``, ``m_arlen``). The partition controller and the sync
 unit meet timing at this level.
+
+4.2.3 Tile Boundary Registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On tree ``f70faa5`` every status and check output that the sequencer passed
+on to the core leaves a register of the sequencer, and the core samples the
+check results, the remote room flag, the unsent flags of its M-stage hold and
+the idle flag of its stop report before using them (Julier-VPU Architecture,
+section 5.7). The tree contains the VLSU's registered outputs. The table
+below gives the two changed units and the tile, each timed as in sections
+4.2.1 and 4.2.2 with ``NUM_CORES=2`` or less.
+
+.. list-table:: Tile and changed units on tree ``f70faa5``
+   :header-rows: 1
+   :widths: 14 9 9 8 30 30
+
+   * - Block
+     - Cells
+     - Flip-flops
+     - Slack (ps)
+     - Worst endpoint (start)
+     - Command
+   * - ``jv_core``
+     - 102,000
+     - 7,414
+     - +147
+     - ``u_fetch/u_icache/valid_q`` (``tcm.rsp_valid``)
+     - ``make unit-model UNIT=jv_core``
+   * - ``jv_vseq``
+     - 40,788
+     - 4,040
+     - +285
+     - ``vxl.cmd[101]`` (a flip-flop of the top)
+     - ``make unit-model UNIT=jv_vseq``
+   * - ``jv_tile``, units as models
+     - 852,067
+     - 71,626
+     - +27
+     - ``u_core`` at ``tcm.rsp_valid`` (``rst_ni``)
+     - ``make synth TOP=jv_tile MODELS="..."``
+
+The tile row adds its own 4 cells to the unit rows, with four lanes of
+79,678 cells. The lane, cross-lane unit and NI models were written from tree
+``c9677f9``, whose files for these units equal those of ``f70faa5``. The
+core model was written from ``9413897``, which differs from ``f70faa5`` in
+one comment of ``rtl/core/jv_core.sv``.
+
+No endpoint of the tile fails. Its worst endpoint is reached from
+``rst_ni`` under the 1,000 ps input budget, through the TCM's reset arc to
+``scalar.rsp_valid``. The worst path from one unit to another runs from the
+core's ``tcm.req_addr`` through the TCM's bank arbitration to the VLSU's
+``tcm.req_ready`` (+290 ps), and the next from the sequencer into the core
+at ``vdisp.idle`` (+842 ps). These were listed with
+``report_checks -from [all_registers] -to [all_registers]`` on the tile
+netlist with the models bound, the unit cells being its only registers.
+
+A path that crosses two unit boundaries appears in a model as a
+combinational arc from an input to an output. The models of the core, the
+sequencer, the lane and the cross-lane unit have none. The following arcs
+remain in the other units:
+
+* ``jv_tcm``: ``scalar.req_valid`` and ``scalar.req_addr`` to
+  ``vector.req_ready``, so a path runs from the core through the TCM into the
+  VLSU, and ``vector.req_addr`` to ``vector.req_ready``.
+* ``jv_vlsu``: ``mem.rsp_last`` to ``mem.rsp_ready``, from the NI through the
+  VLSU back into the NI.
+* ``jv_tcm`` and ``jv_ni``: arcs from ``rst_ni``, which is not a unit output.
 
 4.3 Array Total
 ---------------
