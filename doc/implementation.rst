@@ -1184,8 +1184,9 @@ below gives the two changed units and the tile, each timed as in sections
 The tile row adds its own 4 cells to the unit rows, with four lanes of
 79,678 cells. The lane, cross-lane unit and NI models were written from tree
 ``c9677f9``, whose files for these units equal those of ``f70faa5``. The
-core model was written from ``9413897``, which differs from ``f70faa5`` in
-one comment of ``rtl/core/jv_core.sv``.
+tile read a core model from ``9413897``, which differs from ``f70faa5`` in
+one comment of ``rtl/core/jv_core.sv``. The core run on ``f70faa5`` gave the
+same cells and slack.
 
 No endpoint of the tile fails. Its worst endpoint is reached from
 ``rst_ni`` under the 1,000 ps input budget, through the TCM's reset arc to
