@@ -14,7 +14,7 @@
       localparam int SHARED_BANK = P2_FIRST;
       localparam int MODE_STORE  = 0;
       localparam int MODE_LOAD   = 1;
-      localparam int MOVE_ATTEMPTS = 4;
+      localparam int MOVE_ATTEMPTS = 16;
       logic [N_TILES-1:0] p1_tiles;
       longint unsigned    cycles;
       longint unsigned    start;
@@ -43,7 +43,8 @@
 
       // COMMIT written as soon as 16 writes are open. The unit holds at most
       // 16, so the count can drop to 15 before the write is accepted; the
-      // tile then moves back and the move is tried again.
+      // tile then moves back and the move is tried again, up to 16 times,
+      // because a cycle more on the way to the unit makes a miss likelier.
       for (int attempt = 1; attempt <= MOVE_ATTEMPTS; attempt++) begin
         part_members(0, P0_TILES | tile_bit(VECTOR_TILE));
         part_members(1, p1_tiles & ~tile_bit(VECTOR_TILE));
