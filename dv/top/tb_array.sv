@@ -1649,8 +1649,16 @@ module tb_array
   task automatic gate_idle_tiles();
     longint unsigned cycles;
     logic [N_TILES-1:0] idle;
+    int dram_log2;
     idle = ~tile_mask[N_TILES-1:0];
-    if (idle == '0) return;
+
+    // Partition 0 with a smaller DRAM window
+    if ($value$plusargs("dram_log2=%d", dram_log2)) begin
+      sys_tests::part_define(0, 1'b1, NODES_LOG2, sys_tests::bank_run(0, N_TILES), '1, 1'b1,
+                             40'h0, dram_log2);
+    end else if (idle == '0) begin
+      return;
+    end
     for (int t = 0; t < N_TILES; t++) begin
       if (idle[t]) sys_tests::tile_config(t, PWR_CLOCK);
     end
