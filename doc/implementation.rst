@@ -910,8 +910,10 @@ On the whole array the shipped router of ``00d4a88`` gives 50.9% of peak in
 ``smem_bw_uniform`` (``dv/bin/run_tests --test smem_bw_uniform``), with 12.4
 to 12.8 reads outstanding per tile and a loaded round trip of 88 to 97
 cycles. The unloaded read from the farthest bank stays at 40 cycles
-(``dv/bin/run_tests --test latency_far_bank``). The array was not run with
-the single-credit allocator of ``afb88c2``.
+(``dv/bin/run_tests --test latency_far_bank``). The same two tests on
+``afb88c2``, with the single-credit allocator at 4 flits, give 59.8% of peak
+with 11.3 to 12.2 reads outstanding per tile and a round trip of 67 to 78
+cycles, and again 40 cycles for the far bank.
 
 3.5.2 Synthesis
 ^^^^^^^^^^^^^^^
