@@ -6,9 +6,7 @@ module jv_link_chk #(
     parameter string       KIND  = "link",
     parameter int unsigned DEPTH = jv_pkg::VC_DEPTH,
     // Response link: packets of one flit or four
-    parameter bit          RESPONSE = 1'b0,
-    // Sender admits a head only with credits for its whole packet
-    parameter bit          WHOLE_PACKET = 1'b0
+    parameter bit          RESPONSE = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -92,15 +90,6 @@ module jv_link_chk #(
         sent && tail |-> (head || (length_q[v] + 1 == int'(jv_router_pkg::RSP_LONG_FLITS))))
       else $error("%s %0d/%0d: VC %0d response packet of %0d flits", KIND, node_i, slot_i, v,
                   length_q[v] + 1);
-    end
-
-    if (WHOLE_PACKET) begin : g_whole_packet
-      a_packet_room :
-      assert property (disable iff (!rst_ni || reload_i)
-        sent && head && !tail |->
-            (shadow_q[v] + int'(credit[v]) >= int'(jv_router_pkg::RSP_LONG_FLITS)))
-      else $error("%s %0d/%0d: VC %0d head sent without room for its packet", KIND, node_i,
-                  slot_i, v);
     end
 
     a_dst_stable :

@@ -104,10 +104,9 @@ module jv_router_chk
       );
 
       jv_link_chk #(
-          .KIND        ("router output"),
-          .DEPTH       ((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : DEPTH),
-          .RESPONSE    (RESPONSE),
-          .WHOLE_PACKET(RESPONSE)
+          .KIND    ("router output"),
+          .DEPTH   ((port == PORT_LOCAL) ? jv_pkg::VC_DEPTH : DEPTH),
+          .RESPONSE(RESPONSE)
       ) u_out_link (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
@@ -194,13 +193,12 @@ module jv_router_chk
             vc_owned_q[port][grant_out_vc] && (vc_owner_q[port][grant_out_vc] == winner))
       else $error("router(%0d,%0d): body flit granted to a VC it does not own", X, Y);
 
-      if (RESPONSE) begin : g_room
-        a_head_room :
+      if (RESPONSE) begin : g_lowest
+        a_head_lowest_vc :
         assert property (
-          out_grant_valid[port] && winner_head && !winner_tail |->
-              (int'(credit_cnt_q[port][grant_out_vc]) + int'(out_credit[port][grant_out_vc])
-               >= int'(RSP_LONG_FLITS)))
-        else $error("router(%0d,%0d): head granted without room for its packet", X, Y);
+          out_grant_valid[port] && winner_head && (grant_out_vc != 1'b0) |->
+              vc_owned_q[port][0] || ((credit_cnt_q[port][0] == '0) && !out_credit[port][0]))
+        else $error("router(%0d,%0d): head passed over a free VC 0 with a credit", X, Y);
       end else begin : g_fixed
         a_request_vc_fixed :
         assert property (out_grant_valid[port] |-> (grant_out_vc == winner_vc))
@@ -351,14 +349,12 @@ module jv_router_chk
   // Progress: a head that has an output VC it may take is granted within
   // PROGRESS_BOUND cycles while it stays so. On the request network that is
   // its own VC, free and with a credit. On the response network it is either
-  // VC, free and with credits for the whole packet. The bound is the one the
-  // formal progress run checks at the 2x2 corner.
+  // VC, free and with a credit. The bound is the one the formal progress run
+  // checks at the 2x2 corner.
   localparam int unsigned PROGRESS_BOUND = 8;
 
-  function automatic logic vc_open(int unsigned out, int unsigned vc, logic long_packet);
-    int unsigned credits;
-    credits = int'(credit_cnt_q[out][vc]) + int'(out_credit[out][vc]);
-    return !vc_owned_q[out][vc] && (credits >= (long_packet ? RSP_LONG_FLITS : 1));
+  function automatic logic vc_open(int unsigned out, int unsigned vc);
+    return !vc_owned_q[out][vc] && ((credit_cnt_q[out][vc] != '0) || out_credit[out][vc]);
   endfunction
 
   for (genvar port = 0; port < N_PORTS; port++) begin : g_progress
@@ -371,9 +367,9 @@ module jv_router_chk
         assign target     = cand_port[port][vc];
         if (RESPONSE) begin : g_any_vc
           assign ready_head = cand_valid[port][vc] && cand_head[port][vc] &&
-              (vc_open(target, 0, !cand_tail[port][vc]) || vc_open(target, 1, !cand_tail[port][vc]));
+              (vc_open(target, 0) || vc_open(target, 1));
         end else begin : g_fixed_vc
-          assign ready_head = cand_valid[port][vc] && cand_head[port][vc] && vc_open(target, vc, 1'b0);
+          assign ready_head = cand_valid[port][vc] && cand_head[port][vc] && vc_open(target, vc);
         end
 
         always_ff @(posedge clk_i) begin

@@ -215,7 +215,6 @@ module jv_router
   logic [N_PORTS-1:0][N_VC-1:0]               credit_ok;
   logic [N_PORTS-1:0][N_VC-1:0]               vc_owned_q;
   logic [N_PORTS-1:0][N_VC-1:0][  PORT_W-1:0] vc_owner_q;
-  logic [N_PORTS-1:0][N_VC-1:0]               room_long;
   logic [N_PORTS-1:0][N_VC-1:0]               consume;
 
   for (genvar out = 0; out < N_PORTS; out++) begin : g_out_vc
@@ -224,9 +223,6 @@ module jv_router
         localparam int unsigned DOWN_DEPTH = (out == PORT_LOCAL) ? VC_DEPTH : DEPTH;
 
         assign credit_ok[out][vc] = (credit_cnt_q[out][vc] != '0) || out_credit[out][vc];
-        assign room_long[out][vc] =
-            (credit_cnt_q[out][vc] >= CREDIT_W'(RSP_LONG_FLITS)) ||
-            ((credit_cnt_q[out][vc] == CREDIT_W'(RSP_LONG_FLITS - 1)) && out_credit[out][vc]);
 
         always_ff @(posedge clk_i) begin
           if (!rst_ni) begin
@@ -240,7 +236,6 @@ module jv_router
         logic unused_edge_credit;
 
         assign credit_ok[out][vc] = 1'b0;
-        assign room_long[out][vc] = 1'b0;
         assign credit_cnt_q[out][vc] = '0;
         assign unused_edge_credit = ^{out_credit[out][vc], consume[out][vc], credit_cnt_q[out][vc]};
       end
@@ -250,12 +245,10 @@ module jv_router
   // ==========================================================================
   // Free output VCs of the response network
   // ==========================================================================
-  // A head takes the lowest free output VC that has credits for its whole
-  // packet, so a blocked packet never holds buffers in two routers.
-  logic [N_PORTS-1:0][N_VC-1:0] free_short;
-  logic [N_PORTS-1:0][N_VC-1:0] free_long;
-  logic [N_PORTS-1:0]           pick_short;
-  logic [N_PORTS-1:0]           pick_long;
+  // A head takes the lowest free output VC that has a credit, and its body
+  // follows on that VC as credits return.
+  logic [N_PORTS-1:0][N_VC-1:0] free_vc;
+  logic [N_PORTS-1:0]           pick_free;
 
   // Output VC held by the packet in flight at each input VC
   logic [N_PORTS-1:0][N_VC-1:0] path_vc_q;
@@ -267,19 +260,15 @@ module jv_router
     assign unused_owner = ^vc_owner_q;
 
     for (genvar out = 0; out < N_PORTS; out++) begin : g_out
-      assign free_short[out] = credit_ok[out] & ~vc_owned_q[out];
-      assign free_long[out]  = room_long[out] & ~vc_owned_q[out];
-      assign pick_short[out] = !free_short[out][0];
-      assign pick_long[out]  = !free_long[out][0];
+      assign free_vc[out]   = credit_ok[out] & ~vc_owned_q[out];
+      assign pick_free[out] = !free_vc[out][0];
     end
   end else begin : g_fixed
     logic unused_free;
 
-    assign free_short  = '0;
-    assign free_long   = '0;
-    assign pick_short  = '0;
-    assign pick_long   = '0;
-    assign unused_free = ^{room_long, free_short, free_long, pick_short, pick_long, path_vc_q};
+    assign free_vc     = '0;
+    assign pick_free   = '0;
+    assign unused_free = ^{free_vc, pick_free, path_vc_q};
   end
 
   // ==========================================================================
@@ -301,9 +290,8 @@ module jv_router
       if (RESPONSE) begin : g_any_vc
         assign eligible[port][vc] =
             cand_valid[port][vc] &&
-            (!cand_head[port][vc] ? credit_ok[target][path_vc_q[port][vc]] :
-             cand_tail[port][vc]  ? (free_short[target] != '0)
-                                  : (free_long[target] != '0));
+            (cand_head[port][vc] ? (free_vc[target] != '0)
+                                 : credit_ok[target][path_vc_q[port][vc]]);
       end else begin : g_fixed_vc
         assign eligible[port][vc] =
             cand_valid[port][vc] && credit_ok[target][vc] &&
@@ -393,9 +381,8 @@ module jv_router
     assign winner_vc = in_pick_vc[winner];
 
     if (RESPONSE) begin : g_any_vc
-      assign out_vc_pick[out] =
-          !cand_head[winner][winner_vc] ? path_vc_q[winner][winner_vc] :
-          cand_tail[winner][winner_vc]  ? pick_short[out] : pick_long[out];
+      assign out_vc_pick[out] = cand_head[winner][winner_vc] ? pick_free[out]
+                                                             : path_vc_q[winner][winner_vc];
     end else begin : g_fixed_vc
       assign out_vc_pick[out] = winner_vc;
     end

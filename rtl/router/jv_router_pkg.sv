@@ -29,8 +29,7 @@ package jv_router_pkg;
   // The router's local output feeds the stop, which keeps jv_pkg::VC_DEPTH.
   localparam int unsigned LINK_DEPTH = 3;
 
-  // Response routers buffer four flits per VC, the longest response packet,
-  // because a head is sent only when its whole packet fits downstream.
+  // Response routers buffer four flits per VC, the longest response packet.
   localparam int unsigned RSP_DEPTH = 4;
 
   // A response packet is one flit or four (jv_pkg::rsp_flits). A head

@@ -13,7 +13,7 @@ module jv_router_formal
     // Check the framing set or the progress bound instead of the inductive set
     parameter bit          BOUNDED        = 1'b0,
     parameter bit          PROGRESS       = 1'b0,
-    // Response router: a head takes either output VC with room for its packet
+    // Response router: a head takes the lowest free output VC with a credit
     parameter bit          RESPONSE       = 1'b0
 ) (
     input logic clk_i,
@@ -421,15 +421,13 @@ module jv_router_formal
 
       assign target = u_router.cand_port[port][v];
 
-      // A response head may take either VC with credits for its packet
+      // A response head may take either VC that is free and has a credit
       if (RESPONSE) begin : g_any_vc
         logic [N_VC-1:0] open_vc;
 
         for (genvar w = 0; w < N_VC; w++) begin : g_w
           assign open_vc[w] = !u_router.vc_owned_q[target][w]
-              && ((CREDIT_W + 1)'(u_router.credit_cnt_q[target][w])
-                  + (CREDIT_W + 1)'(u_router.out_credit[target][w])
-                  >= (CREDIT_W + 1)'(u_router.cand_tail[port][v] ? 1 : RSP_LONG_FLITS));
+              && ((u_router.credit_cnt_q[target][w] != '0) || u_router.out_credit[target][w]);
         end
 
         assign ready_head[port][v] = u_router.cand_valid[port][v] && u_router.cand_head[port][v]
@@ -735,15 +733,6 @@ module jv_router_formal
                                && (out_dst[port] == down_dst_q[port][v])));
         end
 
-        // A response head of four flits arrives only with room for all of
-        // them, so its packet never straddles two routers
-        if (BOUNDED && !PROGRESS && RESPONSE) begin : g_room
-          a_packet_room :
-          assert property (@(posedge clk_i) !rst_ni || !arrive || !out_head[port] || out_tail[port]
-                           || ((CREDIT_W + 1)'(down_occ_q[port][v]) + (CREDIT_W + 1)'(RSP_LONG_FLITS)
-                               <= (CREDIT_W + 1)'(DOWN_DEPTH)));
-        end
-
         if (PROGRESS) begin : g_progress
           // Progress of a head with a free, credited output VC
           a_progress :
@@ -753,6 +742,21 @@ module jv_router_formal
         a_edge_quiet :
         assert property (@(posedge clk_i) !rst_ni || SKIP_INDUCTIVE || (!out_valid[port] && (held_q[port][v] == '0)));
       end
+    end
+  end
+
+  // A response head passes over VC 0 only when it is owned or out of credits
+  for (genvar out = 0; out < N_PORTS; out++) begin : g_lowest
+    if (BOUNDED && !PROGRESS && RESPONSE && PORT_EN[out]) begin : g_on
+      logic [PORT_W-1:0] winner;
+
+      assign winner = u_router.out_grant_idx[out];
+
+      a_head_lowest_vc :
+      assert property (@(posedge clk_i) !rst_ni || !u_router.out_grant_valid[out]
+                       || !u_router.cand_head[winner][u_router.in_pick_vc[winner]]
+                       || (u_router.out_vc_pick[out] == 1'b0) || u_router.vc_owned_q[out][0]
+                       || ((u_router.credit_cnt_q[out][0] == '0) && !u_router.out_credit[out][0]));
     end
   end
 
