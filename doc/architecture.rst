@@ -188,15 +188,24 @@ in FIFO order and an AXI stall never blocks shared-memory or synchronization
 traffic.
 
 On the response network the sender may use either VC, and at every hop a head
-flit takes the lowest output VC that is free and has credits for its whole
-packet. The rest of the packet follows on that VC. A response packet is one
-flit or four (``jv_pkg::rsp_flits``), so a head without ``tail`` is the first
-of four and needs four credits (``RSP_LONG_FLITS``). A packet that blocks
-downstream is then held by one router only and frees the links behind it, and
-a packet whose VC is taken can use the other one. Responses of one source may
-overtake each other, which every requester allows because it reorders by tag.
-The bound checkers reject a response packet of any other length. The stop's
-ejection buffers and the bank's input queue are bypassed when empty.
+flit takes the lowest output VC that is free and has a credit. The rest of the
+packet follows on that VC as credits return, so a four-flit response that
+blocks may hold buffers in several routers. A packet whose VC is taken can use
+the other one. Responses of one source may overtake each other, which every
+requester allows because it reorders by tag. A response packet is one flit or
+four (``jv_pkg::rsp_flits``), and the bound checkers reject any other length.
+The stop's ejection buffers and the bank's input queue are bypassed when
+empty.
+
+A rule that let a head take a VC only with room downstream for its whole
+packet was built and measured, and then dropped. At four flits per VC it
+admits a read response only into an empty buffer. In the 4x4 mesh alone
+(``mesh_saturation_4x4``) it delivered 58.4% of peak bank bandwidth on commit
+``00d4a88``, against 68.9% for the one-credit rule on commit ``afb88c2``. On
+the array (``smem_bw_uniform``) the figures were 50.9% and 59.8% on the same
+commits. The whole-packet rule reached 69.8% in the mesh only at eight flits
+per VC, which the cell budget of the router does not allow. The full sweep is
+in Julier-VPU Implementation, section 3.5.1.
 
 The networks cannot deadlock. XY routing has no cyclic channel dependency
 within a network, and a response that changes VC moves only to a later link

@@ -801,9 +801,9 @@ Two arrays of other units are listed below for comparison.
 -------------------
 
 The response router (``jv_router`` with ``RESPONSE`` 1) lets a head take the
-lowest output VC that is free and has credits for its whole packet, and its
-inputs hold ``RSP_DEPTH`` (4) flits per VC (architecture section 4.1). The
-request router keeps its fixed VCs and three flits per VC. Both routers now
+lowest output VC that is free and has a credit, and its inputs hold
+``RSP_DEPTH`` (4) flits per VC (architecture section 4.1). The request router
+keeps its fixed VCs and three flits per VC. Both routers now
 build crossbar paths only for the turns that XY routing takes (17 of 25),
 with the input of each grant kept one-hot, which removed the 5:1 crossbar
 multiplexer and its select buffers.
@@ -823,11 +823,13 @@ bandwidth requirement applies to the whole array (``smem_bw_uniform``).
 
 The results are given in the table below. Each figure was printed by
 ``dv/bin/run_tests --test TEST`` with seed 209 on the commit named in the
-row. Only the last design is in the repository. The first row is the router
-of ``c9677f9``, run with the saturation test of ``cdcce86``, and the second
-row is the allocator of ``afb88c2``, which took any free VC with a single
-credit. The depth is set by the test (``+rsp_depth``), which selects one of
-three 4x4 meshes of the mesh bench.
+row. Only the shipped design is in the repository. The first row is the
+router of ``c9677f9``, run with the saturation test of ``cdcce86``. The rows
+of ``afb88c2`` and ``863329e`` have the same VC rule, a head taking any free
+VC with a single credit, and ``863329e`` is the shipped router with the
+crossbar of ``84865a0``. The rows of ``00d4a88`` admit a head only with room
+for its whole packet. The depth is set by the test (``+rsp_depth``), which
+selects one of three 4x4 meshes of the mesh bench.
 
 .. list-table:: Mesh saturation, 4x4, seed 209
    :header-rows: 1
@@ -889,6 +891,27 @@ three 4x4 meshes of the mesh bench.
      - 90.3
      - 15.76
      - ``mesh_saturation_4x4_depth8``, ``00d4a88``
+   * - Any free VC, one credit (shipped)
+     - 4
+     - 11.028
+     - 68.9%
+     - 91.3
+     - 15.75
+     - ``mesh_saturation_4x4``, ``863329e``
+   * - Any free VC, one credit (shipped)
+     - 6
+     - 11.395
+     - 71.2%
+     - 88.4
+     - 15.75
+     - ``mesh_saturation_4x4_depth6``, ``863329e``
+   * - Any free VC, one credit (shipped)
+     - 8
+     - 11.636
+     - 72.7%
+     - 86.6
+     - 15.74
+     - ``mesh_saturation_4x4_depth8``, ``863329e``
 
 The round trip is the mean from the issue of a read to its last response
 flit, in cycles. The depth 6 and 8 rows of ``afb88c2`` were run with a list
@@ -899,27 +922,30 @@ Admission with room for the whole packet costs throughput at the depth the
 budget allows. At 4 flits per VC a VC can take a read response only when it
 is empty downstream, with all four credits back, and the mesh delivers 58.4%
 of peak against 68.9% for the same depth with a single credit. It reaches
-the single-credit figure only at 8 flits (69.8%). Each flit of depth adds about
-1,460 flip-flops to the response router (five inputs, two VCs, 146-bit
-flits), and the router at 4 flits already holds
-28,717 cells against its budget of 30,000, so the depth stays at 4. The
-response rule of architecture section 4 and this result disagree, and the
-choice between them is open.
+the single-credit figure only at 8 flits (69.8%). Each flit of depth adds
+about 1,460 flip-flops to the response router (five inputs, two VCs, 146-bit
+flits), and the router at 4 flits holds 28,496 cells against its budget of
+30,000, so the depth stays at 4 and the single-credit rule is shipped. The
+shipped router gives the same figures as ``afb88c2`` at every depth, because
+the crossbar change of ``84865a0`` does not alter the cycle behaviour.
 
-On the whole array the shipped router of ``00d4a88`` gives 50.9% of peak in
-``smem_bw_uniform`` (``dv/bin/run_tests --test smem_bw_uniform``), with 12.4
-to 12.8 reads outstanding per tile and a loaded round trip of 88 to 97
-cycles. The unloaded read from the farthest bank stays at 40 cycles
-(``dv/bin/run_tests --test latency_far_bank``). The same two tests on
-``afb88c2``, with the single-credit allocator at 4 flits, give 59.8% of peak
-with 11.3 to 12.2 reads outstanding per tile and a round trip of 67 to 78
-cycles, and again 40 cycles for the far bank.
+On the whole array the shipped router of ``863329e`` gives 59.8% of peak in
+``smem_bw_uniform`` (``dv/bin/run_tests --test smem_bw_uniform``), with 11.3
+to 12.2 reads outstanding per tile and a loaded round trip of 67 to 78
+cycles. This is below the required 70%, and the test stays a known issue.
+The unloaded read from the farthest bank stays at 40 cycles
+(``dv/bin/run_tests --test latency_far_bank``). The same two tests gave
+59.8% and 40 cycles on ``afb88c2``, and 50.9% and 40 cycles on ``00d4a88``
+with room for the whole packet, where each tile kept 12.4 to 12.8 reads
+outstanding with a round trip of 88 to 97 cycles.
 
 3.5.2 Synthesis
 ^^^^^^^^^^^^^^^
 
-Both routers and the stop were synthesized on the RTL of tree ``84865a0``,
-which ``00d4a88`` does not change, with ``NUM_CORES=2``. The table below gives the results in the form of section 3.
+The request router and the stop were synthesized on the RTL of tree
+``84865a0``, and the response router on commit ``863329e``, which changes
+only its VC allocation, all with ``NUM_CORES=2``. The table below gives the
+results in the form of section 3.
 The router and stop rows of section 3, the router row of section 3.1 and the
 node and array rows of section 4 were measured on the earlier router and no
 longer hold for this tree. They were not run again.
@@ -943,11 +969,11 @@ longer hold for this tree. They were not run again.
      - ``g_input[4].g_on.u_input/route_q[0]`` (``local_i.dst[5]``)
      - ``make synth TOP=jv_router FILELIST=rtl/router/router.f``
    * - ``jv_router``, response, five ports
-     - 28,717
+     - 28,496
      - 30,000
      - 6,799
-     - +147.10
-     - ``path_vc_q[7]`` (``local_i.dst[2]``)
+     - +279.00
+     - ``g_input[0].g_on.u_input/route_q[2]`` (``east_i.dst[4]``)
      - ``make synth TOP=jv_router FILELIST=rtl/router/router.f PARAMS="RESPONSE 1 PAYLOAD_W 137"``
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
      - 43,322
@@ -957,7 +983,7 @@ longer hold for this tree. They were not run again.
      - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
      - ``make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
 
-A response router input holds 1,192 flip-flops in 4,992 cells, against 940
+A response router input holds 1,192 flip-flops in 4,990 cells, against 940
 flip-flops in 3,773 cells for a request input. The stop differs from the
 earlier run only in the credit count of its response injection, which now
 starts at ``RSP_DEPTH``, and its worst path is the ejection path of section

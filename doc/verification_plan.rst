@@ -332,8 +332,9 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - exists
    * - router
      - ``router_random``
-     - Random traffic on every port and both VCs with random credit return,
-       nothing lost or duplicated, order per source and destination
+     - Random traffic on every port and both VCs of the request router
+       (``RESPONSE`` 0) with random credit return, nothing lost or
+       duplicated, order per source and destination
      - exists
    * - router
      - ``router_adversarial``
@@ -353,7 +354,9 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
      - exists
    * - mesh
      - ``mesh_random_4x4``, ``mesh_random_2x2``
-     - Random traffic between all endpoints
+     - Random traffic between all endpoints. Response heads take the lowest
+       free output VC with a credit at every hop, which the router checker
+       asserts.
      - exists
    * - mesh
      - ``mesh_tile_reset_4x4``, ``mesh_tile_reset_2x2``
