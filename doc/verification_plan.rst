@@ -1650,9 +1650,8 @@ in a router, none in a stop), and does not leave. The cycle is put down to the f
      - Every output VC it may take is held by a packet of another partition
        that has not sent its tail
    * - other credit
-     - No output VC it may take has room for it (one flit, or four at the
-       head of a four-flit response), and the flits held downstream include
-       one of another partition
+     - No output VC it may take has a credit, and the flits held downstream
+       include one of another partition
    * - own
      - The output VCs are held or full with P2 flits only
    * - no cause

@@ -36,7 +36,6 @@ module tb_switch_wait
   localparam bit REQUESTS = (KIND == SITE_REQ_ROUTER || KIND == SITE_STOP_REQ);
   localparam int N_QUEUES = N_IN * N_VC;
   localparam int N_KEYS   = 1 << DEST_W;
-  localparam int RSP_PACKET = 4;
 
   // Packed, because Verilator emits an unpacked struct once per
   // specialization of this module and the C++ then fails to compile
@@ -92,7 +91,6 @@ module tb_switch_wait
   // Cause of one cycle of waiting for the front flit of a queue
   function automatic cause_e wait_cause(int queue, flit_t flit);
     int     port;
-    int     need;
     bit     open;
     bit     other_hold;
     bit     other_credit;
@@ -100,7 +98,6 @@ module tb_switch_wait
     if (port < 0) return WAIT_NO_ROUTE;
     if (out_block[port]) return WAIT_SEQUENCE;
     if (out_valid[port]) return sent_part[port] == watched_part ? WAIT_OWN : WAIT_OTHER_LINK;
-    need         = (!REQUESTS && flit.head && !flit.tail) ? RSP_PACKET : 1;
     open         = 1'b0;
     other_hold   = 1'b0;
     other_credit = 1'b0;
@@ -110,7 +107,7 @@ module tb_switch_wait
       if (usable) begin
         if (flit.head && owner[port][vc] >= 0) begin
           if (owner_part[port][vc] != watched_part) other_hold = 1'b1;
-        end else if (downstream[port][vc].size() + need > depth[port][vc]) begin
+        end else if (downstream[port][vc].size() >= depth[port][vc]) begin
           if (has_other(port, vc)) other_credit = 1'b1;
         end else begin
           open = 1'b1;
