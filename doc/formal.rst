@@ -92,8 +92,7 @@ Each built input port is driven by a sender model and each built output port
 feeds a receiver model.
 
 * A sender starts with as many credits per VC as the input buffers and sends
-  a flit only with a credit held or arriving in that cycle. It does not wait
-  for room for a whole packet.
+  a flit only with a credit held or arriving in that cycle.
 * On each VC a sender opens a packet with a head, sends body flits without a
   head, closes it with a tail and keeps the destination fixed inside it. A
   response packet is one flit or four.
@@ -175,16 +174,16 @@ cycles of ``clk_i``.
        input VC, packet parity and destination of its head.
      - ``bmc``
      - Bounded, 12 (10 for responses)
-   * - ``a_packet_room``
-     - A response head of four flits reaches a receiver that has room for all
-       four.
+   * - ``a_head_lowest_vc``
+     - A response head is granted output VC 1 only while VC 0 of that output
+       is owned or has no credit.
      - ``response_bmc``
      - Bounded, 10
    * - ``a_progress``
      - A head at the front of an input VC is granted within 8 cycles while it
        has an output VC it may take. For a request that is its own VC, free
-       and with a credit. For a response it is either VC, free and with
-       credits for the whole packet.
+       and with a credit. For a response it is either VC, free and with a
+       credit.
      - ``progress``
      - Bounded, 15
 
@@ -408,9 +407,8 @@ where each property lives.
      - ``a_head_opens``, ``a_no_interleave``
    * - ``jv_router_chk.a_vc_kept``, ``a_request_vc_fixed``, ``a_flit_intact``
      - ``a_vc_kept``
-   * - ``jv_router_chk.a_head_room``, ``jv_link_chk.a_packet_room``,
-       ``a_packet_length``
-     - ``a_packet_room``
+   * - ``jv_router_chk.a_head_lowest_vc``
+     - ``a_head_lowest_vc``
    * - ``jv_router_chk.a_buffer_matches``, ``a_flits_conserved``
      - ``a_flits_conserved``, ``a_vc_flits_conserved``
    * - ``jv_router_chk.a_take_oldest``, ``a_flit_intact``
@@ -447,9 +445,9 @@ where each property lives.
 The table below gives the result of each task. The bank rows come from one
 run of ``dv/bin/run_formal``, the command behind ``make formal``, with all six
 tasks of that time in parallel on the shared project machine, which took 44 s
-in all. The router rows come from a later run of the six router tasks, each
-started alone with ``sby -f jv_router.sby TASK`` on tree ``00d4a88`` while the
-machine carried a load of about 25. Times are wall clock and depend on the
+in all. The router rows come from a later run of the six router tasks, one
+after another with ``sby -f jv_router.sby TASK`` on commit ``863329e`` while
+the machine carried a load of about 13. Times are wall clock and depend on the
 load of the machine.
 
 .. list-table:: Task results
@@ -463,27 +461,27 @@ load of the machine.
    * - ``router/jv_router:prove``
      - Proof, k-induction depth 3
      - PASS
-     - 110 s
+     - 16 s
    * - ``router/jv_router:bmc``
      - Bounded, 12 cycles
      - PASS
-     - 224 s
+     - 51 s
    * - ``router/jv_router:progress``
      - Bounded, 15 cycles
      - PASS
-     - 17 s
+     - 4 s
    * - ``router/jv_router:response_prove``
      - Proof, k-induction depth 3
      - PASS
-     - 191 s
+     - 31 s
    * - ``router/jv_router:response_bmc``
      - Bounded, 10 cycles
      - PASS
-     - 245 s
+     - 49 s
    * - ``router/jv_router:response_progress``
      - Bounded, 15 cycles
      - PASS
-     - 26 s
+     - 6 s
    * - ``smem/jv_smem_bank:prove``
      - Proof, k-induction depth 3
      - PASS
@@ -498,10 +496,10 @@ load of the machine.
      - 43 s
 
 The depths are set by run time. The framing check of the request router
-grows about twofold per cycle past 12 cycles. That of the response router,
-with its four-flit packets, reached its tenth cycle after 260 s and had not
-finished its eleventh four minutes later, when the run was stopped, so it
-stops at 10 cycles. The
+grows about twofold per cycle past 12 cycles. That of the response router
+stops at 10 cycles. A run of it at 12 cycles on ``863329e`` finished its
+eleventh cycle after 396 s and had not finished its twelfth when its time
+limit of 1,200 s ran out. The
 tracked-request check of the bank did not finish its eighth cycle within five
 minutes. None of them goes deeper.
 
