@@ -3,7 +3,8 @@
  * ============================================================================
  * Run with +dram_log2=28, so the partition's DRAM window is 0x8000_0000 to
  * 0x8FFF_FFFF, which still holds the host words. Self-checking, since Spike
- * maps all of DRAM. */
+ * maps all of DRAM.
+ * march: zve64x */
 
 #include "jv_test.h"
 
@@ -11,12 +12,17 @@
 
 static volatile uint64_t last_cause;
 static volatile uint64_t last_tval;
+static volatile uint64_t last_vstart;
 static volatile uint64_t traps;
 
 uint64_t jv_trap(uint64_t cause, uint64_t epc, uint64_t tval, uint64_t *regs)
 {
+  uint64_t vstart;
+  asm volatile("csrr %0, vstart" : "=r"(vstart));
+  asm volatile("csrw vstart, zero");
   last_cause = cause;
   last_tval = tval;
+  last_vstart = vstart;
   traps++;
   return epc + 4;
 }
@@ -46,5 +52,21 @@ int main(uint64_t hart)
   asm volatile("sb %0, 0(%1)" ::"r"(value), "r"(far) : "memory");
   EXPECT(4, CAUSE_STORE_ACCESS, far, 6);
   JV_CHECK(value == 0, 7);
+
+  /* Vector accesses that cross the end of the window fault at the element
+     past it, with vstart at that element */
+  uint64_t vl;
+  uint64_t stride = 8;
+  uint64_t base = WINDOW_END - 16;
+  asm volatile("vsetivli %0, 4, e64, m1, ta, ma" : "=r"(vl));
+  asm volatile("vle64.v v1, (%0)" ::"r"(base) : "memory");
+  EXPECT(5, CAUSE_LOAD_ACCESS, WINDOW_END, 8);
+  JV_CHECK(last_vstart == 2, 9);
+  asm volatile("vlse64.v v2, (%0), %1" ::"r"(base), "r"(stride) : "memory");
+  EXPECT(6, CAUSE_LOAD_ACCESS, WINDOW_END, 10);
+  JV_CHECK(last_vstart == 2, 11);
+  asm volatile("vse64.v v1, (%0)" ::"r"(base) : "memory");
+  EXPECT(7, CAUSE_STORE_ACCESS, WINDOW_END, 12);
+  JV_CHECK(last_vstart == 2, 13);
   return 0;
 }
