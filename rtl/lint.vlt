@@ -7,6 +7,10 @@
 // that no unit reads
 lint_off -rule UNUSEDPARAM -file "*rtl/common/jv_pkg.sv"
 
+// The response packet length is read by the link checker and the router
+// proof, and the router itself tells a long packet by its head
+lint_off -rule UNUSEDPARAM -file "*rtl/router/jv_router_pkg.sv" -match "*RSP_LONG_FLITS*"
+
 // req_vc reads only the endpoint field of its destination argument
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/jv_pkg.sv" -match "*'dst'*"
 
