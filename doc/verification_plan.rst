@@ -1543,6 +1543,40 @@ two changes that the figures point to are a shorter tail in the response
 network and bank service, which shortens the reorder wait, and a VLSU that
 keeps its 16 tags in use.
 
+The response router that shipped takes any free VC with a credit instead
+(Julier-VPU Architecture, section 4). The same test on cb99ae2, which holds
+it with the NI change and the registered boundaries of the tile, gives the
+figures below, and every read is again matched with no monitor error.
+
+.. list-table:: Round trip of smem_bw_uniform on cb99ae2, mean and 95th percentile
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Segment
+     - cb99ae2
+   * - NI and request network
+     - 10.2, 15
+   * - Bank input queue
+     - 1.0, 6
+   * - Bank service
+     - 5.4, 12
+   * - Response network
+     - 21.5, 38
+   * - NI reorder wait
+     - 18.9, 48
+   * - Of which behind older reads
+     - 15.0, 44
+   * - Round trip
+     - 56.9, 83
+   * - Bandwidth (figure 0)
+     - 58.9%
+
+The round trip falls by a third, and each tile now keeps only 7.9 to 9.4
+reads open, with a free tag and no request in 2,727 to 2,815 of its 3,239
+to 3,352 cycles. The request slots of the load-store unit never fill, so
+the rate at which the tile issues loads, about one every 6.4 cycles, now
+sets the figure. 70% needs one about every 5.7 cycles.
+
 6.2 Move Target
 ---------------
 
