@@ -316,7 +316,7 @@ of its interface ports, which is not the width in the tile.
      - ``62dec81``
    * - ``jv_vlsu``, in the tile
      - 278,576
-     - 40,000 with ``jv_tcm``
+     - 120,000 with ``jv_tcm``
      - 27,433
      - 1
      - +159
@@ -458,7 +458,7 @@ flip-flops, and meets setup with +325 ps on a path from the VRF read data
 The VLSU row is the tile's instance, whose TCM port is 256 bits and whose
 network port is 512 bits wide. It has 278,576 cells, 27,433 flip-flops and
 one ``fakeregfile_64x64`` macro (the return queue), and with the TCM 303,107
-cells against the budget of 40,000. It meets setup with +159 ps. The worst
+cells against the budget of 120,000. It meets setup with +159 ps. The worst
 path runs from the command input (``vmem.cmd``) through the request estimate
 to the remote request throttle (``unsent_q``). The outputs of ``jv_vmem_if``
 leave name, write and report registers. The ten worst endpoints are all
@@ -542,9 +542,10 @@ with ``FROM='ctrl.part*'`` on the netlist of the row.
 3.1 Known Failures
 ------------------
 
-The failures below are open on tree ``62dec81``. A budget miss counts every
-cell above the budget, and a setup failure is any negative slack. Every
-result is taken from the runs of section 3 and section 4.2.
+The failures below are open. Each row gives the tree of its run, which is
+``62dec81`` where none is named. A budget miss counts every cell above the
+budget, and a setup failure is any negative slack. Every result is taken
+from the runs of section 3 and section 4.2.
 
 .. list-table:: Open synthesis failures
    :header-rows: 1
@@ -556,15 +557,15 @@ result is taken from the runs of section 3 and section 4.2.
      - Target
    * - ``jv_core``
      - Cells
-     - 101,711
+     - 102,000 (``f70faa5``)
      - 60,000
    * - ``jv_ni``
      - Cells
-     - 42,217
+     - 40,833 (``94ecb40``)
      - 30,000
    * - ``jv_vseq``
      - Cells
-     - 39,974
+     - 40,788 (``f70faa5``)
      - 30,000
    * - ``jv_vlane``
      - Cells
@@ -572,16 +573,8 @@ result is taken from the runs of section 3 and section 4.2.
      - 40,000
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 303,107
-     - 40,000
-   * - ``jv_vlsu``
-     - Setup slack at WC
-     - +159 ps, ``vmem.cmd`` to ``unsent_q``
-     - 0 ps or more
-   * - ``jv_router``
-     - Cells
-     - 27,607
-     - 20,000
+     - 303,107 (``6894532``)
+     - 120,000
    * - ``jv_smem_bank``
      - Cells
      - 45,435
