@@ -42,15 +42,15 @@ what has not.
 
 | Unit | State |
 |---|---|
-| Router and mesh stop | Built, unit and mesh testbenches. A gated or isolated tile gets no flit and no credit. The node takes its position from strap inputs, so three node modules (system, sync, plain) serve the 16 positions |
+| Router and mesh stop | Built, unit and mesh testbenches. The request network keeps one VC per destination, and a response head takes any free output VC with a credit at every hop. The stop interleaves packets of the two request VCs on its link, so a held DRAM packet never blocks a bank request. A gated or isolated tile gets no flit and no credit. The node takes its position from strap inputs, so three node modules (system, sync, plain) serve the 16 positions |
 | Scalar core (RV64IMA, Zicsr, M/U, PMP, I-cache, BHT) | Built, tested at array level against Spike, with the vector dispatch contract |
-| Network interface | Built, tested at array level. Every requester port enters through a request slice with a registered ready |
-| Tile TCM | Built, unit testbench |
+| Network interface | Built, tested at array level. Every requester port enters through a request slice with a registered ready. Requests leave in acceptance order within each request VC, from one queue per VC, so a request never waits for the other VC |
+| Tile TCM | Built, unit testbench. A scalar request whose bank is held waits in a skid register, so the scalar ready stays a flip-flop without costing rate |
 | Shared-memory bank | Built, unit testbench. Every macro pin is driven by a flip-flop. A request queued when the owner changes completes under the old owner |
 | System port | DRAM path with a wait buffer, so a tile request blocked by a DMA claim does not stop other requests, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map with independent read and write channels built. DMA and order tests pass at array level, and the wait buffer has a unit testbench |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox, doorbells built. Barrier, mailbox, mailbox status, doorbell interrupt, isolation, membership-change, reset and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. Every output of the load-store unit to the sequencer leaves a flip-flop, and the check result and the vector status enter the core from registers, so the tile meets 400 MHz. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
@@ -72,6 +72,8 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
 | `make synth`, `make pnr`, `make unit-model` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f`. `make unit-model UNIT=jv_vlane` writes the timing model of one unit of the tile, and `make synth TOP=jv_tile MODELS="..."` times the tile with its units as those models |
 | `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown, and reset flip-flops and the ports defined at reset must be known in reset and 16 idle cycles |
+| `make pnr-report` | One sign-off row per laid-out block (routed nets, router DRC, setup and hold at both corners, cells, area, utilization), failing on a missing or unparsed report, e.g. `make pnr-report PNR_TOPS="jv_sync jv_part_check"` |
+| `make gls-array` | One 2x2 array test in Verilator with one unit as its synthesized netlist on the ASAP7 cell models (outside CI), e.g. `make gls-array UNIT=jv_sync TEST=sync_random` |
 
 The test command is `make test`. Each testbench is verilated once and shared
 by all its tests. The longest bench builds start first, and a bench's tests
@@ -124,23 +126,31 @@ The figures below were measured by the make target named with each.
 | Bank, 64-byte reads back to back | 1 flit per cycle | 1.000 flit per cycle, 2-cycle bank latency | `make test` (`smem_throughput`) |
 | Scalar core against Spike | every retirement equal | equal on every compared test program | `make test` (`isa_*`, `main_path`, `random_isa`, `review_*`) |
 | Vector unit against Spike at VLEN 256 | every retirement and vector register write equal | equal on every directed vector program and on `vec_random_1` to `vec_random_14` | `make test` (2x2 array) |
-| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 93.1% (32,768 MACs in 4,400 cycles against 8 per cycle), 93.3% before the registered load write grant | `make test` (`fir_tcm_mac_rate`) |
+| 64-tap int16 FIR from TCM | at least 85% of peak MAC rate | 92.6% (32,768 MACs in 4,422 cycles against 8 per cycle) | `make test` (`fir_tcm_mac_rate`) |
 | Move of one tile, COMMIT to done | 2,000 cycles | 45 and 47 cycles | `make test` (`top_move_one`, 2x2) |
 | Move of four tiles, COMMIT to done | 2,000 cycles | 76 and 92 cycles | `make test` (`top_move_four`, 4x4) |
 | Move of two tiles with 16 vector loads in flight each | no response lost | 187 cycles, every response delivered | `make test` (`top_move_loads_in_flight`, 2x2) |
 | Move of a tile with six queued `vdivu.vv` at LMUL 8 | drain bound 5,280 cycles plus 64 | 3,320 cycles | `make test` (`top_move_queued_divides`, 2x2) |
-| Move of four tiles, third partition's loss | at most 2% | 2.04%: 96 FIR blocks in the window with a move of 84 cycles, 98 without it, missed (section 5) | `make test` (`top_perf_move`, 4x4) |
-| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 51.6% (524,288 bytes in 3,967 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
+| Move of four tiles, third partition's loss, from a stamp of every vector access of its eight FIR tiles in a 30,000-cycle window, the same window run without the move | at most 2%, move within 2,000 cycles | 0.000% (20,175 accesses in both runs), 1.05% over the 2,122 cycles from the first host write to 2,000 cycles after the move, move 87 cycles | `make test` (`top_perf_move`, 4x4) |
+| The same with the moving tiles' vector loads and stores in flight at COMMIT | at most 2%, 2,000 cycles | -0.19% (19,974 with the move against 19,936 without), 1.27% over the 2,220 cycles around the move, move 148 cycles | `make test` (`top_perf_move_vec`, 4x4) |
+| The same with a move that changes the moving partitions' banks | at most 2%, 2,000 cycles | 0.185% (19,979 against 20,016), 0.20% over the 2,266 cycles around the move, move 115 cycles | `make test` (`top_perf_move_banks`, 4x4) |
+| Cycles a flit of the third partition waited behind the commit sequence at a router, stop or bank | none | 0 in each of the three move tests. Waits behind the moving partitions' traffic rose from 56 to 113, 7 to 206 and 160 to 327 cycles, on the third partition's path to DRAM at nodes 0 and 4 | `make test` (`top_perf_move*`, 4x4) |
+| Uniform random 64-byte reads, all tiles | at least 70% of peak bank bandwidth | 58.9% (524,288 bytes in 3,475 cycles), missed | `make test` (`smem_bw_uniform`, 4x4) |
+| Mesh alone, 16 reads open per node, banks at their service rate, uniform random | no requirement | 68.9% of peak response flits at the shipped 4 flits per response VC; 71.2% and 72.7% at 6 and 8 flits, depths over the router's cell budget | `make test` (`mesh_saturation_4x4`, `_depth6`, `_depth8`) |
+| Bank reads of one partition while another holds the DRAM port stalled and the tile's own fetch waits on it | unloaded latency plus 8 cycles | 64 reads, at most 31 cycles against 32 unloaded (bound 40) | `make test` (`vc_bank_reads`, 2x2) |
+| DMA claim while a DRAM write holds request VC 1 at node 0 | completes | 480 VC 0 packets pass the held write, the channel ends 2,192 cycles after the write is released, every word checked | `make test` (`vc_dma_claim_hang`, 2x2) |
+| TCM scalar requests accepted in the unit tests | no requirement | 17,042 (`tcm_random`), 5,924 (`tcm_amo`), 7,313 (`tcm_conflict`) | `make test` (TCM testbench) |
+| Setup at 400 MHz, tile with every unit as a model of its netlist | 0 ps or more | +27 ps (tree f70faa5) | `make unit-model`, `make synth TOP=jv_tile MODELS=...` |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
-| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 19.8, 35.0 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
-| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 157 cycles, `vsseg2e16.v` LMUL 4 175, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 60, `vsm.v` 77; every limit met | `make test` (`vec_rate_group`, 2x2) |
+| `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 20.8, 33.0 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
+| Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 165 cycles, `vsseg2e16.v` LMUL 4 191, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 68, `vsm.v` 68; every limit met | `make test` (`vec_rate_group`, 2x2) |
 | Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
 | Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlseg4e32.v` LMUL 1 546, `vsseg2e16.v` LMUL 1 798, LMUL 4 3,006, `vsseg4e32.v` LMUL 1 782; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
 | Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 179 of 181 cover points (`c_ni_arb_three` and `c_ix_full` not hit, section 5) | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 183 of 183 cover points, two points excluded with their reasons (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 61.5 minutes pinned to two cores, every target but one test passed (section 5); eight cores not run | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 26.8 minutes on eight cores, every target passed; two cores not run on this tree (section 5) | `.ci/run` |
 
 ## 5 Known issues
 
@@ -151,30 +161,31 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
 
 - `smem_bw_uniform` (4x4, bandwidth target): every tile makes 512 random
   64-byte vector loads, sixteen independent loads per round into the 16
-  register pairs. The 16 tiles read 524,288 bytes in 3,967 cycles, 51.6% of
+  register pairs. The 16 tiles read 524,288 bytes in 3,475 cycles, 58.9% of
   the peak of 256 bytes per cycle against the target of 70%. With
-  `+mem_counters` the run prints, for every tile, 12.3 to 12.9 requests
-  outstanding on average of the 16 allowed, a loaded round trip of 86 to
-  95 cycles against 40 unloaded, no request refused by the NI, and 73 to
-  99 cycles in which a load waited for a unit slot and 661 to 948 in which
-  it waited for its registers. No counter at the routers or banks was read, so
-  which link or bank queue sets the loaded round trip is not measured. This
-  is the second attempt at the target (32.6% with four memory instructions
-  in flight, 51.4% with the pool of 16 remote requests).
-- `top_perf_move` (4x4, loss target of the third partition during a move):
-  the eight FIR tiles of the third partition finish 98 blocks in the
-  30,000-cycle window without the move and 96 with a move of four tiles
-  of 84 cycles, a loss of 2.04% against the limit of 2%. The earlier tree
-  gave 97 and 96 (1.0%) with a move of 82 cycles. The changes of this
-  tree that move the FIR timing are the load write granted from a
-  sequencer flip-flop (`fir_tcm_mac_rate` 93.1%, was 93.3%), the TCM's
-  registered scalar ready and the load-store unit's index queue; which of
-  them moved the count was not isolated. The test counts whole blocks of
-  eight tiles that run in step, so its resolution is one block per tile
-  (about 1%). Whether the two blocks come from a stall of the third
-  partition during the move or from two tiles that finish a block just
-  after the window closes was not analysed. This is a regression of a
-  requirement figure.
+  `+bw_breakdown` bound monitors split every read's round trip (Julier-VPU
+  Verification Plan, section 6.1). The mean round trip of 56.9 cycles (95th
+  percentile 83) is 10.2 in the NI and the request network, 1.0 in the bank
+  queue, 5.4 in bank service, 21.5 in the response network and 18.9 in the
+  NI's in-order return, 15.0 of them behind older reads. The NI never
+  refused a request and the VLSU never held a response. Each tile kept only
+  7.9 to 9.4 of its 16 reads open, and in 2,727 to 2,815 of its 3,239 to
+  3,352 cycles the load-store unit had a free request tag and sent nothing.
+  The sequencer's counters (`+mem_counters`) show no cycle in which a load
+  waited for a request slot, and 5 to 70 cycles per tile in which one
+  waited for its registers. The network is therefore no longer the limit
+  on this test. Each tile issues a load about every 6.4 cycles, and 70%
+  needs one about every 5.7. Where the tile loses
+  the rest (the scalar loop, the core's vector dispatch, which now waits a
+  cycle between two memory instructions, or the sequencer) was not
+  measured. With the response router that admitted a head only with room
+  for its whole packet the figure was 50.9% at a 90.9-cycle round trip, and
+  the mesh alone reached 58.4% against 68.9% now (section 4). A sequencer
+  change that let a load be sent over registers that older loads still
+  owed was built and run once with the earlier router. It removed every
+  register wait and left the figure at 51.6%, so it was not kept. This is
+  the third attempt at the target (32.6% with four memory instructions in
+  flight, 51.6% with the pool of 16 remote requests).
 - `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
   (2x2, segment rate target): eight strided, indexed or unit-stride segment
   loads or stores back to back from the TCM, the unit-stride ones across
@@ -211,28 +222,26 @@ Features not complete:
   more than its register count, and a store of one window (nf + 1
   registers in all) twice its register count. The next store does not
   overlap those cycles.
-- A load write reaches the VRF two cycles after it leaves the return stage
-  of the load-store unit, one cycle more than when the sequencer granted it
-  in the cycle it was named, because the grant now comes from a sequencer
-  flip-flop. `fir_tcm_mac_rate` fell from 93.3% to 93.1% (4,400 cycles
-  against 4,392), in `vlsu_group_rate` the 128-element strided TCM load
-  takes 51 cycles (50 before) and the remote strided load 42 (41 before).
-  Writing the VRF from the named register in the cycle of its grant would
-  remove the cycle, but the grant would then pass a gate in the VLSU into
-  the lanes' write enable and cross two unit boundaries. Releasing the
-  registers below a write at its name rather than its grant may be needed
-  as well. Neither was built or measured.
-- The TCM's scalar ready comes from a flip-flop, set for the next cycle
-  only when no bank will be held by a read-modify-write and no vector
-  request waits after losing its bank to the scalar port. Any
-  read-modify-write, on either port and in any bank, therefore holds the
-  scalar port for two cycles. In the TCM unit tests the scalar requests
-  accepted fell from 17,481 to 10,448 (`tcm_random`), from 6,346 to 3,661
-  (`tcm_amo`) and from 8,038 to 6,231 (`tcm_conflict`). The FIR kernel
-  makes no partial writes and keeps its rate. A skid register on the
-  scalar request would avoid the cost, but it would change the fixed
-  two-cycle scalar latency that the TCM checker and the unit testbench
-  assume.
+- The registers that keep every path inside one unit boundary cost cycles
+  (Julier-VPU Architecture, section 5.7). A load write now reaches the VRF
+  three cycles after it leaves the return stage of the load-store unit (a
+  name register and a grant register), a store-data read is named one
+  cycle earlier, the check result of a memory instruction dispatched
+  without a passed range check reaches the core's W stage two cycles later
+  (one register in the sequencer and one ahead of W), and the VLSU's idle
+  and unsent flags, the cross-lane result to a scalar register, `vxsat`
+  and bus errors pass one more sequencer register. A vector memory
+  dispatch waits one cycle after another, and a TCM load after a vector
+  store one cycle more. `fir_tcm_mac_rate` fell from 93.1% to 92.6%
+  (4,422 cycles against 4,400), and eight `vlseg2e16.v` at LMUL 4 take 165
+  cycles (157 before) in `vec_rate_group`.
+- The VLSU's index name (`ix_req`, `ix_id`, `ix_reg`) is formed through
+  its index window logic and does not leave a register, unlike its other
+  outputs to the sequencer. It meets setup in the tile run.
+- A TCM scalar request whose bank is held by a read-modify-write waits in
+  a skid register for at most two cycles, so its latency is two to four
+  cycles from acceptance rather than a fixed two. The core counts
+  outstanding TCM responses and needs no change.
 - The first index register of an indexed access reaches address generation
   four cycles after the access starts: it is named, granted, read by the
   lanes, and then moved into the queue of two index groups that address
@@ -255,84 +264,82 @@ Features not complete:
 Targets and budgets missed or not measured:
 
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
-  51.6% of peak against 70% (`smem_bw_uniform`, above).
+  58.9% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth` and `make unit-model`,
-  Julier-VPU Implementation, section 3.1), every figure on tree 62dec81:
-  core 101,711 against 60,000, NI 42,217 against 30,000, sequencer 39,974
-  against 30,000, lane 79,726 against 40,000, VLSU 290,248 and with the
-  TCM control 314,285 against 40,000, router 27,607 against 20,000, bank
-  45,435 against 20,000, sync unit 26,966 against 20,000, system port
-  103,189 against 40,000, partition controller 48,242 against 20,000. The
-  cross-lane unit meets its budget (29,257 against 30,000). The lane,
-  VLSU, NI and TCM figures are those of the instances in the tile, whose
-  ports are wider than those of a unit synthesized alone, and the NI is
-  synthesized flat, because it is kept as one module inside the tile. Of
-  the VLSU, the segment windows `jv_vlsu_seg_pack` and
-  `jv_vlsu_seg_unpack` take 51,438 and 55,098 cells, because each holds a
-  window of eight 256-bit registers with a field select at every element
-  width.
+  Julier-VPU Implementation, section 3.1): core 102,000 against 60,000
+  (f70faa5), NI 40,833 against 30,000, sequencer 40,788 against 30,000
+  (f70faa5), lane 79,726 against 40,000 (62dec81), VLSU 278,576 and TCM
+  24,531 against 120,000 for both (6894532), bank 45,435 against 20,000,
+  sync unit 26,966 against 20,000, system port 103,189 against 40,000 and
+  partition controller 48,242 against 20,000 (62dec81). The cross-lane unit
+  (29,257 against 30,000) and both routers (22,416 and 28,496 cells against 30,000)
+  meet their budgets. Of the VLSU, the segment windows `jv_vlsu_seg_pack` and
+  `jv_vlsu_seg_unpack` still take 51,629 and 55,310 cells, each a window of
+  eight 256-bit registers with a field select at every element width, and
+  the issue stage 55,895, so four of its sub-units are over 40,000. The
+  return queue moved into a register-file macro behind `jv_rf_1r1w`, which
+  took the return stage from 56,635 to 40,931 cells. One shared window
+  built as staged shifts was not started.
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
-  and 4.2), on tree 62dec81: the tile, timed with every unit as a Liberty
-  model of its own netlist, misses by 991 ps on 17 endpoints (total -4,274
-  ps). The worst path leaves the VLSU's return queue, takes 2,199 ps to
-  `vmem.chk_valid`, passes the sequencer to `disp.mem_done` without a
-  register, and enters the core at `vdisp.mem_done`, from which the fetch
-  stage and the instruction cache need 1,191 ps to the tag macro address.
-  The other failing endpoints are the core's `vdisp.mem_trim` and
-  `vdisp.mem_fault*` inputs, reached the same way, and the sequencer's
-  `vmem.sr_id` and `vmem.sr_reg`, which the VLSU selects by the
-  sequencer's store-data grant `vmem.sr_gnt`, itself combinational from
-  the VLSU's request `vmem.sr_req`. The VLSU's own run misses by 792 ps on
-  98 outputs of `jv_vmem_if` (`vmem.chk_*`, `vmem.lw_*`, `vmem.sr_*`)
-  under the flow's output budget, and every path from a register to a
-  register of the VLSU meets setup. The system port misses by 35 ps on two
-  endpoints, from its input `ctrl.part` under the flow's 1,000 ps input
-  budget through the bounds and overlap checks of a channel being accepted
-  to the predecessor mask `u_dma_regs/after_q`. In the array level, where
-  `ctrl.part` leaves a register of the partition controller, the same
-  endpoints have +795 ps. The core (+103 ps), sequencer (+269 ps), lane
-  (+374 ps), cross-lane unit (+325 ps), NI (+230 ps), TCM (+119 ps),
-  router, mesh stop, bank, sync unit and partition controller meet setup
-  in their own runs, and so do the three node classes with their tiles
-  empty (+90, +235 and +247 ps) and the array level with its nodes empty
-  (+249 ps). Every pin of the bank macros is driven by a flip-flop, and
-  the read data reaches the stop's injection register through the row
-  select and the response multiplexers without a bank register (Julier-VPU
-  Architecture, section 6). That path has +1,578 ps or more, but it breaks
-  the rule that a macro output drives at most one multiplexer level before
-  a register. Keeping the rule as well would cost the farthest-bank read
-  its 40th cycle. The bank shows a hold violation of 49 ps into its macros
-  before clock tree synthesis (fast corner, ideal clock). Hold was not
-  reported for the runs that stop at the netlist, and clock tree synthesis
-  has not been run.
-- CI time: `.ci/run` on a clean clone of commit ce27bb9 with an empty home,
-  pinned to two cores (`taskset -c 0,1 bash .ci/run`), took 3,690 s
-  (61.5 minutes) while synthesis runs used the machine's other four cores
-  in its first half. Lint, elaboration, 8 of 8 proofs, coverage and the
-  mutants (27 killed, 2 waived) passed. The tests failed on
-  `top_perf_move` alone (217 passed, 4 known issues), which the commit
-  after that run lists as a known issue (above). The later commits change
-  the test list, the coverage miss list, the documents and the synthesis
-  scripts, so that run was not repeated on them. Build CPU: 4x4 bench
-  957 s, 2x2 bench 433 s, mesh bench 185 s at -O0. An earlier tree took
-  5,525 s on two cores with other work on the rest of the machine. An array
-  mutant whose line changes a header of the generated model recompiles the
-  whole 2x2 model, because every C++ file that Verilator writes includes
-  every header of the model (the row of `jv_sys_dma_regs.sv` line 375
-  does). A run on eight cores was not made.
+  and 4.2): the tile, timed with every unit as a Liberty model of its own
+  netlist, meets setup with +27 ps on tree f70faa5 (was -991 ps), now that
+  the check result and the vector status leave registers in the VLSU, the
+  sequencer and the core. Its worst endpoint is the core's `tcm.rsp_valid`,
+  reached from the reset input under the 1,000 ps input budget through the
+  TCM's reset arc. Two paths still cross two unit boundaries: core to TCM
+  to VLSU (`scalar.req_*` to `vector.req_ready`) and NI to VLSU to NI
+  (`mem.rsp_last` to `mem.rsp_ready`). They meet setup but break the rule
+  of Julier-VPU Architecture, section 11.5. The VLSU's own run has +159 ps
+  (was -792 ps), with every `vmem` output at +297 ps or more, the sequencer
+  +285 ps and the core +147 ps. The system port's input `ctrl.part` is
+  timed at 500 ps, because it leaves a register of the partition
+  controller, and the port meets setup with +225 ps. The lane (+374 ps),
+  cross-lane unit (+325 ps), NI (+236 ps), TCM (+93 ps), request router
+  (+268 ps), response router (+279 ps), mesh stop (+35 ps), bank, sync
+  unit and partition controller meet setup in their own runs, and so do the
+  three node classes with their tiles empty (+90, +235 and +247 ps) and the
+  array level with its nodes empty (+249 ps), those on tree 62dec81. Every
+  pin of the bank macros is driven by a flip-flop, and the read data
+  reaches the stop's injection register through the row select and the
+  response multiplexers without a bank register (Julier-VPU Architecture,
+  section 6). That path has +1,578 ps or more, but it breaks the rule that
+  a macro output drives at most one multiplexer level before a register.
+  Keeping the rule as well would cost the farthest-bank read its 40th
+  cycle.
+- Layout (`make pnr`, Julier-VPU Implementation, section 4.5): one block
+  has been placed and routed to sign-off. The partition controller's
+  validator `jv_part_check` (7,509 cells) routes every net with no router
+  DRC violation, setup +421 ps at WC and +988 ps at BC and hold +25.7 ps at
+  WC and +3.9 ps at BC (44 minutes, 3.0 GB). The sync unit (31,320 cells
+  after clock tree synthesis) was killed for memory in detailed routing on
+  its first run, with other builds on the machine, at setup +72.7 ps (WC)
+  and +253.7 ps (BC) and hold +50.5 and +0.04 ps after clock tree
+  synthesis, and its second run had not finished when this tree was
+  committed. The partition
+  controller (48,242 cells) is taken as its three sub-units, of which only
+  the validator was laid out. The cross-lane unit, the lanes, the mesh
+  stop, the router, bank, TCM, NI, sequencer, core, VLSU, system port, the
+  node classes and the 2x2 build have no layout. The 2x2-tile build from
+  routed units was not attempted. `make pnr` takes a block whole only below
+  40,000 cells, and the tile (852,067 cells), the core, the VLSU, the lane,
+  the node classes, the array top and the system port are taken as named
+  sub-units.
 - The full 4x4 array was synthesized in levels only: the tile with its units
   as timing models, each node class with its tile empty, and the array
-  with its nodes empty. Their sum is 15,657,062 cells, 1,505,905
-  flip-flops and 450 macros with the 64 lanes (Julier-VPU Implementation,
-  section 4.3), every level on tree 62dec81. No flat run was made, and no
-  block has been placed and routed. `make pnr` takes a block whole only
-  below about 60,000 cells (about 18 GB of the machine's 24 GB). The tile
-  (846,352 cells), the core, the VLSU, the lane, the node classes, the
-  array top and the system port are above that and are taken as named
-  sub-units, which the flow does not join into their parent. The NI, TCM,
-  sequencer, cross-lane unit, bank, router, mesh stop, sync unit and
-  partition controller are taken whole (Julier-VPU Implementation, section
-  4.4).
+  with its nodes empty. Their sum was 15,657,062 cells, 1,505,905
+  flip-flops and 450 macros with the 64 lanes on tree 62dec81 (Julier-VPU
+  Implementation, section 4.3), and it was not summed again on this tree.
+  No flat run was made.
+- CI time: `.ci/run` on a clean clone of de47f3d with an empty home took
+  1,607 s (26.8 minutes) on the machine's eight cores while a layout used
+  four threads beside it. Lint, elaboration, 11 of 11 proofs, coverage, the
+  mutants (28 killed, 2 waived) and the tests (228 passed, the four known
+  issues above) passed. The later commits change README.md and documents
+  only. Build CPU: 4x4 bench 1,163 s, 2x2 bench 530 s, mesh bench 487 s
+  (was 185 s, because it now holds three 4x4 meshes for the saturation
+  sweep). A run pinned to two cores was not made on this tree. The last
+  one, on a tree with 221 tests and less build CPU, took 61.5 minutes, so
+  the margin against 100 minutes on two cores is not measured.
 
 Verification gaps:
 
@@ -373,37 +380,63 @@ Verification gaps:
   is not shown to fail there. `vec_reserved_trap` has no Spike comparison
   and checks values through the trace monitor only.
 - Cover points (verification plan, section 4.1): every row of the plan
-  now has `cover property` statements. The 156 added points sit in checkers
-  bound to the ports of the bank, NI, system port, partition controller and
-  node. With the whole suite, `make coverage` reports 179 of 181 cover
-  points hit, 98.8% of lines and 97.9% of branches (`.ci/run` on this
-  tree).
+  has `cover property` statements, most of them in checkers bound to the
+  ports of the bank, NI, system port, partition controller and node. With
+  the whole suite, `make coverage` reports 183 of 183 cover points hit,
+  98.8% of lines and 97.9% of branches (`.ci/run` on this tree).
 - `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
-  was not hit. The order rules of the Julier-VPU Interface Specification,
-  section 5.1, keep LSU and VLSU requests apart in time, so the point may
-  be unreachable, but no test or proof has decided it.
-- `c_ix_full` (the index queue of address generation full while one group
-  leaves and the next enters) was not hit by any test. Why the tests do
-  not reach it was not analysed.
+  and `c_ix_full` (the index queue of address generation full while one
+  group leaves and the next enters) are left out of the goal in
+  `dv/coverage/exclusions.tsv`, each with the argument why it cannot be
+  hit. The core never presents a scalar LSU and a VLSU request together,
+  which the assertion `a_lsu_vlsu_apart` checks in every array test, and no
+  index group enters a full queue, which `a_ix_push_room` checks. Both are
+  arguments from the RTL, not proofs.
+- The move-loss tests run one seed each. The runs with and without the
+  move are identical up to its first host write, and after it the DRAM
+  model draws other latencies, so a few tenths of a percent either way
+  (`top_perf_move_vec` shows -0.19%) are the environment rather than the
+  move. About 15,000 waits of the third partition before the move and
+  45,000 after it have no cause visible at the ports the monitors watch,
+  in both runs alike. Inside the stops, the system port, the sync unit and
+  the NIs nothing is modelled.
 - Tests that run only on the 4x4 array add nothing to the coverage figures,
   and Verilator's line coverage has no point on continuous assignments.
 - The gate-level reset check (`make gls`, Julier-VPU Implementation,
-  section 5) was run on the netlists of `jv_part_ctrl`, `jv_sync`,
-  `jv_router` and `jv_mesh_stop` from tree db39871, and of `jv_tcm`, `jv_ni`
-  and `jv_sys_port` after their changes on this tree. All seven pass. It
-  was not run on the core, VLSU, sequencer, lane, cross-lane unit, bank or
-  the array levels. It requires reset flip-flops and the ports defined at
-  reset to be known in reset and 16 idle cycles, and lets flip-flops
-  without reset stay unknown. `jv_ni` passes since its response FIFO
-  select is gated by reset, which keeps the FIFO pops known low in reset,
-  where Icarus had left bit 2 of the VC 1 count unknown. `jv_sys_port`
-  passes since its DMA register answer is loaded only with a request.
-- 29 mutant rows are in the table. Two survivors (one in the stop, one in
-  the NI) are waived in `dv/mutants/waivers.tsv` with their reasons, and no
-  other row is listed as a survivor. Rows 26 and 33 left the table when
-  their lines were rewritten, and rows 34 and 35 were drawn in their place.
-  Row 5 left when the bank's request VC select was removed.
-  A row whose line moved is applied at the nearest line with the same text.
+  section 5) passes on the netlists of `jv_part_ctrl`, `jv_sync`,
+  `jv_router` and `jv_mesh_stop` (tree db39871), `jv_tcm` and `jv_ni`
+  (62dec81), and `jv_vseq`, `jv_smem_bank`, `jv_sync`, `jv_part_ctrl` and
+  `jv_sys_port` (c9677f9 and a576d3e). It fails on three netlists of
+  c9677f9. The core's `dmem.rsp_ready` is tied high and so is high in
+  reset, and lane 0's `arith.ready` (`!hold_q`) is high in reset, both real
+  behaviour of the RTL that the check flags. The cross-lane unit (32 bits
+  of `u_reduce.in_active_q`) and the lane (77 flip-flops of the MAC and
+  fixed-point units and 10 of `s4_fill_q`) have flip-flops without reset in
+  the RTL that Yosys types as reset flip-flops because a data term forces
+  them to zero, and the check then expects them known. That is a fault of
+  the check, found by tracing their input logic, and the check was not
+  changed. None of the cross-lane unit's ports matches the check's
+  handshake pattern, so no port of it was checked. It was not run on the
+  VLSU, the new router or NI, or the array levels. With `make gls-array`
+  the netlists of the sync unit and of the partition controller each
+  replace their RTL in the 2x2 array and pass one test (`sync_random` and
+  `partctrl_gated_move`). No other netlist was run in the array.
+- 30 mutant rows are in the table. Two survivors are waived in
+  `dv/mutants/waivers.tsv` with their reasons, one in the stop and row 39
+  in the NI. Row 39 (drawn with the script from the NI's data lines)
+  changes the NI's refusal of an access past the partition's DRAM window,
+  which the core already refuses in its fetch stage, LSU and vector range
+  check, so `window_fault_self` and the new `window_fault_dram` (a tile in
+  a partition with a 256 MiB DRAM window, scalar and vector accesses past
+  it) pass with the fault in place. The NI's check is a second line that
+  no array test reaches, which is argued, not proved. Rows 26 and 33 left
+  the table when their lines were rewritten, and rows 34 and 35 were drawn
+  in their place. Row 5 left when the bank's request VC select was
+  removed, and row 14, whose waiver went with it, when the NI took one
+  injection queue per VC. Row 38 (partition controller) was drawn with the
+  script and is killed. 22 of the 30 rows are control logic, more than the
+  half that the requirements ask for. A row whose line moved is applied at
+  the nearest line with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The proof keeps every
   power acknowledge low during reset.
