@@ -1713,9 +1713,13 @@ the sequence stalls another partition.
 ^^^^^^^^^^^^^
 
 The figures below were measured by ``make test`` on the 4x4 bench, one seed
-per test. The loss and the wait counts cover the 30,000-cycle window, and
-the local loss the cycles from the first host write of the move to 2,000
-cycles after done.
+per test, on de47f3d, which holds the response router that takes any free
+VC with a credit. The loss and the wait counts cover the 30,000-cycle
+window, and the local loss the cycles from the first host write of the move
+to 2,000 cycles after done. A negative loss means the run with the move
+finished more accesses. The two runs are identical up to the move, and
+after it the DRAM model draws other latencies, so a few tenths of a percent
+either way are the environment rather than the move.
 
 .. list-table:: Move target figures
    :header-rows: 1
@@ -1729,29 +1733,30 @@ cycles after done.
      - Waits behind other, without, with
      - Sequence waits
    * - ``top_perf_move`` (518)
-     - 62
-     - 18,997, 18,985
-     - 0.063%
-     - -1.208%
-     - 58, 109
+     - 87
+     - 20,175, 20,175
+     - 0.000%
+     - 1.046%
+     - 56, 113
      - 0
    * - ``top_perf_move_vec`` (519)
-     - 111
-     - 19,126, 19,081
-     - 0.235%
-     - -1.378%
-     - 1, 312
+     - 148
+     - 19,936, 19,974
+     - -0.191%
+     - 1.270%
+     - 7, 206
      - 0
    * - ``top_perf_move_banks`` (520)
-     - 120
-     - 19,077, 19,048
-     - 0.152%
-     - 0.459%
-     - 165, 284
+     - 115
+     - 20,016, 19,979
+     - 0.185%
+     - 0.198%
+     - 160, 327
      - 0
 
 The no-cause waits between the first host write and done are equal in both
-runs of every test, except for one more in ``top_perf_move``. The added
+runs of every test, except for one more in ``top_perf_move``. These counts
+were read on the run of 14d415b, and the later ones of de47f3d agree. The added
 waits behind other partitions sit on P2's path to and from the system port
 at node 0: at the response side of the node 0 stop, in the response routers
 of nodes 0 to 3 and in the request router of node 4. After the move the
