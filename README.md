@@ -144,9 +144,9 @@ The figures below were measured by the make target named with each.
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 20.8, 33.0 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 165 cycles, `vsseg2e16.v` LMUL 4 191, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 68, `vsm.v` 68; every limit met | `make test` (`vec_rate_group`, 2x2) |
-| Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlsseg4e32.v` LMUL 1 546, `vssseg2e16.v` LMUL 1 616, LMUL 4 2,152, `vssseg4e32.v` LMUL 1 774; `vluxseg2ei16.v` LMUL 1 570, LMUL 4 2,106, `vluxseg4ei16.v` LMUL 1 570, LMUL 2 1,082, `vsuxseg2ei16.v` LMUL 1 640, LMUL 4 2,232, `vsuxseg4ei16.v` LMUL 1 798, LMUL 2 1,438; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
-| Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 546, LMUL 4 2,082, `vlseg4e32.v` LMUL 1 546, `vsseg2e16.v` LMUL 1 798, LMUL 4 3,006, `vsseg4e32.v` LMUL 1 782; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
-| Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 303 | `make test` (`vec_rate_seg_stride`, 2x2) |
+| Strided and indexed segment loads and stores, 8 back to back from the TCM, segments in four different banks per four | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each), 414 (128) and 286 (64) | `vlsseg2e16.v` LMUL 1 569, LMUL 4 2,105, `vlsseg4e32.v` LMUL 1 569, `vssseg2e16.v` LMUL 1 631, LMUL 4 2,167, `vssseg4e32.v` LMUL 1 767; `vluxseg2ei16.v` LMUL 1 593, LMUL 4 2,129, `vluxseg4ei16.v` LMUL 1 593, LMUL 2 1,105, `vsuxseg2ei16.v` LMUL 1 655, LMUL 4 2,231, `vsuxseg4ei16.v` LMUL 1 791, LMUL 2 1,431; every limit missed | `make test` (`vec_rate_seg_stride`, `vec_rate_seg_index`, 2x2) |
+| Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 569, LMUL 4 2,105, `vlseg4e32.v` LMUL 1 569, `vsseg2e16.v` LMUL 1 807, LMUL 4 3,015, `vsseg4e32.v` LMUL 1 791; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
+| Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 287 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 183 of 183 cover points, two points excluded with their reasons (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
@@ -183,17 +183,18 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   the mesh alone reached 58.4% against 68.9% now (section 4). A sequencer
   change that let a load be sent over registers that older loads still
   owed was built and run once with the earlier router. It removed every
-  register wait and left the figure at 51.6%, so it was not kept. This is
-  the third attempt at the target (32.6% with four memory instructions in
-  flight, 51.6% with the pool of 16 remote requests).
+  register wait and left the figure at 51.6%, so it was not kept. The two
+  response-router rules were the third and fourth attempts at the target,
+  after 32.6% with four memory instructions in flight and 51.6% with the
+  pool of 16 remote requests.
 - `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
   (2x2, segment rate target): eight strided, indexed or unit-stride segment
   loads or stores back to back from the TCM, the unit-stride ones across
   two PMP entries so that they fail the core's range check, at four field
   elements per cycle plus 16 cycles per instruction and 30 per block. Every
-  block misses, by 2.5 to 7.3 times (for example 2,082 cycles for eight
-  `vlsseg2e16.v` at LMUL 4 against 414, 2,232 for eight `vsuxseg2ei16.v`
-  against 414 and 3,006 for eight `vsseg2e16.v` at LMUL 4 against 414),
+  block misses, by 2.6 to 7.3 times (for example 2,105 cycles for eight
+  `vlsseg2e16.v` at LMUL 4 against 414, 2,231 for eight `vsuxseg2ei16.v`
+  against 414 and 3,015 for eight `vsseg2e16.v` at LMUL 4 against 414),
   because these accesses move one element per cycle and their stores one
   every two cycles (below). The programs end with exit code 2 before their
   Spike comparison.
