@@ -637,7 +637,7 @@ The sequencer adds one cycle between two cross-lane instructions. Measured
 by ``make test`` (``vec_rate_group``, 2x2), eight ``vredsum.vs`` at LMUL 8
 and SEW 16, each reading the result of the one before, take 183 cycles and
 eight such ``vslidedown.vx`` at LMUL 8 take 122 cycles, with a fence and two
-counter reads. In ``vec_rate_seg_reduce_slide`` a ``vredsum.vs`` takes 35.0
+counter reads. In ``vec_rate_seg_reduce_slide`` a ``vredsum.vs`` takes 33.0
 cycles because its timed loop also holds the relayouts of both source groups
 from SEW 8, one register at a time, and a ``vslidedown.vx`` takes 15.4
 cycles.

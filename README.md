@@ -207,7 +207,7 @@ Features not complete:
   once per register, because the sequencer sends one register per command
   and the unit does not overlap it with the next register's read. In
   `vec_rate_seg_reduce_slide` the relayouts of both source groups from SEW 8
-  fall in the timed loop, which takes 35.0 cycles per `vredsum.vs` against
+  fall in the timed loop, which takes 33.0 cycles per `vredsum.vs` against
   21 cycles in the unit by the occupancy table (Julier-VPU Architecture,
   section 5.4).
 - Strided and indexed segment accesses, and unit-stride segment accesses
