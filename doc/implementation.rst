@@ -1704,6 +1704,18 @@ logs.
      - 6,655 um2, 43.1% after CTS
      - 75 min, 10.7 GB
      - Stopped, out of memory
+   * - ``jv_sync``
+     - ``5039117``
+     - 31,321
+     - 31,520, 0
+     - 0
+     - +68.1
+     - +49.9
+     - +263.9
+     - -2.1
+     - 6,655 um2, 43.1%
+     - 94 min, 11.8 GB
+     - Fails hold at BC
 
 The row of ``jv_part_check`` is the one that ``make pnr TOP=jv_part_check
 FILELIST=rtl/partctrl/partctrl.f`` printed and that ``make pnr-report``
@@ -1724,8 +1736,13 @@ rest of its 24 GB. Its figures are therefore those after clock tree
 synthesis, from ``syn/pnr_signoff.tcl`` run by hand on ``4_cts.odb`` with
 parasitics estimated from placement, and its cells include 5,124 hold
 buffers. Global routing had left no overflow on any layer, so the layout is
-not known to be unroutable. A second attempt needs more than the time that
-was left.
+not known to be unroutable. The second run, on ``5039117`` with
+``NUM_CORES=4`` and less other work on the machine, routed every net with no
+DRC violation and met setup at both corners, and misses hold at the fast
+corner by 2.1 ps. Its row is the one that ``make pnr TOP=jv_sync
+FILELIST=rtl/sync/sync.f`` printed. After two attempts the sync unit stands
+with these figures. Where the 2.1 ps path lies was not read from the
+reports.
 
 The hold buffers sit on the input paths. The minimum input delay of 50 ps is
 measured from the ideal clock edge, while the capturing flip-flops see about

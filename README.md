@@ -311,12 +311,12 @@ Targets and budgets missed or not measured:
   has been placed and routed to sign-off. The partition controller's
   validator `jv_part_check` (7,509 cells) routes every net with no router
   DRC violation, setup +421 ps at WC and +988 ps at BC and hold +25.7 ps at
-  WC and +3.9 ps at BC (44 minutes, 3.0 GB). The sync unit (31,320 cells
-  after clock tree synthesis) was killed for memory in detailed routing on
-  its first run, with other builds on the machine, at setup +72.7 ps (WC)
-  and +253.7 ps (BC) and hold +50.5 and +0.04 ps after clock tree
-  synthesis, and its second run had not finished when this tree was
-  committed. The partition
+  WC and +3.9 ps at BC (44 minutes, 3.0 GB). The sync unit (31,321 cells)
+  was killed for memory in detailed routing on its first run, with other
+  builds on the machine. Its second run, on tree 5039117, routed every net
+  with no DRC violation and met setup (+68.1 ps WC, +263.9 ps BC) and hold
+  at WC (+49.9 ps), and misses hold at BC by 2.1 ps (94 minutes, 11.8 GB).
+  After two attempts it stands with these figures. The partition
   controller (48,242 cells) is taken as its three sub-units, of which only
   the validator was laid out. The cross-lane unit, the lanes, the mesh
   stop, the router, bank, TCM, NI, sequencer, core, VLSU, system port, the
