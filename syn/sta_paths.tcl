@@ -51,7 +51,7 @@ if {[info exists ::env(PATHS)] && $::env(PATHS) ne ""} {
 if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
   set from_ports [delete_from_list [get_ports $::env(FROM)] [all_outputs]]
   report_checks -path_delay max -from $from_ports
-  set_input_delay -max 1000 -clock core_clk $from_ports
+  set_input_delay -max 1000 -clock port_clk $from_ports
   report_checks -path_delay max -from $from_ports
 }
 
