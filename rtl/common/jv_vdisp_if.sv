@@ -42,6 +42,7 @@ interface jv_vdisp_if;
   // Late errors on retired accesses
   logic                          bus_err;
   logic                          bus_err_store;
+  logic                          bus_err_more;
   logic [jv_pkg::XLEN-1:0]       bus_err_addr;
 
   // PMP state for element checks in the load-store unit
@@ -54,7 +55,7 @@ interface jv_vdisp_if;
                input mem_done, input mem_fault, input mem_fault_vstart, input mem_fault_addr,
                input mem_fault_cause, input mem_trim, input mem_new_vl, input xres_valid, input xres, input vxsat_set,
                input idle, input vload_unsent, input vstore_unsent, input remote_below_limit,
-               input bus_err, input bus_err_store, input bus_err_addr,
+               input bus_err, input bus_err_store, input bus_err_more, input bus_err_addr,
                output pmp_cfg, output pmp_addr, output priv_m);
 
   modport vec(input valid, input instr, input pc, input vtype, input vl, input vstart,
@@ -62,7 +63,7 @@ interface jv_vdisp_if;
               output mem_done, output mem_fault, output mem_fault_vstart, output mem_fault_addr,
               output mem_fault_cause, output mem_trim, output mem_new_vl, output xres_valid, output xres, output vxsat_set,
               output idle, output vload_unsent, output vstore_unsent, output remote_below_limit,
-              output bus_err, output bus_err_store, output bus_err_addr,
+              output bus_err, output bus_err_store, output bus_err_more, output bus_err_addr,
               input pmp_cfg, input pmp_addr, input priv_m);
 
 endinterface

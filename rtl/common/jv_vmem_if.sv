@@ -67,6 +67,7 @@ interface jv_vmem_if;
   // Error on an access whose instruction has retired
   logic                           bus_err;
   logic                           bus_err_store;
+  logic                           bus_err_more;
   logic [63:0]                    bus_err_addr;
 
   modport seq(output cmd_valid, output cmd, input cmd_ready,
@@ -77,7 +78,7 @@ interface jv_vmem_if;
               input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
               input chk_addr, input chk_cause,
               input ld_unsent, input st_unsent, input below_limit, input idle,
-              input bus_err, input bus_err_store, input bus_err_addr);
+              input bus_err, input bus_err_store, input bus_err_more, input bus_err_addr);
 
   modport lsu(input cmd_valid, input cmd, output cmd_ready,
               output lw_req, output lw_id, output lw_reg, output lw_light, input lw_gnt,
@@ -87,7 +88,7 @@ interface jv_vmem_if;
               output chk_valid, output chk_fault, output chk_trim, output chk_vstart,
               output chk_addr, output chk_cause,
               output ld_unsent, output st_unsent, output below_limit, output idle,
-              output bus_err, output bus_err_store, output bus_err_addr);
+              output bus_err, output bus_err_store, output bus_err_more, output bus_err_addr);
 
   modport mon(input cmd_valid, input cmd, input cmd_ready,
               input lw_req, input lw_id, input lw_reg, input lw_light, input lw_gnt,
@@ -97,6 +98,6 @@ interface jv_vmem_if;
               input chk_valid, input chk_fault, input chk_trim, input chk_vstart,
               input chk_addr, input chk_cause,
               input ld_unsent, input st_unsent, input below_limit, input idle,
-              input bus_err, input bus_err_store, input bus_err_addr);
+              input bus_err, input bus_err_store, input bus_err_more, input bus_err_addr);
 
 endinterface
