@@ -60,7 +60,7 @@ that lacks one of these resources stalls the input until it is free.
 
 Reads use AXI IDs 0 to 7 (the read slot) and writes IDs 0 to 7 (the write
 slot). An ID is never reused while its transaction is outstanding. Every
-transaction carries ``AxCACHE`` 0011 and ``AxPROT`` 010. A 64-byte access is a
+transaction carries ``AxCACHE`` 0011 and ``AxPROT`` 000. A 64-byte access is a
 two-beat burst at the 64-byte aligned address. Any other access is one beat at
 the 32-byte aligned address, with strobes from the request's byte masks.
 
