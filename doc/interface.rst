@@ -150,7 +150,9 @@ an output. Reset values apply from the first rising edge after ``rst_ni`` falls
    * - ``tile_pwr_ack_i``
      - in
      - ``N_TILES``
-     - Level acknowledge from the power switch, follows the request
+     - Level acknowledge from the power switch, follows the request.
+       Synchronous to ``clk``. An acknowledge from an unclocked switch must
+       be synchronized before the port
    * - ``irq_o``
      - out
      - 1
@@ -257,7 +259,8 @@ error status. ``EXOKAY`` is treated as ``OKAY``.
 The AXI4-Lite subordinate has 32-bit registers at word-aligned byte offsets.
 ``awaddr[1:0]`` and ``araddr[1:0]`` are ignored. A byte whose strobe is low is
 not written, and a write-one action or write-one-to-clear bit acts only when
-its byte strobe is high. An access to an unmapped offset, or to a range that is
+its byte strobe is high. Bits that a register's table does not name read as
+zero and ignore writes. An access to an unmapped offset, or to a range that is
 not built yet, answers ``SLVERR``, returns zero on a read and has no effect.
 
 The AW, W and AR channels are independent. Each has a holding register of one
@@ -532,7 +535,9 @@ only by their owner. The rules below complete the table.
 Host mailbox accesses are executed by the synchronization unit in cycles in
 which no tile request enters its pipeline. While tile requests reach the unit
 in every cycle, a host access therefore waits longer than the 16 cycles of
-section 3.1.
+section 3.1, by at most 34 cycles at 4x4 and 8 cycles at 2x2. The figure
+allows 17 cycles (4 at 2x2) for the access itself and as many for a
+mailbox access of the other channel that executes before it.
 
 3.4 DMA channels
 ----------------
