@@ -185,11 +185,14 @@ ends the commit as a drain timeout does, with result ``ABORTED``. An
 switch has no effect, and the running commit completes.
 
 The time a commit spends outside the drain is at most 64 cycles. It is
-counted from the ``COMMIT`` write to the interrupt pulse, less the cycles in
-which the drain waits for ``quiesced`` or ``dma_idle`` after the round trip
-of section 2.4 and the cycles spent waiting for power acknowledges. The bound
-holds when every receiver acknowledges within 8 cycles and no epoch value is
-skipped, and it includes the 16-cycle reset of a tile reset or power-up.
+counted from the cycle in which the AXI4-Lite transfer that completes the
+``COMMIT`` write is received to the cycle of the interrupt pulse, less the
+cycles in which the drain waits for ``quiesced`` or ``dma_idle`` after the
+round trip of section 2.4 and the cycles spent waiting for power
+acknowledges. The pulse comes two cycles before ``irq_o`` of the array rises
+when its cause is enabled. The bound holds when every receiver acknowledges
+within 8 cycles and no epoch value is skipped, and it includes the 16-cycle
+reset of a tile reset or power-up.
 
 2.2 Validation rules
 --------------------
@@ -202,6 +205,7 @@ A commit is rejected when any of these holds in the shadow table:
 * ``bank_log2`` exceeds log2 of the node count, or a valid partition owns no
   bank.
 * A tile is a member of an invalid partition.
+* A tile is a member of two partitions.
 * A DRAM window is not aligned to its size, or ``dram_log2`` is outside 6 to 31.
 * A tile has power state 3, or a reset is requested for a tile that is not
   powered on in the active or the shadow table.
@@ -354,8 +358,11 @@ and quiesce waits for every tag.
 A tile whose ``tile_pwr_ack_i[t]`` is still high when the array leaves reset
 is held in reset and isolated, as a power-gated tile, until the acknowledge
 falls. Reset and isolation end in the same cycle, and the tile comes out
-halted with the reset configuration. Once the acknowledge has fallen, a later
-rise does not hold the tile again.
+halted with the reset configuration. After the acknowledge falls, the tile
+stays in reset with its clock running for one cycle, against at least 16
+cycles for a power-up by a commit (Julier-VPU Interface Specification,
+section 7). Once the acknowledge has fallen, a later rise does not hold the
+tile again.
 
 4 Synchronization membership
 ============================
