@@ -81,8 +81,8 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
      - The error raises the machine bus-error local interrupt with the
        address in a custom CSR, and failed elements are written as zero.
      - ``vlsu_bus_err`` (error responses after the check in the load-store
-       unit testbench). ``top_vld_slverr`` at the array level (not yet
-       built)
+       unit testbench). ``top_vld_slverr`` and ``top_bus_error_csrs`` at the
+       array level
    * - 6
      - ``vse32 v1,(a0)`` waits on a chained multiply while a younger
        ``vle32 v4,(a0)`` reads memory first. An older ``vle`` behind a slow
