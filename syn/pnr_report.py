@@ -10,8 +10,12 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-SIGNOFF_KEYS = ["nets_connected", "nets_unrouted", "cells_logic", "cells_macro"] + [
-    f"{check}_ws_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+PORT_GAP_KEYS = [f"{side}_no_{kind}_{corner}" for corner in CORNERS
+                 for side in ("inputs", "outputs") for kind in ("min", "max")]
+SIGNOFF_KEYS = ["nets_connected", "nets_unrouted", "cells_logic", "cells_macro",
+                "inputs_checked", "outputs_checked"] + [
+    f"{check}_ws_{corner}" for corner in CORNERS for check in ("setup", "hold")] + PORT_GAP_KEYS
+LISTED_NAMES = ("unrouted_net", "unchecked_port")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
 
@@ -26,7 +30,7 @@ def read_signoff(path):
         fields = line.split()
         if len(fields) != 2:
             raise ReportError(f"{path}: cannot parse '{line.rstrip()}'")
-        if fields[0] == "unrouted_net":
+        if fields[0] in LISTED_NAMES:
             continue
         try:
             values[fields[0]] = float(fields[1])
@@ -35,6 +39,8 @@ def read_signoff(path):
     missing = [key for key in SIGNOFF_KEYS if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
+    if values["inputs_checked"] == 0 or values["outputs_checked"] == 0:
+        raise ReportError(f"{path}: no input or no output was checked")
     return values
 
 
@@ -83,20 +89,22 @@ def block_row(block_dir):
     commit, state = open(commit_file).read().split()
     commit = commit[:7] + ("+" if state == "modified" else "")
 
-    passed = (signoff["nets_unrouted"] == 0 and drc == 0 and
+    port_gaps = sum(signoff[key] for key in PORT_GAP_KEYS)
+    passed = (signoff["nets_unrouted"] == 0 and drc == 0 and port_gaps == 0 and
               all(signoff[key] >= 0 for key in SIGNOFF_KEYS if "_ws_" in key))
     return [top, commit, f"{signoff['cells_logic']:.0f}", f"{signoff['cells_macro']:.0f}",
             f"{signoff['nets_connected']:.0f}", f"{signoff['nets_unrouted']:.0f}",
             f"{drc:.0f}",
             f"{signoff['setup_ws_WC']:.1f}", f"{signoff['hold_ws_WC']:.1f}",
             f"{signoff['setup_ws_BC']:.1f}", f"{signoff['hold_ws_BC']:.1f}",
+            f"{port_gaps:.0f}",
             f"{area:.0f}", f"{100 * utilization:.1f}",
             f"{seconds / 60:.0f}", f"{peak_kb / 1e6:.1f}",
             "pass" if passed else "FAIL"]
 
 
 HEADER = ["block", "commit", "cells", "macros", "nets", "unrouted", "drc",
-          "setup_WC", "hold_WC", "setup_BC", "hold_BC", "area_um2", "util_%",
+          "setup_WC", "hold_WC", "setup_BC", "hold_BC", "port_gaps", "area_um2", "util_%",
           "minutes", "peak_GB", "result"]
 
 

@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_signoff.tcl : Routed nets, cells and slack per corner
+# pnr_signoff.tcl : Routed nets, cells, slack and port checks per corner
 # ============================================================================
 # Runs after the flow's final report, with the extracted parasitics loaded.
 # The flow's own report gives the worst slack over both corners together,
@@ -65,6 +65,83 @@ foreach corner $::env(CORNERS) {
     set total [sta::total_negative_slack $min_max -scene $corner]
     puts $out [format "%-24s %.3f" ${check}_ws_$corner $worst]
     puts $out [format "%-24s %.3f" ${check}_tns_$corner $total]
+  }
+}
+
+# ============================================================================
+# Port constraints per corner
+# ============================================================================
+# An input lacks a delay of one kind when no arrival of that kind and corner
+# at the port comes from an input delay. An output lacks one when no check
+# of that kind ends at it against an output delay, so a missing hold check
+# counts as a missing minimum delay. The corner, the clock and the input
+# delay of an arrival are read from the text of its tag. Should that text
+# change, every input counts as lacking its delays and the block fails.
+proc input_delay_kinds {port} {
+  set kinds {}
+  set pin [sta::get_port_pin $port]
+  foreach vertex [$pin vertices] {
+    foreach rise_fall {rise fall} {
+      foreach min_max {min max} {
+        set paths [$vertex path_iterator $rise_fall $min_max]
+        while {[$paths has_next]} {
+          set tag [split [[$paths next] tag]]
+          set clock [lindex $tag 3]
+          if {"input" in $tag && [llength [get_clocks -quiet $clock]] > 0} {
+            lappend kinds "[lindex $tag 1]/$min_max"
+          }
+        }
+        $paths finish
+      }
+    }
+  }
+  return $kinds
+}
+
+# Corners and kinds found at each input
+set data_inputs [all_inputs -no_clocks]
+set outputs     [all_outputs]
+puts $out [format "%-24s %d" inputs_checked [llength $data_inputs]]
+puts $out [format "%-24s %d" outputs_checked [llength $outputs]]
+
+set found {}
+foreach port $data_inputs {
+  foreach kind [input_delay_kinds $port] {
+    dict set found $kind [get_full_name $port] 1
+  }
+}
+foreach corner $::env(CORNERS) {
+  foreach min_max {min max} {
+    set kind $corner/$min_max
+    set missing {}
+    foreach port $data_inputs {
+      if {![dict exists $found $kind [get_full_name $port]]} {
+        lappend missing [get_full_name $port]
+      }
+    }
+    puts $out [format "%-24s %d" inputs_no_${min_max}_$corner [llength $missing]]
+    foreach name [lrange $missing 0 9] {
+      puts $out [format "%-24s %s" unchecked_port $kind:$name]
+    }
+
+    set checked {}
+    set path_ends [find_timing_paths -path_delay $min_max -to $outputs -corner $corner \
+                     -group_path_count 1000000 -endpoint_path_count 1]
+    foreach path_end $path_ends {
+      if {[$path_end is_output_delay]} {
+        dict set checked [get_full_name [$path_end pin]] 1
+      }
+    }
+    set missing {}
+    foreach port $outputs {
+      if {![dict exists $checked [get_full_name $port]]} {
+        lappend missing [get_full_name $port]
+      }
+    }
+    puts $out [format "%-24s %d" outputs_no_${min_max}_$corner [llength $missing]]
+    foreach name [lrange $missing 0 9] {
+      puts $out [format "%-24s %s" unchecked_port $kind:$name]
+    }
   }
 }
 close $out
