@@ -39,6 +39,12 @@ module jv_vec_chk
     input logic                disp_valid,
     input logic                disp_ready,
     input logic                disp_idle,
+    input logic                disp_bus_err,
+    input logic                disp_bus_err_store,
+    input logic                disp_bus_err_more,
+    input logic                lsu_bus_err,
+    input logic                lsu_bus_err_store,
+    input logic                lsu_bus_err_more,
     input logic                alloc,
     input logic [   VID_W-1:0] alloc_id,
     input logic [SB_DEPTH-1:0] entry_valid,
@@ -237,6 +243,23 @@ module jv_vec_chk
   a_idle_complete :
   assert property (disp_idle |-> accepted == finished);
 
+  // ==========================================================================
+  // Bus errors to the core
+  // ==========================================================================
+  // The flags pass one register, and a pending error holds idle low
+  a_bus_err_registered :
+  assert property ({disp_bus_err, disp_bus_err_store, disp_bus_err_more} ==
+                   $past({lsu_bus_err, lsu_bus_err_store, lsu_bus_err_more}));
+
+  a_bus_err_store_flagged :
+  assert property (disp_bus_err_store |-> disp_bus_err);
+
+  a_bus_err_more_flagged :
+  assert property (disp_bus_err_more |-> disp_bus_err);
+
+  a_bus_err_not_idle :
+  assert property (disp_bus_err |-> !disp_idle);
+
 endmodule
 
 bind jv_vec jv_vec_chk u_vec_chk (
@@ -274,6 +297,12 @@ bind jv_vec jv_vec_chk u_vec_chk (
     .disp_valid(disp.valid),
     .disp_ready(disp.ready),
     .disp_idle(disp.idle),
+    .disp_bus_err(disp.bus_err),
+    .disp_bus_err_store(disp.bus_err_store),
+    .disp_bus_err_more(disp.bus_err_more),
+    .lsu_bus_err(vmem.bus_err),
+    .lsu_bus_err_store(vmem.bus_err_store),
+    .lsu_bus_err_more(vmem.bus_err_more),
     .alloc(u_vseq.alloc),
     .alloc_id(u_vseq.alloc_id),
     .entry_valid(u_vseq.entry_valid),

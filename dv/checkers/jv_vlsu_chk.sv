@@ -51,6 +51,13 @@ module jv_vlsu_chk
     input logic                 unit_head_store,
     input logic          [31:0] unit_head_addr,
 
+    // Bus errors of retired accesses
+    input logic bus_err,
+    input logic bus_err_store,
+    input logic bus_err_more,
+    input logic rsp_bus_err,
+    input logic late_bus_err,
+
     // TCM port
     input logic                                     tcm_req_valid,
     input logic                                     tcm_req_ready,
@@ -230,6 +237,50 @@ module jv_vlsu_chk
   ));
 
   // ==========================================================================
+  // Bus errors
+  // ==========================================================================
+  // The kind of a response-path error comes from the request that the
+  // response answers. A late error is always a load's. The two sources can
+  // meet only with a store's response, because a load's last beat waits for
+  // the word register that the late error is read from.
+  logic ref_head_store;
+
+  assign ref_head_store = ref_store_q[rd_ptr_q];
+
+  a_bus_err_store_flagged :
+  assert property (bus_err_store |-> bus_err);
+
+  a_bus_err_more_flagged :
+  assert property (bus_err_more |-> bus_err);
+
+  a_bus_err_sources :
+  assert property (bus_err == $past(rsp_bus_err || late_bus_err));
+
+  a_bus_err_rsp_kind :
+  assert property (rsp_bus_err && !late_bus_err |=> bus_err_store == $past(ref_head_store));
+
+  a_bus_err_late_kind :
+  assert property (late_bus_err |=> !bus_err_store);
+
+  a_bus_err_more_both :
+  assert property (bus_err_more == $past(rsp_bus_err && late_bus_err));
+
+  a_late_no_load_rsp :
+  assert property (late_bus_err |-> !(rsp_done && !unit_head_store));
+
+  a_bus_err_more_store :
+  assert property (rsp_bus_err && late_bus_err |-> ref_head_store);
+
+  c_bus_err_store :
+  cover property (bus_err && bus_err_store);
+
+  c_bus_err_load :
+  cover property (bus_err && !bus_err_store);
+
+  c_bus_err_more :
+  cover property (bus_err_more);
+
+  // ==========================================================================
   // Grants
   // ==========================================================================
   // A load write, an index read and a store data read are granted in the
@@ -364,6 +415,11 @@ bind jv_vlsu jv_vlsu_chk u_vlsu_chk (
     .mem_rsp_last   (mem.rsp_last),
     .unit_head_store(u_ret.head.store),
     .unit_head_addr (u_ret.head.addr),
+    .bus_err        (vmem.bus_err),
+    .bus_err_store  (vmem.bus_err_store),
+    .bus_err_more   (vmem.bus_err_more),
+    .rsp_bus_err    (u_ret.rsp_bus_err),
+    .late_bus_err   (u_ret.late_bus_err),
     .tcm_req_valid  (tcm.req_valid),
     .tcm_req_ready  (tcm.req_ready),
     .tcm_req_op     (tcm.req_op),

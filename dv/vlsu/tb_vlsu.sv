@@ -85,6 +85,9 @@ module tb_vlsu;
   int              errors;
   int              cycle;
   int              bus_errors;
+  int              bus_load_errors;
+  int              bus_store_errors;
+  int              bus_more_errors;
   longint unsigned error_low;
   longint unsigned error_high;
 
@@ -418,6 +421,58 @@ module tb_vlsu;
     return 64 * (i % 4) + i / 4;
   endfunction
 
+  function automatic longint unsigned element_address(vmem_cmd_t c, int j, int f, int w,
+                                                      int fields);
+    if (c.mode inside {VM_IDX_UNO, VM_IDX_ORD}) begin
+      int              index_w;
+      longint unsigned index;
+      index_w = 1 << c.eew;
+      index   = 0;
+      for (int b = 0; b < index_w; b++) begin
+        index[8*b+:8] = model_vrf[c.vs2+j/(32/index_w)][8*lane_byte(j, index_w, b)+:8];
+      end
+      return c.base + index + f * w;
+    end else if (c.mode == VM_STRIDED) begin
+      return c.base + j * c.stride + f * w;
+    end
+    return c.base + (j * fields + f) * w;
+  endfunction
+
+  // Error lines that a command may touch, by its kind. Masked-off elements
+  // count too, because a load may fetch a whole word for its active ones.
+  bit error_lines_load [longint unsigned];
+  bit error_lines_store[longint unsigned];
+
+  function automatic void note_error_lines(vmem_cmd_t c);
+    int log2_w;
+    int w;
+    int evl;
+    int fields;
+    bit whole;
+    bit mask_mode;
+    whole     = (c.mode == VM_WHOLE);
+    mask_mode = (c.mode == VM_MASK);
+    log2_w    = mask_mode ? 0 : (c.mode inside {VM_IDX_UNO, VM_IDX_ORD}) ? int'(c.sew) : int'(c.eew);
+    w         = 1 << log2_w;
+    evl       = whole ? (c.nf + 1) * (32 / w) : c.vl;
+    fields    = (whole || mask_mode) ? 1 : c.nf + 1;
+    for (int j = c.vstart; j < evl; j++) begin
+      for (int f = 0; f < fields; f++) begin
+        longint unsigned address;
+        address = element_address(c, j, f, w, fields);
+        if (in_error(address)) begin
+          if (c.store) error_lines_store[address&~64'd63] = 1'b1;
+          else error_lines_load[address&~64'd63] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Set by the model when an active element meets an error response
+  // without a precise fault, so at least one bus error of the command's
+  // kind is owed
+  bit model_owes_bus_err;
+
   function automatic report_t model(vmem_cmd_t c, bit error_first = 1'b1);
     report_t         report;
     int              log2_w;
@@ -429,6 +484,9 @@ module tb_vlsu;
     bit              whole;
     bit              indexed;
     longint unsigned address;
+
+    model_owes_bus_err = 1'b0;
+    note_error_lines(c);
 
     report       = '{0, 0, 0, 0, 0, 0};
     report.valid = !c.range_ok;
@@ -452,21 +510,7 @@ module tb_vlsu;
           bit faulted;
           int cause;
 
-          // Element address
-          if (indexed) begin
-            int              index_w;
-            longint unsigned index;
-            index_w = 1 << c.eew;
-            index   = 0;
-            for (int b = 0; b < index_w; b++) begin
-              index[8*b+:8] = model_vrf[c.vs2+j/(32/index_w)][8*lane_byte(j, index_w, b)+:8];
-            end
-            address = c.base + index + f * w;
-          end else if (c.mode == VM_STRIDED) begin
-            address = c.base + j * c.stride + f * w;
-          end else begin
-            address = c.base + (j * fields + f) * w;
-          end
+          address = element_address(c, j, f, w, fields);
 
           // Element check
           faulted = 1'b0;
@@ -504,6 +548,7 @@ module tb_vlsu;
           // Element access
           if (pass == 1) begin
             int register;
+            if (in_error(address)) model_owes_bus_err = 1'b1;
             register = (whole ? c.vd + j / per_reg : c.vd + f * c.data_regs + j / per_reg) % 32;
             if (mask_mode) begin
               for (int t = 0; t < 8; t++) begin
@@ -536,7 +581,14 @@ module tb_vlsu;
   // ==========================================================================
   // Monitors
   // ==========================================================================
+  typedef struct {
+    longint unsigned addr;
+    bit              store;
+    bit              more;
+  } bus_event_t;
+
   report_t             reports    [$];
+  bus_event_t          bus_events [$];
   logic    [VID_W-1:0] accepted   [$];
   int                  done_count;
 
@@ -563,7 +615,13 @@ module tb_vlsu;
       if (vmem.chk_valid && vmem.chk_fault && accepted.size() != 0) begin
         fail("fault reported before its command completed");
       end
-      if (vmem.bus_err) bus_errors++;
+      if (vmem.bus_err) begin
+        bus_events.push_back('{vmem.bus_err_addr, vmem.bus_err_store, vmem.bus_err_more});
+        bus_errors += vmem.bus_err_more ? 2 : 1;
+      end else if (vmem.bus_err_store || vmem.bus_err_more) begin
+        fail($sformatf("bus error flags store %0b more %0b without a bus error",
+                       vmem.bus_err_store, vmem.bus_err_more));
+      end
     end
   end
 
@@ -741,11 +799,14 @@ module tb_vlsu;
   // Whether an error response of a checked load returns before its report
   // depends on timing. Both outcomes are modelled, and the report of the DUT
   // selects the one its registers must match.
-  bit                 dual     [4];
-  report_t            if_first [4];
-  report_t            if_later [4];
-  logic    [VLEN-1:0] vrf_first[4] [N_VREGS];
-  logic    [VLEN-1:0] vrf_later[4] [N_VREGS];
+  bit                 dual      [4];
+  bit                 owes      [4];
+  bit                 owes_first[4];
+  bit                 owes_later[4];
+  report_t            if_first  [4];
+  report_t            if_later  [4];
+  logic    [VLEN-1:0] vrf_first [4] [N_VREGS];
+  logic    [VLEN-1:0] vrf_later [4] [N_VREGS];
   int                 firsts;
   int                 laters;
 
@@ -756,15 +817,23 @@ module tb_vlsu;
 
   function automatic report_t model_both(vmem_cmd_t c, int k);
     logic [VLEN-1:0] saved[N_VREGS];
+    report_t         report;
     dual[k] = 1'b0;
-    if (c.store || c.range_ok) return model(c);
+    if (c.store || c.range_ok) begin
+      report  = model(c);
+      owes[k] = model_owes_bus_err;
+      return report;
+    end
     foreach (model_vrf[r]) saved[r] = model_vrf[r];
-    if_first[k] = model(c, 1'b1);
+    if_first[k]   = model(c, 1'b1);
+    owes_first[k] = model_owes_bus_err;
     foreach (model_vrf[r]) vrf_first[k][r] = model_vrf[r];
     foreach (model_vrf[r]) model_vrf[r] = saved[r];
-    if_later[k] = model(c, 1'b0);
+    if_later[k]   = model(c, 1'b0);
+    owes_later[k] = model_owes_bus_err;
     foreach (model_vrf[r]) vrf_later[k][r] = model_vrf[r];
     dual[k] = !same_report(if_first[k], if_later[k]);
+    owes[k] = owes_later[k];
     return if_later[k];
   endfunction
 
@@ -778,6 +847,7 @@ module tb_vlsu;
         bit first;
         first = same_report(reports[next], if_first[k]);
         chosen[k] = first ? if_first[k] : if_later[k];
+        owes[k]   = first ? owes_first[k] : owes_later[k];
         if (first) firsts++;
         else laters++;
         foreach (model_vrf[r]) begin
@@ -811,6 +881,61 @@ module tb_vlsu;
            vmem.idle
            ));
     end
+  endtask
+
+  // Every bus error must lie on an error line that a command of its kind
+  // may touch, and every command that met an error response without a
+  // precise fault must have raised at least one. An error flagged only
+  // through bus_err_more has no address or kind, so it may stand for
+  // either. The last error leaves the unit a cycle after it goes idle.
+  task automatic check_bus_errors(vmem_cmd_t commands[4], int count, string label);
+    int loads_given;
+    int stores_given;
+    int more;
+    int loads_owed;
+    int stores_owed;
+    repeat (4) @(posedge clk);
+    loads_given  = 0;
+    stores_given = 0;
+    more         = 0;
+    loads_owed   = 0;
+    stores_owed  = 0;
+    foreach (bus_events[e]) begin
+      longint unsigned line;
+      line = bus_events[e].addr & ~64'd63;
+      if (bus_events[e].store && !error_lines_store.exists(line)) begin
+        fail($sformatf("%s: store bus error at %h, where no store meets an error",
+                       label, bus_events[e].addr));
+      end
+      if (!bus_events[e].store && !error_lines_load.exists(line)) begin
+        fail($sformatf("%s: load bus error at %h, where no load meets an error",
+                       label, bus_events[e].addr));
+      end
+      if (bus_events[e].store) stores_given++;
+      else loads_given++;
+      if (bus_events[e].more) more++;
+    end
+    for (int k = 0; k < count; k++) begin
+      if (owes[k] && commands[k].store) stores_owed++;
+      if (owes[k] && !commands[k].store) loads_owed++;
+    end
+    if (stores_given + more < stores_owed || loads_given + more < loads_owed) begin
+      fail($sformatf(
+           "%s: %0d load and %0d store bus errors and %0d more, owed by %0d loads and %0d stores",
+           label,
+           loads_given,
+           stores_given,
+           more,
+           loads_owed,
+           stores_owed
+           ));
+    end
+    bus_load_errors  += loads_given;
+    bus_store_errors += stores_given;
+    bus_more_errors  += more;
+    bus_events.delete();
+    error_lines_load.delete();
+    error_lines_store.delete();
   endtask
 
   function automatic void compare_reports(vmem_cmd_t commands[4], report_t expected[4], int count,
@@ -935,6 +1060,7 @@ module tb_vlsu;
       for (int k = 0; k < count; k++) send_in_order(commands[k], reports.size());
       wait_complete(count, $sformatf("batch %0d", batch));
       resolve(expected, count, expected);
+      check_bus_errors(commands, count, $sformatf("batch %0d", batch));
       compare_reports(commands, expected, count, batch);
       compare_registers(commands, count, batch);
       if (errors > 10) break;
@@ -1264,6 +1390,7 @@ module tb_vlsu;
       send_in_order(commands[0], 0);
       wait_complete(1, $sformatf("late error load %0d", k));
       resolve(expected, 1, expected);
+      check_bus_errors(commands, 1, $sformatf("late error load %0d", k));
       compare_reports(commands, expected, 1, k);
       compare_registers(commands, 1, k);
       if (laters != later_before && bus_errors == bus_before) begin
@@ -1466,26 +1593,29 @@ module tb_vlsu;
 
   initial begin
     logic [63:0] data;
-    errors          = 0;
-    cycle           = 0;
-    bus_errors      = 0;
-    beat_count      = 0;
-    outstanding     = 0;
-    max_outstanding = 0;
-    done_count      = 0;
-    requests        = 0;
-    firsts          = 0;
-    laters          = 0;
-    grant_pct       = 70;
-    ready_pct       = 70;
-    rsp_pct         = 100;
-    tcm_busy_pct    = 0;
-    fixed_latency   = 1'b0;
-    slow_stores     = 1'b0;
-    background      = 1'b0;
-    error_low       = '1;
-    error_high      = '0;
-    rst_n           = 1'b0;
+    errors           = 0;
+    cycle            = 0;
+    bus_errors       = 0;
+    bus_load_errors  = 0;
+    bus_store_errors = 0;
+    bus_more_errors  = 0;
+    beat_count       = 0;
+    outstanding      = 0;
+    max_outstanding  = 0;
+    done_count       = 0;
+    requests         = 0;
+    firsts           = 0;
+    laters           = 0;
+    grant_pct        = 70;
+    ready_pct        = 70;
+    rsp_pct          = 100;
+    tcm_busy_pct     = 0;
+    fixed_latency    = 1'b0;
+    slow_stores      = 1'b0;
+    background       = 1'b0;
+    error_low        = '1;
+    error_high       = '0;
+    rst_n            = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "vlsu_random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1541,7 +1671,9 @@ module tb_vlsu;
       "vlsu_bus_err": begin
         background = 1'b1;
         run_random(1'b1);
-        if (bus_errors == 0) fail("no bus error reported");
+        if (bus_load_errors == 0 || bus_store_errors == 0) begin
+          fail("bus errors of both loads and stores must occur");
+        end
       end
       "vlsu_outstanding": begin
         run_outstanding();
@@ -1569,8 +1701,9 @@ module tb_vlsu;
       end
     endcase
 
-    $display("%0d errors, %0d bus errors, at most %0d remote requests outstanding", errors,
-             bus_errors, max_outstanding);
+    $display(
+        "%0d errors, %0d bus errors (%0d given for loads, %0d for stores, %0d more), at most %0d remote requests outstanding",
+        errors, bus_errors, bus_load_errors, bus_store_errors, bus_more_errors, max_outstanding);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

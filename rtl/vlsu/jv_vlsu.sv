@@ -753,6 +753,8 @@ module jv_vlsu
       .late_elem_o     (late_elem),
       .late_addr_o     (late_addr),
       .bus_err_o       (vmem.bus_err),
+      .bus_err_store_o (vmem.bus_err_store),
+      .bus_err_more_o  (vmem.bus_err_more),
       .bus_err_addr_o  (vmem.bus_err_addr),
       .busy_o          (ret_busy)
   );

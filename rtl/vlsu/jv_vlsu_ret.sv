@@ -56,6 +56,8 @@ module jv_vlsu_ret
     output logic  [   VL_W-1:0] late_elem_o,
     output logic  [       31:0] late_addr_o,
     output logic                bus_err_o,
+    output logic                bus_err_store_o,
+    output logic                bus_err_more_o,
     output logic  [       63:0] bus_err_addr_o,
     output logic                busy_o
 );
@@ -146,6 +148,7 @@ module jv_vlsu_ret
   logic   [  USE_W-1:0] used_q;
   logic                 word_pop;
   logic                 word_free;
+  logic                 rsp_bus_err;
   logic                 late_bus_err;
 
   jv_fifo #(
@@ -180,15 +183,23 @@ module jv_vlsu_ret
   assign rsp_ready_o = head_valid && (head.store || !rsp_last_i || word_free);
   assign rsp_fire    = rsp_valid_i && rsp_ready_o;
   assign head_pop    = rsp_fire && rsp_last_i;
+  assign rsp_bus_err = rsp_fire && rsp_last_i && (rsp_err || collect_err_q) && !head.check;
 
+  // A late load error and an error response can meet in one cycle only when
+  // the response is a store's, because a load's last beat waits for the word
+  // register that the late load is still using. The load answered first, so
+  // its address is given and the store is flagged as a further error.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      collect_err_q <= 1'b0;
-      word_valid_q  <= 1'b0;
-      bus_err_o     <= 1'b0;
+      collect_err_q   <= 1'b0;
+      word_valid_q    <= 1'b0;
+      bus_err_o       <= 1'b0;
+      bus_err_store_o <= 1'b0;
+      bus_err_more_o  <= 1'b0;
     end else begin
-      bus_err_o <= (rsp_fire && rsp_last_i && (rsp_err || collect_err_q) && !head.check) ||
-                   late_bus_err;
+      bus_err_o       <= rsp_bus_err || late_bus_err;
+      bus_err_store_o <= rsp_bus_err && !late_bus_err && head.store;
+      bus_err_more_o  <= rsp_bus_err && late_bus_err;
       if (rsp_fire) begin
         collect_err_q <= rsp_last_i ? 1'b0 : (collect_err_q || rsp_err);
       end
@@ -210,10 +221,10 @@ module jv_vlsu_ret
       word_uses_q <= head.uses;
       word_addr_q <= head.addr[31:6];
     end
-    if (rsp_fire && rsp_last_i && !head.check) begin
-      bus_err_addr_o <= {32'd0, head.addr};
-    end else if (late_bus_err) begin
+    if (late_bus_err) begin
       bus_err_addr_o <= {32'd0, word_addr_q, 6'd0};
+    end else if (rsp_bus_err) begin
+      bus_err_addr_o <= {32'd0, head.addr};
     end
   end
 

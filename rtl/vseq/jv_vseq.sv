@@ -427,6 +427,8 @@ module jv_vseq
   logic      [      63:0]   xres_q;
   logic                     vxsat_q;
   logic                     bus_err_q;
+  logic                     bus_err_store_q;
+  logic                     bus_err_more_q;
   logic      [      63:0]   bus_err_addr_q;
   logic                     lsu_idle_q;
   logic                     ld_unsent_q;
@@ -436,25 +438,29 @@ module jv_vseq
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      chk_valid_q  <= 1'b0;
-      xres_valid_q <= 1'b0;
-      vxsat_q      <= 1'b0;
-      bus_err_q    <= 1'b0;
-      lsu_idle_q   <= 1'b1;
-      ld_unsent_q  <= 1'b0;
-      st_unsent_q  <= 1'b0;
-      ld_sent_q    <= '0;
-      st_sent_q    <= '0;
+      chk_valid_q     <= 1'b0;
+      xres_valid_q    <= 1'b0;
+      vxsat_q         <= 1'b0;
+      bus_err_q       <= 1'b0;
+      bus_err_store_q <= 1'b0;
+      bus_err_more_q  <= 1'b0;
+      lsu_idle_q      <= 1'b1;
+      ld_unsent_q     <= 1'b0;
+      st_unsent_q     <= 1'b0;
+      ld_sent_q       <= '0;
+      st_sent_q       <= '0;
     end else begin
-      chk_valid_q  <= vmem.chk_valid;
-      xres_valid_q <= vxl.xres_valid;
-      vxsat_q      <= arith.vxsat;
-      bus_err_q    <= vmem.bus_err;
-      lsu_idle_q   <= vmem.idle;
-      ld_unsent_q  <= vmem.ld_unsent;
-      st_unsent_q  <= vmem.st_unsent;
-      ld_sent_q    <= {ld_sent_q[0], mem_fire && !mem_head.store};
-      st_sent_q    <= {st_sent_q[0], mem_fire && mem_head.store};
+      chk_valid_q     <= vmem.chk_valid;
+      xres_valid_q    <= vxl.xres_valid;
+      vxsat_q         <= arith.vxsat;
+      bus_err_q       <= vmem.bus_err;
+      bus_err_store_q <= vmem.bus_err_store;
+      bus_err_more_q  <= vmem.bus_err_more;
+      lsu_idle_q      <= vmem.idle;
+      ld_unsent_q     <= vmem.ld_unsent;
+      st_unsent_q     <= vmem.st_unsent;
+      ld_sent_q       <= {ld_sent_q[0], mem_fire && !mem_head.store};
+      st_sent_q       <= {st_sent_q[0], mem_fire && mem_head.store};
     end
   end
 
@@ -479,6 +485,8 @@ module jv_vseq
   assign disp.xres             = xres_q;
   assign disp.vxsat_set        = vxsat_q;
   assign disp.bus_err          = bus_err_q;
+  assign disp.bus_err_store    = bus_err_store_q;
+  assign disp.bus_err_more     = bus_err_more_q;
   assign disp.bus_err_addr     = bus_err_addr_q;
 
   // A command leaves the queue a cycle or two before the VLSU flags it
