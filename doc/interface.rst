@@ -797,9 +797,13 @@ below gives the result in the tile.
 The bus-error interrupt is machine local interrupt 16 (``mip`` and ``mie`` bit
 16, ``mcause`` 0x8000_0000_0000_0010 when taken). Two custom M-mode CSRs hold
 its state, as given below. The first error while ``mbuserrcause`` is zero
-latches its address and kind. Later errors only set the overrun bit.
+latches its address and kind. Later errors only set the overrun bit. When
+errors arrive in the same cycle while it is zero, one is latched and the
+overrun bit is set. A scalar store is latched ahead of a vector access.
 ``mip`` bit 16 reads as one while ``mbuserrcause`` is not zero, and software
-clears the interrupt by writing zero to ``mbuserrcause``.
+clears the interrupt by writing zero to ``mbuserrcause``. An error in the
+cycle of a write to ``mbuserrcause`` is applied to the written value, so a
+``csrrw`` that reads the register and writes zero loses no error.
 
 .. list-table:: Bus-error CSRs
    :header-rows: 1

@@ -72,7 +72,23 @@ module jv_core_chk
     input logic        vchk_fault_q,
     input logic        vchk_trim_q,
     input logic        vdisp_xres_valid,
-    input logic        vdisp_idle
+    input logic        vdisp_idle,
+
+    // Bus errors
+    input logic        buserr,
+    input logic [63:0] buserr_addr,
+    input logic        vdisp_bus_err,
+    input logic        vdisp_bus_err_store,
+    input logic        vdisp_bus_err_more,
+    input logic [63:0] vdisp_bus_err_addr,
+    input logic        csr_write,
+    input logic [11:0] csr_addr,
+    input logic [63:0] csr_wdata,
+    input logic [63:0] csr_rdata,
+    input logic        mip_buserr,
+    input logic [63:0] buserr_addr_q,
+    input logic [1:0]  buserr_kind_q,
+    input logic        buserr_overrun_q
 );
 
   default clocking cb @(posedge clk_i);
@@ -227,6 +243,61 @@ module jv_core_chk
   a_irq_idle: assert property (w_irq |-> vec_idle);
   a_stopped_idle: assert property (stopped |-> vdisp_idle);
 
+  // ==========================================================================
+  // Bus-error CSRs
+  // ==========================================================================
+  localparam logic [11:0] CSR_MBUSERRADDR  = 12'h7C0;
+  localparam logic [11:0] CSR_MBUSERRCAUSE = 12'h7C1;
+
+  logic [1:0] error_count;
+  logic       addr_write;
+  logic       cause_write;
+  logic       cause_set;
+  logic       cause_base_set;
+  logic       vector_only;
+  logic [1:0] vector_kind;
+
+  assign error_count = 2'(buserr) + 2'(vdisp_bus_err) + 2'(vdisp_bus_err && vdisp_bus_err_more);
+  assign addr_write  = csr_write && (csr_addr == CSR_MBUSERRADDR);
+  assign cause_write = csr_write && (csr_addr == CSR_MBUSERRCAUSE);
+  assign cause_set   = (buserr_kind_q != 2'd0) || buserr_overrun_q;
+  assign vector_only = vdisp_bus_err && !buserr;
+  assign vector_kind = vdisp_bus_err_store ? 2'd3 : 2'd2;
+
+  // Cause against which this cycle's errors count, after a CSR write
+  assign cause_base_set = cause_write ? ((csr_wdata[1:0] != 2'd0) || csr_wdata[8]) : cause_set;
+
+  // Register layout and pending interrupt
+  a_buserr_read: assert property (
+    csr_addr == CSR_MBUSERRCAUSE |-> csr_rdata == {55'd0, buserr_overrun_q, 6'd0, buserr_kind_q}
+  );
+  a_buserr_pending: assert property (mip_buserr == cause_set);
+
+  // Later errors set the overrun bit
+  a_buserr_overrun: assert property (error_count != 2'd0 && cause_base_set |=> buserr_overrun_q);
+  a_buserr_overrun_kept: assert property (buserr_overrun_q && !cause_write |=> buserr_overrun_q);
+
+  // The first error latches its own address and kind
+  a_buserr_latch: assert property (
+    error_count != 2'd0 && !cause_base_set |=>
+      ($past(buserr) && buserr_kind_q == 2'd1 && buserr_addr_q == $past(buserr_addr)) ||
+      ($past(vector_only) && buserr_kind_q == $past(vector_kind) &&
+       buserr_addr_q == $past(vdisp_bus_err_addr))
+  );
+  a_buserr_single: assert property (error_count == 2'd1 && !cause_base_set |=> !buserr_overrun_q);
+  a_buserr_several: assert property (
+    error_count > 2'd1 && !cause_base_set |=> buserr_overrun_q && buserr_kind_q != 2'd0
+  );
+
+  // Address and kind change only by a CSR write while the cause is set
+  a_buserr_hold: assert property (
+    cause_set && !addr_write && !cause_write |=> $stable(buserr_addr_q) && $stable(buserr_kind_q)
+  );
+  a_buserr_quiet: assert property (
+    error_count == 2'd0 && !addr_write && !cause_write |=>
+      $stable(buserr_addr_q) && $stable(buserr_kind_q) && $stable(buserr_overrun_q)
+  );
+
 endmodule
 
 bind jv_core jv_core_chk u_core_chk (
@@ -290,5 +361,19 @@ bind jv_core jv_core_chk u_core_chk (
     .vchk_fault_q  (vchk_fault_q),
     .vchk_trim_q   (vchk_trim_q),
     .vdisp_xres_valid(vdisp.xres_valid),
-    .vdisp_idle    (vdisp.idle)
+    .vdisp_idle    (vdisp.idle),
+    .buserr        (buserr),
+    .buserr_addr   (buserr_addr),
+    .vdisp_bus_err (vdisp.bus_err),
+    .vdisp_bus_err_store(vdisp.bus_err_store),
+    .vdisp_bus_err_more(vdisp.bus_err_more),
+    .vdisp_bus_err_addr(vdisp.bus_err_addr),
+    .csr_write     (u_csr.do_write),
+    .csr_addr      (u_csr.addr_i),
+    .csr_wdata     (u_csr.wdata),
+    .csr_rdata     (u_csr.rdata),
+    .mip_buserr    (u_csr.mip[16]),
+    .buserr_addr_q (u_csr.buserr_addr_q),
+    .buserr_kind_q (u_csr.buserr_kind_q),
+    .buserr_overrun_q(u_csr.buserr_overrun_q)
 );

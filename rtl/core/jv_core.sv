@@ -1020,6 +1020,24 @@ module jv_core
   assign rf_waddr = w_ctrl_q.rd;
   assign rf_wdata = w_wb_data;
 
+  // Late bus errors, the scalar store latched ahead of a vector access
+  logic       buserr_any;
+  logic [1:0] buserr_kind;
+  logic       buserr_more;
+
+  assign buserr_any  = buserr || vdisp.bus_err;
+  assign buserr_more = vdisp.bus_err && (buserr || vdisp.bus_err_more);
+
+  always_comb begin
+    if (buserr) begin
+      buserr_kind = BUSERR_SCALAR_STORE;
+    end else if (vdisp.bus_err_store) begin
+      buserr_kind = BUSERR_VECTOR_STORE;
+    end else begin
+      buserr_kind = BUSERR_VECTOR_LOAD;
+    end
+  end
+
   // ==========================================================================
   // CSRs
   // ==========================================================================
@@ -1048,9 +1066,10 @@ module jv_core
       .irq_ext_i     (irq_ext_q),
       .mtip_i        (mtip),
       .msip_i        (msip),
-      .buserr_i      (buserr || vdisp.bus_err),
-      .buserr_cause_i(buserr ? 2'd1 : 2'd2),
+      .buserr_i      (buserr_any),
+      .buserr_kind_i (buserr_kind),
       .buserr_addr_i (buserr ? buserr_addr : vdisp.bus_err_addr),
+      .buserr_more_i (buserr_more),
       .mtime_i       (mtime),
       .irq_take_o    (irq_take),
       .irq_cause_o   (irq_cause),

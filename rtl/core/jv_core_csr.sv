@@ -39,8 +39,9 @@ module jv_core_csr
     input  logic                   mtip_i,
     input  logic                   msip_i,
     input  logic                   buserr_i,
-    input  logic [1:0]             buserr_cause_i,
+    input  logic [1:0]             buserr_kind_i,
     input  logic [63:0]            buserr_addr_i,
+    input  logic                   buserr_more_i,
     input  logic [63:0]            mtime_i,
     output logic                   irq_take_o,
     output logic [5:0]             irq_cause_o,
@@ -139,7 +140,8 @@ module jv_core_csr
   logic [N_PMP-1:0][7:0]  pmpcfg_q;
   logic [N_PMP-1:0][53:0] pmpaddr_q;
   logic [63:0]            buserr_addr_q;
-  logic [1:0]             buserr_cause_q;
+  logic [1:0]             buserr_kind_q;
+  logic                   buserr_overrun_q;
   logic [1:0]             mstatus_vs_q;
   logic [7:0]             vstart_q;
   logic                   vxsat_q;
@@ -159,7 +161,7 @@ module jv_core_csr
     mip[MIP_MSI]    = msip_i;
     mip[MIP_MTI]    = mtip_i;
     mip[MIP_MEI]    = irq_ext_i;
-    mip[MIP_BUSERR] = (buserr_cause_q != 2'd0);
+    mip[MIP_BUSERR] = (buserr_kind_q != 2'd0) || buserr_overrun_q;
   end
 
   // ==========================================================================
@@ -196,7 +198,7 @@ module jv_core_csr
       CSR_MTVAL:        rdata = mtval_q;
       CSR_MIP:          rdata = mip;
       CSR_MBUSERRADDR:  rdata = buserr_addr_q;
-      CSR_MBUSERRCAUSE: rdata = {62'd0, buserr_cause_q};
+      CSR_MBUSERRCAUSE: rdata = {55'd0, buserr_overrun_q, 6'd0, buserr_kind_q};
       CSR_MCYCLE:       rdata = mcycle_q;
       CSR_MINSTRET:     rdata = minstret_q;
       CSR_CYCLE:        rdata = mcycle_q;
@@ -339,8 +341,6 @@ module jv_core_csr
       minstret_q     <= '0;
       pmpcfg_q       <= '0;
       pmpaddr_q      <= '0;
-      buserr_addr_q  <= '0;
-      buserr_cause_q <= '0;
       mstatus_vs_q   <= 2'b00;
       vstart_q       <= '0;
       vxsat_q        <= 1'b0;
@@ -351,12 +351,6 @@ module jv_core_csr
       mcycle_q <= mcycle_q + 64'd1;
       if (retire_i) begin
         minstret_q <= minstret_q + 64'd1;
-      end
-
-      // Late bus errors keep the first unreported address
-      if (buserr_i && buserr_cause_q == 2'd0) begin
-        buserr_addr_q  <= buserr_addr_i;
-        buserr_cause_q <= buserr_cause_i;
       end
 
       if (vxsat_set_i) begin
@@ -422,8 +416,6 @@ module jv_core_csr
           CSR_MEPC:         mepc_q         <= {wdata[63:2], 2'b00};
           CSR_MCAUSE:       mcause_q       <= wdata;
           CSR_MTVAL:        mtval_q        <= wdata;
-          CSR_MBUSERRADDR:  buserr_addr_q  <= wdata;
-          CSR_MBUSERRCAUSE: buserr_cause_q <= wdata[1:0];
           CSR_MCYCLE:       mcycle_q       <= wdata;
           CSR_MINSTRET:     minstret_q     <= wdata;
           CSR_PMPCFG0: begin
@@ -440,6 +432,42 @@ module jv_core_csr
           end
         endcase
       end
+    end
+  end
+
+  // ==========================================================================
+  // Bus-error state
+  // ==========================================================================
+  logic        buserr_addr_write;
+  logic        buserr_cause_write;
+  logic [63:0] buserr_addr_base;
+  logic [1:0]  buserr_kind_base;
+  logic        buserr_overrun_base;
+  logic        buserr_empty;
+
+  assign buserr_addr_write  = do_write && (addr_i == CSR_MBUSERRADDR);
+  assign buserr_cause_write = do_write && (addr_i == CSR_MBUSERRCAUSE);
+
+  // An error in the cycle of a CSR write is applied to the written value, so
+  // that a write of zero never discards it.
+  assign buserr_addr_base    = buserr_addr_write ? wdata : buserr_addr_q;
+  assign buserr_kind_base    = buserr_cause_write ? wdata[1:0] : buserr_kind_q;
+  assign buserr_overrun_base = buserr_cause_write ? wdata[8] : buserr_overrun_q;
+  assign buserr_empty        = (buserr_kind_base == 2'd0) && !buserr_overrun_base;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      buserr_addr_q    <= '0;
+      buserr_kind_q    <= '0;
+      buserr_overrun_q <= 1'b0;
+    end else if (buserr_i && buserr_empty) begin
+      buserr_addr_q    <= buserr_addr_i;
+      buserr_kind_q    <= buserr_kind_i;
+      buserr_overrun_q <= buserr_more_i;
+    end else begin
+      buserr_addr_q    <= buserr_addr_base;
+      buserr_kind_q    <= buserr_kind_base;
+      buserr_overrun_q <= buserr_overrun_base || buserr_i;
     end
   end
 

@@ -78,6 +78,11 @@ package jv_core_pkg;
   localparam logic [5:0] IRQ_MEI    = 6'd11;
   localparam logic [5:0] IRQ_BUSERR = 6'd16;
 
+  // Bus-error kinds in mbuserrcause
+  localparam logic [1:0] BUSERR_SCALAR_STORE = 2'd1;
+  localparam logic [1:0] BUSERR_VECTOR_LOAD  = 2'd2;
+  localparam logic [1:0] BUSERR_VECTOR_STORE = 2'd3;
+
   // Privilege levels
   localparam logic [1:0] PRIV_U = 2'b00;
   localparam logic [1:0] PRIV_M = 2'b11;
