@@ -513,6 +513,14 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        interface specification, section 4.3
      - exists
    * - top2x2
+     - ``top_bus_error_csrs``
+     - ``mbuserrcause``, ``mbuserraddr`` and ``mip`` bit 16 after two posted
+       scalar stores, a retired unit-stride vector store and load, and a
+       vector store while an error is held, all answered with SLVERR, as in
+       the interface specification, section 4.3. Writing zero clears the
+       cause and the pending bit (self-checking)
+     - exists
+   * - top2x2
      - ``top_vec_tile_reset``
      - A tile reset by a commit in the middle of a random vector program,
        then restarted and run to its end
