@@ -50,7 +50,7 @@ what has not.
 | System port | DRAM path with a wait buffer, so a tile request blocked by a DMA claim does not stop other requests, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map with independent read and write channels built. DMA and order tests pass at array level, and the wait buffer has a unit testbench |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox, doorbells built. Barrier, mailbox, mailbox status, doorbell interrupt, isolation, membership-change, reset and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. Every output of the load-store unit to the sequencer leaves a flip-flop, and the check result and the vector status enter the core from registers, so the tile meets 400 MHz. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. Every output of the load-store unit to the sequencer leaves a flip-flop except the index name (section 5), and the check result and the vector status enter the core from registers. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
@@ -178,15 +178,7 @@ Tests that fail (marked `known-issue` in `dv/tests.list`):
   needs one about every 5.7. Where the tile loses
   the rest (the scalar loop, the core's vector dispatch, which now waits a
   cycle between two memory instructions, or the sequencer) was not
-  measured. With the response router that admitted a head only with room
-  for its whole packet the figure was 50.9% at a 90.9-cycle round trip, and
-  the mesh alone reached 58.4% against 68.9% now (section 4). A sequencer
-  change that let a load be sent over registers that older loads still
-  owed was built and run once with the earlier router. It removed every
-  register wait and left the figure at 51.6%, so it was not kept. The two
-  response-router rules were the third and fourth attempts at the target,
-  after 32.6% with four memory instructions in flight and 51.6% with the
-  pool of 16 remote requests.
+  measured.
 - `vec_rate_seg_stride`, `vec_rate_seg_index` and `vec_rate_seg_unchecked`
   (2x2, segment rate target): eight strided, indexed or unit-stride segment
   loads or stores back to back from the TCM, the unit-stride ones across
@@ -233,9 +225,8 @@ Features not complete:
   and unsent flags, the cross-lane result to a scalar register, `vxsat`
   and bus errors pass one more sequencer register. A vector memory
   dispatch waits one cycle after another, and a TCM load after a vector
-  store one cycle more. `fir_tcm_mac_rate` fell from 93.1% to 92.6%
-  (4,422 cycles against 4,400), and eight `vlseg2e16.v` at LMUL 4 take 165
-  cycles (157 before) in `vec_rate_group`.
+  store one cycle more. `fir_tcm_mac_rate` takes 4,422 cycles (92.6%), and
+  eight `vlseg2e16.v` at LMUL 4 take 165 cycles in `vec_rate_group`.
 - The VLSU's index name (`ix_req`, `ix_id`, `ix_reg`) is formed through
   its index window logic and does not leave a register, unlike its other
   outputs to the sequencer. It meets setup in the tile run.
@@ -247,7 +238,7 @@ Features not complete:
   four cycles after the access starts: it is named, granted, read by the
   lanes, and then moved into the queue of two index groups that address
   generation fills one group ahead. `vlsu_group_rate` measures its indexed
-  load at 38 cycles (34 before the index entries, limit 40). Later index
+  load at 38 cycles against a limit of 40. Later index
   registers are read two ahead, and `vlsu_index_rate` takes 26 and 20
   cycles against its limit of 32.
 - `below_limit` counts an upper bound of the requests, not their exact
@@ -422,22 +413,16 @@ Verification gaps:
   the netlists of the sync unit and of the partition controller each
   replace their RTL in the 2x2 array and pass one test (`sync_random` and
   `partctrl_gated_move`). No other netlist was run in the array.
-- 30 mutant rows are in the table. Two survivors are waived in
-  `dv/mutants/waivers.tsv` with their reasons, one in the stop and row 39
-  in the NI. Row 39 (drawn with the script from the NI's data lines)
-  changes the NI's refusal of an access past the partition's DRAM window,
-  which the core already refuses in its fetch stage, LSU and vector range
-  check, so `window_fault_self` and the new `window_fault_dram` (a tile in
-  a partition with a 256 MiB DRAM window, scalar and vector accesses past
-  it) pass with the fault in place. The NI's check is a second line that
-  no array test reaches, which is argued, not proved. Rows 26 and 33 left
-  the table when their lines were rewritten, and rows 34 and 35 were drawn
-  in their place. Row 5 left when the bank's request VC select was
-  removed, and row 14, whose waiver went with it, when the NI took one
-  injection queue per VC. Row 38 (partition controller) was drawn with the
-  script and is killed. 22 of the 30 rows are control logic, more than the
-  half that the requirements ask for. A row whose line moved is applied at
-  the nearest line with the same text.
+- 30 mutant rows are in the table, 22 of them in control logic. Two
+  survivors are waived in `dv/mutants/waivers.tsv` with their reasons, one
+  in the stop and row 39 in the NI. Row 39 changes the NI's refusal of an
+  access past the partition's DRAM window, which the core already refuses
+  in its fetch stage, LSU and vector range check, so `window_fault_self`
+  and `window_fault_dram` (a tile in a partition with a 256 MiB DRAM
+  window, scalar and vector accesses past it) pass with the fault in place.
+  The NI's check is a second line that no array test reaches, which is
+  argued, not proved. A row whose line moved is applied at the nearest line
+  with the same text.
 - The partition controller's drain-sequence proof is bounded: depth 36 for
   safety and depth 46 for progress within 42 cycles. The proof keeps every
   power acknowledge low during reset.
