@@ -866,6 +866,7 @@ same cycle are ordered by the arbiter.
      - Registers in the sequencer loaded from ``vmem.chk_*``, and registers
        in the core ahead of W
    * - Vector dispatch (``vdisp``), ``xres``, ``vxsat_set`` and ``bus_err``
+       with its kind and second-error flags
      - Sequencer
      - Registers loaded from the cross-lane unit, the lanes and the VLSU
    * - Vector dispatch (``vdisp``), ``idle`` and unsent flags
@@ -960,7 +961,7 @@ that the VLSU places on its own outputs.
      - Sequencer
      - 1
      - Retirement of ``vmv.x.s``, ``vcpop.m`` and ``vfirst.m``
-   * - ``vxsat_set`` and ``bus_err``
+   * - ``vxsat_set`` and ``bus_err`` with its flags
      - Sequencer
      - 1
      - The ``vxsat`` write and the bus-error interrupt, and with them ``idle``
