@@ -970,10 +970,15 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        Partitioning and Reconfiguration chapter, section 10
      - The commit sequence in the unit testbench
      - exists
-   * - top
-     - ``icache_move``
-     - Different code at one address in two partitions after a move
-     - planned
+   * - top2x2
+     - ``top_move_icache``
+     - Tile 0 of P0 and tile 1 of P1 each copy their own four-line image to
+       offset 0 of their partition's window. Tile 0 runs its image from
+       0x1000_0000 for eight passes, moves to P1 with action halt and is
+       started at the same address, then moves back to P0 and is started
+       again. Every line must store the mark of the image of the tile's
+       current partition, and every line is refilled once per run
+     - exists
 
 4 Coverage
 ==========

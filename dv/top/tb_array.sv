@@ -1239,6 +1239,18 @@ module tb_array
   // Tile of the drain tests that holds DRAM writes open
   localparam int SLOW_TILE = QUARTER > 1 ? P1_FIRST + 1 : P1_FIRST;
 
+  // Code images at the start of the shared window and their DRAM marks
+  localparam logic [39:0] IMAGE_MARKS_AXI = HOST_ARGS_AXI + 40'h800;
+  localparam logic [63:0] IMAGE_PC        = 64'h1000_0000;
+  localparam int          IMAGE_A         = 1;
+  localparam int          IMAGE_B         = 2;
+  localparam logic [63:0] MARK_A          = 64'hAAA0;
+  localparam logic [63:0] MARK_B          = 64'hBBB0;
+  localparam int          IMAGE_LINES     = 4;
+  localparam int          IMAGE_PASSES    = 8;
+  localparam int          IMAGE_DONE      = 5;
+  localparam int unsigned IMAGE_LIMIT     = 20000;
+
   // ==========================================================================
   // AXI stall window opened by a test
   // ==========================================================================
@@ -1759,6 +1771,14 @@ module tb_array
 
   initial begin
     wait (dispatched);
+    if (test_name == "top_move_icache") begin
+      sys_tests::test_top_move_icache();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (dispatched);
     if (test_name == "top_bank_change") begin
       sys_tests::test_top_bank_change();
       test_done = 1'b1;
@@ -2226,6 +2246,7 @@ module tb_array
                                         "dma_read_decerr"});
     named = named || (test_name inside {"vc_dma_claim_hang", "vc_bank_reads"});
     named = named || (test_name inside {"top_perf_move_vec", "top_perf_move_banks"});
+    named = named || (test_name inside {"top_move_icache"});
     if (!named) begin
       test_program();
       test_done = 1'b1;

@@ -148,6 +148,100 @@
     endtask
 
     // =========================================================================
+    // Instruction cache across moves
+    // =========================================================================
+    static function automatic logic [63:0] image_mark(int index);
+      return u_dram.peek64(IMAGE_MARKS_AXI + 40'(8 * index));
+    endfunction
+
+    // Starts a halted tile at the image, waits for its done mark and checks
+    // that every line ran from the expected image. The refill counts are
+    // cumulative over the test and watched on tile 0 only.
+    static task automatic run_image(int tile, logic [63:0] mark, int unsigned refills_want,
+                                    string where);
+      longint unsigned start;
+      logic [31:0]     line_addr;
+      for (int i = 0; i <= IMAGE_DONE; i++) u_dram.poke64(IMAGE_MARKS_AXI + 40'(8 * i), 64'd0);
+      start_tile(tile, IMAGE_PC);
+      start = cycle;
+      while (image_mark(IMAGE_DONE) == 0 && cycle - start < IMAGE_LIMIT) begin
+        repeat (16) @(posedge clk);
+      end
+      $display("tb: image %s: marks %h %h %h %h, passes %0d, done %h", where, image_mark(0),
+               image_mark(1), image_mark(2), image_mark(3), image_mark(IMAGE_LINES),
+               image_mark(IMAGE_DONE));
+      if (tile == 0) begin
+        $display("tb: image %s: refills in all %0d %0d %0d %0d", where, refills_of(32'(IMAGE_PC)),
+                 refills_of(32'(IMAGE_PC) + 32'h40), refills_of(32'(IMAGE_PC) + 32'h80),
+                 refills_of(32'(IMAGE_PC) + 32'hC0));
+      end
+      if (image_mark(IMAGE_DONE) != mark + IMAGE_LINES) begin
+        fail($sformatf("image %s: done mark %h after %0d cycles, expected %h", where,
+                       image_mark(IMAGE_DONE), cycle - start, mark + IMAGE_LINES));
+      end
+      for (int line = 0; line < IMAGE_LINES; line++) begin
+        if (image_mark(line) != mark + 64'(line)) begin
+          fail($sformatf("image %s: line %0d stored %h, expected %h", where, line,
+                         image_mark(line), mark + 64'(line)));
+        end
+        line_addr = 32'(IMAGE_PC) + 32'(64 * line);
+        if (tile == 0 && refills_of(line_addr) != refills_want) begin
+          fail($sformatf("image %s: line %h refilled %0d times in all, expected %0d", where,
+                         line_addr, refills_of(line_addr), refills_want));
+        end
+      end
+      if (image_mark(IMAGE_LINES) != IMAGE_PASSES) begin
+        fail($sformatf("image %s: %0d passes, expected %0d", where, image_mark(IMAGE_LINES),
+                       IMAGE_PASSES));
+      end
+    endtask
+
+    // Tile 0 runs P0's image at the start of the shared window until its
+    // lines are cached, moves to P1 with action halt and is started at the
+    // same address, where P1 holds another image. It then moves back.
+    static task automatic test_top_move_icache();
+      localparam int MOVED  = 0;
+      localparam int PLACER = P1_FIRST;
+      longint unsigned cycles;
+      begin_part_test("top_move_icache");
+      layout_three();
+      for (int t = 0; t < N_TILES; t++) if (t != MOVED && t != PLACER) tile_config(t, PWR_CLOCK);
+      commit(PRES_OK, cycles);
+
+      // Each image written through its own partition's window
+      set_role(MOVED, MODE_IDLE, IMAGE_A);
+      set_role(PLACER, MODE_IDLE, IMAGE_B);
+      tile_mask = 64'(tile_bit(MOVED) | tile_bit(PLACER));
+      start_tiles();
+      wait_tohost();
+      for (int t = 0; t < N_TILES; t++) begin
+        if (!tile_mask[t]) continue;
+        tile_action(t, TCTRL_HALT, AXI_OKAY, "HALT after placing");
+        wait_status(t, 32'h3, 4000, "HALTED and QUIESCED after placing");
+      end
+      run_image(MOVED, MARK_A, 1, "in P0");
+
+      // Into P1, left halted
+      part_members(0, P0_TILES & ~tile_bit(MOVED));
+      part_members(1, P1_TILES | tile_bit(MOVED));
+      tile_config(MOVED, PWR_ON, 1'b1);
+      commit(PRES_OK, cycles);
+      expect_status(MOVED, 32'h3, "after the move into P1");
+      run_image(MOVED, MARK_B, 2, "in P1");
+
+      // Back into P0
+      part_members(0, P0_TILES);
+      part_members(1, P1_TILES);
+      commit(PRES_OK, cycles);
+      expect_status(MOVED, 32'h3, "after the move back into P0");
+      run_image(MOVED, MARK_A, 3, "back in P0");
+
+      tile_action(MOVED, TCTRL_HALT, AXI_OKAY, "HALT at the end");
+      wait_status(MOVED, 32'h3, 4000, "HALTED and QUIESCED at the end");
+      finish_part_test();
+    endtask
+
+    // =========================================================================
     // Aborted, refused and failed commits
     // =========================================================================
 
