@@ -101,9 +101,10 @@ Julier-VPU Partitioning and Reconfiguration chapter, section 7.
        acknowledged.
      - ``top_move_icache`` (tile 0 runs P0's code at 0x1000_0000 for
        eight passes, moves to P1 with action halt, is started at the same
-       address where P1 holds other code, and moves back). The invalidate
-       itself is also exercised by ``review_fetch_stale`` through
-       ``fence.i``
+       address where P1 holds other code, and moves back, then the same
+       after a bank swap of P0 and P1 and after a change of P0's DRAM
+       window). The invalidate itself is also exercised by
+       ``review_fetch_stale`` through ``fence.i``
    * - 8
      - Tiles 4 to 7 move from A to B while a channel of A copies 128 KiB.
        Both partitions count as affected and the move waits for the DMA.

@@ -976,8 +976,12 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        offset 0 of their partition's window. Tile 0 runs its image from
        0x1000_0000 for eight passes, moves to P1 with action halt and is
        started at the same address, then moves back to P0 and is started
-       again. Every line must store the mark of the image of the tile's
-       current partition, and every line is refilled once per run
+       again. P0 and P1 then swap banks and tile 0 is started again. Last,
+       tile 0 runs P0's image from its place in DRAM, P0's DRAM window is
+       moved to a copy of P1's image at the same offset, and tile 0 is
+       started at the same address. Every line must store the mark of the
+       image the tile's configuration selects, and every line is refilled
+       exactly once per run
      - exists
 
 4 Coverage

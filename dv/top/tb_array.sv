@@ -1247,9 +1247,11 @@ module tb_array
   localparam logic [63:0] MARK_A          = 64'hAAA0;
   localparam logic [63:0] MARK_B          = 64'hBBB0;
   localparam int          IMAGE_LINES     = 4;
+  localparam int          IMAGE_WORDS     = 8 * IMAGE_LINES;
+  localparam logic [39:0] IMAGE_DRAM_BASE = 40'h0_8000_0000;
   localparam int          IMAGE_PASSES    = 8;
   localparam int          IMAGE_DONE      = 5;
-  localparam int unsigned IMAGE_LIMIT     = 20000;
+  localparam int unsigned IMAGE_LIMIT     = 5000;
 
   // ==========================================================================
   // AXI stall window opened by a test

@@ -148,61 +148,74 @@
     endtask
 
     // =========================================================================
-    // Instruction cache across moves
+    // Instruction cache across configuration changes
     // =========================================================================
-    static function automatic logic [63:0] image_mark(int index);
-      return u_dram.peek64(IMAGE_MARKS_AXI + 40'(8 * index));
+    static function automatic logic [63:0] image_mark(logic [39:0] marks, int index);
+      return u_dram.peek64(marks + 40'(8 * index));
     endfunction
 
-    // Starts a halted tile at the image, waits for its done mark and checks
-    // that every line ran from the expected image. The refill counts are
-    // cumulative over the test and watched on tile 0 only.
-    static task automatic run_image(int tile, logic [63:0] mark, int unsigned refills_want,
-                                    string where);
+    // Starts a halted tile at an image, waits for its done mark and checks
+    // that every line ran from the expected image. Each line must be refilled
+    // exactly once per run, which shows that the lines stayed cached over the
+    // passes and that none was kept from before the run. Refills are watched
+    // on tile 0 only.
+    static task automatic run_image(int tile, logic [63:0] pc, logic [39:0] marks,
+                                    logic [63:0] mark, string where);
       longint unsigned start;
-      logic [31:0]     line_addr;
-      for (int i = 0; i <= IMAGE_DONE; i++) u_dram.poke64(IMAGE_MARKS_AXI + 40'(8 * i), 64'd0);
-      start_tile(tile, IMAGE_PC);
+      logic [31:0]     line_addr[IMAGE_LINES];
+      int unsigned     earlier  [IMAGE_LINES];
+      int unsigned     refilled [IMAGE_LINES];
+      for (int line = 0; line < IMAGE_LINES; line++) begin
+        line_addr[line] = 32'(pc) + 32'(64 * line);
+        earlier[line]   = refills_of(line_addr[line]);
+      end
+      for (int i = 0; i <= IMAGE_DONE; i++) u_dram.poke64(marks + 40'(8 * i), 64'd0);
+      start_tile(tile, pc);
       start = cycle;
-      while (image_mark(IMAGE_DONE) == 0 && cycle - start < IMAGE_LIMIT) begin
+      while (image_mark(marks, IMAGE_DONE) == 0 && cycle - start < IMAGE_LIMIT) begin
         repeat (16) @(posedge clk);
       end
-      $display("tb: image %s: marks %h %h %h %h, passes %0d, done %h", where, image_mark(0),
-               image_mark(1), image_mark(2), image_mark(3), image_mark(IMAGE_LINES),
-               image_mark(IMAGE_DONE));
-      if (tile == 0) begin
-        $display("tb: image %s: refills in all %0d %0d %0d %0d", where, refills_of(32'(IMAGE_PC)),
-                 refills_of(32'(IMAGE_PC) + 32'h40), refills_of(32'(IMAGE_PC) + 32'h80),
-                 refills_of(32'(IMAGE_PC) + 32'hC0));
+      for (int line = 0; line < IMAGE_LINES; line++) begin
+        refilled[line] = refills_of(line_addr[line]) - earlier[line];
       end
-      if (image_mark(IMAGE_DONE) != mark + IMAGE_LINES) begin
+      $display("tb: image %s: marks %h %h %h %h, passes %0d, done %h, refills %0d %0d %0d %0d",
+               where, image_mark(marks, 0), image_mark(marks, 1), image_mark(marks, 2),
+               image_mark(marks, 3), image_mark(marks, IMAGE_LINES),
+               image_mark(marks, IMAGE_DONE), refilled[0], refilled[1], refilled[2],
+               refilled[3]);
+      if (image_mark(marks, IMAGE_DONE) != mark + IMAGE_LINES) begin
         fail($sformatf("image %s: done mark %h after %0d cycles, expected %h", where,
-                       image_mark(IMAGE_DONE), cycle - start, mark + IMAGE_LINES));
+                       image_mark(marks, IMAGE_DONE), cycle - start, mark + IMAGE_LINES));
       end
       for (int line = 0; line < IMAGE_LINES; line++) begin
-        if (image_mark(line) != mark + 64'(line)) begin
+        if (image_mark(marks, line) != mark + 64'(line)) begin
           fail($sformatf("image %s: line %0d stored %h, expected %h", where, line,
-                         image_mark(line), mark + 64'(line)));
+                         image_mark(marks, line), mark + 64'(line)));
         end
-        line_addr = 32'(IMAGE_PC) + 32'(64 * line);
-        if (tile == 0 && refills_of(line_addr) != refills_want) begin
-          fail($sformatf("image %s: line %h refilled %0d times in all, expected %0d", where,
-                         line_addr, refills_of(line_addr), refills_want));
+        if (tile == 0 && refilled[line] != 1) begin
+          fail($sformatf("image %s: line %h refilled %0d times in the run, expected once", where,
+                         line_addr[line], refilled[line]));
         end
       end
-      if (image_mark(IMAGE_LINES) != IMAGE_PASSES) begin
-        fail($sformatf("image %s: %0d passes, expected %0d", where, image_mark(IMAGE_LINES),
-                       IMAGE_PASSES));
+      if (image_mark(marks, IMAGE_LINES) != IMAGE_PASSES) begin
+        fail($sformatf("image %s: %0d passes, expected %0d", where,
+                       image_mark(marks, IMAGE_LINES), IMAGE_PASSES));
       end
     endtask
 
     // Tile 0 runs P0's image at the start of the shared window until its
     // lines are cached, moves to P1 with action halt and is started at the
-    // same address, where P1 holds another image. It then moves back.
+    // same address, where P1 holds another image, then moves back. P0 and P1
+    // then swap banks. Last, tile 0 runs P0's image in DRAM and P0's DRAM
+    // window moves to where P1's image was copied at the same offset.
     static task automatic test_top_move_icache();
       localparam int MOVED  = 0;
       localparam int PLACER = P1_FIRST;
       longint unsigned cycles;
+      logic [63:0]     image_a_pc;
+      logic [63:0]     image_b_pc;
+      logic [39:0]     image_a_axi;
+      logic [39:0]     image_b_axi;
       begin_part_test("top_move_icache");
       layout_three();
       for (int t = 0; t < N_TILES; t++) if (t != MOVED && t != PLACER) tile_config(t, PWR_CLOCK);
@@ -219,7 +232,7 @@
         tile_action(t, TCTRL_HALT, AXI_OKAY, "HALT after placing");
         wait_status(t, 32'h3, 4000, "HALTED and QUIESCED after placing");
       end
-      run_image(MOVED, MARK_A, 1, "in P0");
+      run_image(MOVED, IMAGE_PC, IMAGE_MARKS_AXI, MARK_A, "in P0");
 
       // Into P1, left halted
       part_members(0, P0_TILES & ~tile_bit(MOVED));
@@ -227,14 +240,41 @@
       tile_config(MOVED, PWR_ON, 1'b1);
       commit(PRES_OK, cycles);
       expect_status(MOVED, 32'h3, "after the move into P1");
-      run_image(MOVED, MARK_B, 2, "in P1");
+      run_image(MOVED, IMAGE_PC, IMAGE_MARKS_AXI, MARK_B, "in P1");
 
       // Back into P0
       part_members(0, P0_TILES);
       part_members(1, P1_TILES);
       commit(PRES_OK, cycles);
       expect_status(MOVED, 32'h3, "after the move back into P0");
-      run_image(MOVED, MARK_A, 3, "back in P0");
+      run_image(MOVED, IMAGE_PC, IMAGE_MARKS_AXI, MARK_A, "back in P0");
+
+      // Bank swap, so P0's window starts in the bank that holds P1's image
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P0_TILES);
+      part_define(1, 1'b1, QUARTER_LOG2, bank_run(0, QUARTER), P1_TILES);
+      commit(PRES_OK, cycles);
+      expect_status(MOVED, 32'h3, "after the bank swap");
+      run_image(MOVED, IMAGE_PC, IMAGE_MARKS_AXI, MARK_B, "in P0 after the bank swap");
+
+      // DRAM window of P0 moved to IMAGE_DRAM_BASE, where P1's image sits at
+      // the offset of P0's image in the old window
+      image_a_pc  = role_word(MOVED, R_RESULT);
+      image_b_pc  = role_word(MOVED, R_COUNT);
+      image_a_axi = 40'(image_a_pc - 64'(TILE_ADDR_DRAM));
+      image_b_axi = 40'(image_b_pc - 64'(TILE_ADDR_DRAM));
+      tile_action(MOVED, TCTRL_HALT, AXI_OKAY, "HALT before the DRAM run");
+      wait_status(MOVED, 32'h3, 4000, "HALTED and QUIESCED before the DRAM run");
+      run_image(MOVED, image_a_pc, IMAGE_MARKS_AXI, MARK_A, "in P0 from DRAM");
+      for (int i = 0; i < IMAGE_WORDS; i++) begin
+        u_dram.poke64(IMAGE_DRAM_BASE + image_a_axi + 40'(8 * i),
+                      u_dram.peek64(image_b_axi + 40'(8 * i)));
+      end
+      part_define(0, 1'b1, QUARTER_LOG2, bank_run(P1_FIRST, QUARTER), P0_TILES, 1'b1,
+                  IMAGE_DRAM_BASE);
+      commit(PRES_OK, cycles);
+      expect_status(MOVED, 32'h3, "after the DRAM window change");
+      run_image(MOVED, image_a_pc, IMAGE_DRAM_BASE + IMAGE_MARKS_AXI, MARK_B,
+                "in P0 from DRAM after the window change");
 
       tile_action(MOVED, TCTRL_HALT, AXI_OKAY, "HALT at the end");
       wait_status(MOVED, 32'h3, 4000, "HALTED and QUIESCED at the end");

@@ -6,6 +6,8 @@
 
 #define ROLES        (JV_HOST_ARGS + 0x400)
 #define C_PARAM      24
+#define C_RESULT     32
+#define C_COUNT      40
 #define MARKS        (JV_HOST_ARGS + 0x800)
 #define PASSES       8
 #define IMAGE_A      1
@@ -15,7 +17,8 @@
 
 # Each hart copies the image its parameter names to offset 0 of its own
 # partition's window and ends. The testbench then starts a tile at that
-# address.
+# address. The DRAM addresses of both images are published for the runs
+# from DRAM.
   .text
   .globl main
 main:
@@ -23,9 +26,11 @@ main:
   slli  t0, t0, 6
   li    s0, ROLES
   add   s0, s0, t0
-  ld    t0, C_PARAM(s0)
   la    s1, image_a
   la    s2, image_b
+  sd    s1, C_RESULT(s0)
+  sd    s2, C_COUNT(s0)
+  ld    t0, C_PARAM(s0)
   li    t1, IMAGE_A
   beq   t0, t1, 1f
   li    t1, IMAGE_B
