@@ -973,6 +973,16 @@ array. Idle tiles with running clocks are exercised by every multi-tile test.
        after the check report, strided and indexed groups of four elements
        per cycle, also with 64-bit indices
      - exists
+   * - vlsu
+     - ``vlsu_bus_err_pair``
+     - A late error of a checked strided load and the error response of a
+       store, with the load's writes held until after its report and the
+       store's response released 0 to 11 cycles after them. Exactly one
+       delay must give a single bus error at the load's line with
+       ``bus_err_store`` low and ``bus_err_more`` high. At every other
+       delay both errors are given, the store's first below that delay and
+       the load's first above it
+     - exists
    * - partctrl
      - ``partctrl_move`` and the other unit tests of the Julier-VPU
        Partitioning and Reconfiguration chapter, section 10

@@ -82,6 +82,8 @@ module tb_vlsu;
   bit              fixed_latency;
   bit              slow_stores;
   bit              background;
+  bit              lw_hold;
+  bit              store_rsp_hold;
   int              errors;
   int              cycle;
   int              bus_errors;
@@ -121,7 +123,7 @@ module tb_vlsu;
   // Load write and index grants leave flip-flops and answer the name of the
   // cycle before. A refused write is asked for again from the copy of its
   // name, and writes of a load the sequencer no longer tracks are always
-  // granted.
+  // granted. While lw_hold is set no load write is granted.
   logic              lw_gnt_q;
   logic              ix_gnt_q;
   logic              lw_named_q;
@@ -141,7 +143,7 @@ module tb_vlsu;
   assign lw_name_reg = lw_wait ? lw_named_reg_q : vmem.lw_reg;
 
   always @(posedge clk) begin
-    lw_gnt_q       <= rst_n && lw_name && (lw_light || grant_lw);
+    lw_gnt_q       <= rst_n && lw_name && !lw_hold && (lw_light || grant_lw);
     lw_named_q     <= rst_n && lw_name;
     lw_light_q     <= lw_light;
     lw_named_id_q  <= lw_name_id;
@@ -270,14 +272,16 @@ module tb_vlsu;
     end
   end
 
-  // Error responses are single beats
+  // Error responses are single beats. While store_rsp_hold is set a store's
+  // response at the head waits, and so does every response behind it.
   always_comb begin
     mem.rsp_valid  = 1'b0;
     mem.rsp_status = ST_OK;
     mem.rsp_beat   = '0;
     mem.rsp_last   = 1'b0;
     mem.rsp_data   = '0;
-    if (ni_queue.size() > 0 && cycle >= ni_queue[0].ready_at && rsp_go) begin
+    if (ni_queue.size() > 0 && cycle >= ni_queue[0].ready_at && rsp_go &&
+        !(store_rsp_hold && ni_queue[0].write)) begin
       automatic bit multi = !ni_queue[0].write && ni_queue[0].size > 16 && !ni_queue[0].error;
       mem.rsp_valid  = 1'b1;
       mem.rsp_status = ni_queue[0].error ? ST_ERR : ST_OK;
@@ -1408,6 +1412,170 @@ module tb_vlsu;
     if (firsts < 10 || laters < 10) fail("each outcome must occur at least ten times");
   endtask
 
+  // A late error of a checked load and the error response of a store in
+  // one cycle. The load's write grants are held, so its error element waits
+  // behind three register writes until after the report, and the store's
+  // response is held at the head of the queue. The grants are released
+  // first and the response delay cycles later. One delay of the sweep must
+  // make the two errors meet, which gives a single bus error at the load's
+  // line with the store's error flagged as more. Below that delay the store
+  // reports first, above it the load.
+  task automatic run_bus_err_pair();
+    localparam int unsigned DELAYS = 12;
+    localparam longint unsigned LOAD_LINE = 64'h8000_4000;
+    localparam longint unsigned STORE_LINE = LOAD_LINE + 64;
+    int pair_delay;
+    int trials;
+    int loads_given;
+    int stores_given;
+    int more;
+    bit store_first[DELAYS];
+    grant_pct    = 100;
+    ready_pct    = 100;
+    error_low    = LOAD_LINE;
+    error_high   = STORE_LINE + 64;
+    pair_delay   = -1;
+    trials       = 0;
+    loads_given  = 0;
+    stores_given = 0;
+    more         = 0;
+
+    for (int delay = 0; delay < int'(DELAYS); delay++) begin
+      vmem_cmd_t  commands[4];
+      report_t    expected[4];
+      bus_event_t events  [$];
+      int         waited;
+      int         load_at;
+      int         store_at;
+      string      label;
+      label = $sformatf("pair delay %0d", delay);
+      trials++;
+
+      // vlse64 over four registers, element 12 alone on the error line
+      commands[0]           = '0;
+      commands[0].id        = VID_W'((2 * delay) % SB_DEPTH);
+      commands[0].mode      = VM_STRIDED;
+      commands[0].eew       = EW_64;
+      commands[0].sew       = EW_64;
+      commands[0].data_regs = 4'd4;
+      commands[0].vl        = VL_W'(13);
+      commands[0].stride    = 64'd16;
+      commands[0].vm        = 1'b1;
+      commands[0].vd        = VREG_W'(8);
+      commands[0].base      = LOAD_LINE - 192;
+      commands[0].range_ok  = 1'b0;
+
+      // vse64 of one register to the next line
+      commands[1]           = '0;
+      commands[1].id        = VID_W'((2 * delay + 1) % SB_DEPTH);
+      commands[1].store     = 1'b1;
+      commands[1].mode      = VM_UNIT;
+      commands[1].eew       = EW_64;
+      commands[1].sew       = EW_64;
+      commands[1].data_regs = 4'd1;
+      commands[1].vl        = VL_W'(4);
+      commands[1].vm        = 1'b1;
+      commands[1].vd        = VREG_W'(16);
+      commands[1].base      = STORE_LINE;
+      commands[1].range_ok  = 1'b1;
+
+      expected[0] = model_both(commands[0], 0);
+      expected[1] = model_both(commands[1], 1);
+      if (!dual[0] || !owes[0] || !owes[1]) begin
+        fail($sformatf("%s: the model owes no late load error or no store error", label));
+      end
+
+      // Both commands sent while the writes and the store response wait
+      lw_hold        = 1'b1;
+      store_rsp_hold = 1'b1;
+      done_count     = 0;
+      reports.delete();
+      send_in_order(commands[0], 0);
+      send(commands[1]);
+      waited = 0;
+      while (!(ni_queue.size() == 1 && ni_queue[0].write && cycle >= ni_queue[0].ready_at) &&
+             waited < BATCH_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= BATCH_TIMEOUT) begin
+        fail($sformatf("%s: the store response never reached the head of the queue", label));
+      end
+      repeat (4) @(negedge clk);
+      if (bus_events.size() != 0) fail($sformatf("%s: bus error while the writes were held", label));
+
+      // Release
+      lw_hold = 1'b0;
+      repeat (delay) @(negedge clk);
+      store_rsp_hold = 1'b0;
+      wait_complete(2, label);
+
+      repeat (4) @(posedge clk);
+      events = bus_events;
+      check_bus_errors(commands, 2, label);
+      compare_reports(commands, expected, 2, delay);
+      compare_registers(commands, 2, delay);
+
+      // Exactly one of the two outcomes
+      load_at  = -1;
+      store_at = -1;
+      foreach (events[e]) begin
+        $display("%s: bus error at %h, store %0b more %0b", label, events[e].addr,
+                 events[e].store, events[e].more);
+        if (events[e].store) begin
+          stores_given++;
+          store_at = e;
+          if ((events[e].addr & ~64'd63) != STORE_LINE || events[e].more) begin
+            fail($sformatf("%s: store bus error at %h more %0b, expected line %h alone", label,
+                           events[e].addr, events[e].more, STORE_LINE));
+          end
+        end else begin
+          loads_given++;
+          load_at = e;
+          if (events[e].addr != LOAD_LINE) begin
+            fail($sformatf("%s: load bus error at %h, expected %h", label, events[e].addr,
+                           LOAD_LINE));
+          end
+          if (events[e].more) begin
+            more++;
+            if (pair_delay >= 0) begin
+              fail($sformatf("%s: second pair, the first was at delay %0d", label, pair_delay));
+            end
+            pair_delay = delay;
+          end
+        end
+      end
+      if (!(events.size() == 1 && load_at == 0 && events[0].more) &&
+          !(events.size() == 2 && load_at >= 0 && store_at >= 0 && !events[load_at].more)) begin
+        fail($sformatf("%s: %0d bus errors, expected the pair or one of each kind", label,
+                       events.size()));
+      end
+      store_first[delay] = (store_at == 0);
+      if (errors > 10) break;
+    end
+
+    lw_hold        = 1'b0;
+    store_rsp_hold = 1'b0;
+    error_low      = '1;
+    error_high     = '0;
+    $display("%0d delays: %0d load and %0d store bus errors given, %0d more, pair at delay %0d",
+             trials, loads_given, stores_given, more, pair_delay);
+
+    // Every error given or flagged, the load's always given
+    if (pair_delay < 0) fail("the late load error never met the store's error response");
+    if (loads_given != trials || stores_given + more != trials || more != 1) begin
+      fail($sformatf("%0d load and %0d store errors given and %0d more, caused %0d of each",
+                     loads_given, stores_given, more, trials));
+    end
+    for (int delay = 0; delay < trials && pair_delay >= 0; delay++) begin
+      if (delay != pair_delay && store_first[delay] != (delay < pair_delay)) begin
+        fail($sformatf("delay %0d: the %s error came first", delay,
+                       store_first[delay] ? "store" : "load"));
+      end
+    end
+    compare_memory();
+  endtask
+
   // Indexed accesses with 64-bit indices, one group of four 32-bit elements
   // in a 32-byte block per index register, must also move a group per cycle
   task automatic run_index_rate();
@@ -1613,6 +1781,8 @@ module tb_vlsu;
     fixed_latency    = 1'b0;
     slow_stores      = 1'b0;
     background       = 1'b0;
+    lw_hold          = 1'b0;
+    store_rsp_hold   = 1'b0;
     error_low        = '1;
     error_high       = '0;
     rst_n            = 1'b0;
@@ -1686,6 +1856,9 @@ module tb_vlsu;
       end
       "vlsu_late_err": begin
         run_late_error();
+      end
+      "vlsu_bus_err_pair": begin
+        run_bus_err_pair();
       end
       "vlsu_remote_pool": begin
         run_remote_pool();
