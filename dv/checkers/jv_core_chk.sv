@@ -19,6 +19,7 @@ module jv_core_chk
     input ctrl_t       w_ctrl_q,
     input exc_t        w_exc_q,
     input logic        w_retire,
+    input logic        w_retire_ctrl,
     input logic        w_trap,
     input logic        w_flush,
     input logic        w_go,
@@ -104,6 +105,16 @@ module jv_core_chk
   // Retirement
   // ==========================================================================
   a_retire_valid: assert property (w_retire |-> w_valid_q && !w_trap && !halted_q);
+
+  // Retire without the LSU completion, for flushes and redirects
+  a_retire_ctrl_same: assert property (
+    (w_ctrl_q.vec || (w_ctrl_q.mem == MEM_NONE)) |-> (w_retire_ctrl == w_retire)
+  );
+  a_retire_ctrl_mem: assert property (!w_ctrl_q.vec && (w_ctrl_q.mem != MEM_NONE) |-> !w_retire_ctrl);
+  a_redirect_no_mem: assert property (
+    w_valid_q && (w_ctrl_q.mret || w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi) |->
+      (w_ctrl_q.mem == MEM_NONE) && !w_ctrl_q.vec
+  );
   a_trap_valid: assert property (w_trap |-> w_valid_q);
   a_flush_clears: assert property (w_flush |=> !d_valid_q && !x_valid_q && !m_valid_q && !w_valid_q);
 
@@ -312,6 +323,7 @@ bind jv_core jv_core_chk u_core_chk (
     .w_ctrl_q      (w_ctrl_q),
     .w_exc_q       (w_exc_q),
     .w_retire      (w_retire),
+    .w_retire_ctrl (w_retire_ctrl),
     .w_trap        (w_trap),
     .w_flush       (w_flush),
     .w_go          (w_go),

@@ -726,7 +726,10 @@ module jv_core
   logic [5:0]  w_trap_cause;
   logic [63:0] w_trap_tval;
   logic        w_mem;
+  logic        w_scalar_mem;
+  logic        w_other_done;
   logic        w_exec_done;
+  logic        w_retire_ctrl;
   logic        w_abandon;
   logic        w_halt;
   logic        empty_halt;
@@ -882,21 +885,29 @@ module jv_core
     end
   end
 
+  // Completion
+  assign w_scalar_mem = w_mem && !w_ctrl_q.vec;
+
   always_comb begin
     if (w_ctrl_q.vec) begin
-      w_exec_done = w_vdone;
-    end else if (w_mem) begin
-      w_exec_done = lsu_done;
+      w_other_done = w_vdone;
     end else if (w_ctrl_q.fence || w_ctrl_q.fence_i) begin
-      w_exec_done = posted_empty && vec_idle;
+      w_other_done = posted_empty && vec_idle;
     end else if (w_ctrl_q.csr && w_csr_vxsat) begin
-      w_exec_done = vec_idle;
+      w_other_done = vec_idle;
     end else begin
-      w_exec_done = 1'b1;
+      w_other_done = 1'b1;
     end
   end
 
-  assign w_retire  = w_go && w_exec_done;
+  assign w_exec_done = w_scalar_mem ? lsu_done : w_other_done;
+  assign w_retire    = w_go && w_exec_done;
+
+  // No instruction that flushes or redirects at retirement is a scalar
+  // memory access, so these take a retire without the LSU completion and the
+  // TCM response never reaches the fetch redirect in the same cycle.
+  assign w_retire_ctrl = w_go && !w_scalar_mem && w_other_done;
+
   assign w_abandon = w_go && lsu_retry;
   assign w_trap    = w_irq || w_exception || (w_go && lsu_error) || w_vfault;
   assign w_halt    = w_stop || (w_abandon && stop_q);
@@ -938,18 +949,18 @@ module jv_core
       w_flush       = 1'b1;
       w_redirect    = 1'b1;
       w_redirect_pc = w_pc_q;
-    end else if (w_retire && w_ctrl_q.mret) begin
+    end else if (w_retire_ctrl && w_ctrl_q.mret) begin
       w_flush       = 1'b1;
       w_redirect    = 1'b1;
       w_redirect_pc = mepc;
-    end else if (w_retire && (w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi || w_vtrim)) begin
+    end else if (w_retire_ctrl && (w_ctrl_q.csr || w_ctrl_q.fence_i || w_ctrl_q.wfi || w_vtrim)) begin
       w_flush    = 1'b1;
       w_redirect = 1'b1;
     end
   end
 
-  assign fence_i_flush     = w_retire && w_ctrl_q.fence_i;
-  assign clear_reservation = w_trap || (w_retire && w_ctrl_q.mret);
+  assign fence_i_flush     = w_retire_ctrl && w_ctrl_q.fence_i;
+  assign clear_reservation = w_trap || (w_retire_ctrl && w_ctrl_q.mret);
 
   // Fetch redirect, oldest source first
   always_comb begin
