@@ -4,6 +4,8 @@
 # ============================================================================
 # Usage: model_check.py wrapper NETLIST MODULE CELL OUT_V
 #        model_check.py compare NETLIST_SLACKS MODEL_SLACKS
+#        model_check.py plant MODEL NETLIST_SLACKS DELTA OUT_LIB
+#        model_check.py expect NETLIST_SLACKS PLANTED_SLACKS PORT DELTA
 import re
 import sys
 
@@ -72,9 +74,82 @@ def compare(netlist_path, model_path):
     sys.exit(1 if differ else 0)
 
 
+def group_end(text, start):
+    # Index just past the brace that closes the group opened at start
+    depth = 0
+    for index in range(text.index("{", start), len(text)):
+        if text[index] == "{":
+            depth += 1
+        elif text[index] == "}":
+            depth -= 1
+            if depth == 0:
+                return index + 1
+    sys.exit("model_check.py: unbalanced braces in the model")
+
+
+def plant(model_path, netlist_path, delta, out):
+    # Adds DELTA to the setup constraint of the worst input bit whose
+    # worst path ends at a register, and names that bit
+    text = open(model_path).read()
+    clocks = set(re.findall(r'pin\("([^"]+)"\)\s*\{\s*direction : input;\s*clock : true;',
+                            text))
+    sources = set(re.findall(r'related_pin : "([^"]+)";', text)) - clocks
+    netlist = read_slacks(netlist_path)
+    inputs = sorted((slack, port) for (kind, port), slack in netlist.items()
+                    if kind == "from" and slack is not None and port not in sources)
+    for _, port in inputs:
+        match = re.search(r'pin\("' + re.escape(port) + r'"\)\s*\{', text)
+        if match is None:
+            continue
+        end = group_end(text, match.start())
+        body = text[match.start():end]
+        changed = []
+        for timing in re.finditer(r"timing\(\)\s*\{", body):
+            group = body[timing.start():group_end(body, timing.start())]
+            if "timing_type : setup_rising;" not in group:
+                continue
+            raised = re.sub(r'values\("([^"]+)"\)',
+                            lambda m: 'values("' + ", ".join(
+                                f"{float(v) + delta:.5f}" for v in m.group(1).split(",")) + '")',
+                            group)
+            changed.append((group, raised))
+        if not changed:
+            continue
+        for group, raised in changed:
+            body = body.replace(group, raised)
+        open(out, "w").write(text[:match.start()] + body + text[end:])
+        print(port)
+        return
+    sys.exit(f"model_check.py: no input of {model_path} has a setup constraint")
+
+
+def expect(netlist_path, planted_path, port, delta):
+    # The compare must fail on the planted bit alone, by DELTA
+    netlist = read_slacks(netlist_path)
+    planted = read_slacks(planted_path)
+    if set(netlist) != set(planted):
+        sys.exit("model_check.py: the two slack lists name different ports")
+    differ = [key for key, slack in netlist.items()
+              if (slack is None) != (planted[key] is None)
+              or (slack is not None and abs(slack - planted[key]) > 1.0)]
+    key = ("from", port)
+    if key not in netlist or netlist[key] is None or planted[key] is None:
+        sys.exit(f"model_check.py: planted bit {port} is not timed")
+    shift = netlist[key] - planted[key]
+    caught = differ == [key] and abs(shift - delta) <= 1.0
+    print(f"planted {delta:.0f} ps at {port}: {len(differ)} bits beyond 1 ps, "
+          f"slack {netlist[key]:.2f} ps netlist, {planted[key]:.2f} ps planted model, "
+          f"{'caught' if caught else 'NOT caught'}")
+    sys.exit(0 if caught else 1)
+
+
 if sys.argv[1] == "wrapper":
     wrapper(*sys.argv[2:6])
 elif sys.argv[1] == "compare":
     compare(*sys.argv[2:4])
+elif sys.argv[1] == "plant":
+    plant(sys.argv[2], sys.argv[3], float(sys.argv[4]), sys.argv[5])
+elif sys.argv[1] == "expect":
+    expect(sys.argv[2], sys.argv[3], sys.argv[4], float(sys.argv[5]))
 else:
     sys.exit(f"model_check.py: unknown command {sys.argv[1]}")

@@ -4,7 +4,8 @@
 # Run as: TOP=jv_vlsu RESULTS=<flow results folder> sta -exit syn/sta_paths.tcl
 # FROM lists port patterns whose worst path is reported twice, under the
 # constraint file and again with the 1,000 ps input budget of a port. PATHS
-# gives the number of worst endpoints listed whatever their slack.
+# gives the number of worst endpoints listed in each path group whatever
+# their slack, followed by the worst path of each group.
 # MODELS lists the Liberty models that bind the unit boxes of a tile.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -39,10 +40,12 @@ report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
 # ============================================================================
 # Worst endpoints
 # ============================================================================
+# Outputs are captured by port_clk and registers by core_clk, so every list
+# below covers both path groups.
 if {[info exists ::env(PATHS)] && $::env(PATHS) ne ""} {
   report_checks -path_delay max -group_path_count $::env(PATHS) -endpoint_path_count 1 \
     -format end
-  report_checks -path_delay max -path_group core_clk -digits 0
+  report_checks -path_delay max -digits 0
 }
 
 # ============================================================================

@@ -2,7 +2,8 @@
 # unit_model.tcl : Timing and Liberty model of one unit netlist
 # ============================================================================
 # Run by syn/write_model.sh. SIDE=netlist times the unit netlist and writes
-# its model, SIDE=model times the model inside a wrapper of the same ports.
+# its model, SIDE=model times the model inside a wrapper of the same ports,
+# and SIDE=planted does the same with the model of the planted fault.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set out $::env(OUT)
@@ -19,6 +20,10 @@ source $::env(JV_ROOT)/syn/sta_port_slacks.tcl
 if {$::env(SIDE) eq "netlist"} {
   read_verilog $out/$unit.v
   link_design $unit
+} elseif {$::env(SIDE) eq "planted"} {
+  read_liberty $out/${unit}_planted.lib
+  read_verilog $out/${unit}_check.v
+  link_design ${unit}_check
 } else {
   read_liberty $out/$unit.lib
   read_verilog $out/${unit}_check.v
@@ -37,9 +42,13 @@ report_checks -path_delay max -digits 0
 # ============================================================================
 # Ports and model
 # ============================================================================
-# The model is renamed into place once complete, so a tile run can wait on it
+write_port_slacks $out/${unit}_slacks_$::env(SIDE).txt
+
+# The arcs are taken without the ideal latency of core_clk, because the
+# timer adds it again at the clock pin of the model cell. The model is
+# renamed into place once complete, so a tile run can wait on it.
 if {$::env(SIDE) eq "netlist"} {
+  unset_clock_latency [get_clocks core_clk]
   write_timing_model -library_name ${unit}_model -cell_name $unit $out/$unit.lib.part
   file rename -force $out/$unit.lib.part $out/$unit.lib
 }
-write_port_slacks $out/${unit}_slacks_$::env(SIDE).txt

@@ -35,4 +35,13 @@ SIDE=model sta -no_init -exit syn/unit_model.tcl > "$out/${unit}_model_timing.tx
 # the netlist, within 1 ps
 syn/model_check.py compare "$out/${unit}_slacks_netlist.txt" "$out/${unit}_slacks_model.txt" \
   | tee "$out/${unit}_check.txt"
+
+# Planted fault
+# A copy of the model with 100 ps more setup at one input bit must fail
+# the same compare on that bit alone, or the check proves nothing.
+port=$(syn/model_check.py plant "$out/$unit.lib" "$out/${unit}_slacks_netlist.txt" 100 \
+  "$out/${unit}_planted.lib")
+SIDE=planted sta -no_init -exit syn/unit_model.tcl > "$out/${unit}_planted_timing.txt"
+syn/model_check.py expect "$out/${unit}_slacks_netlist.txt" "$out/${unit}_slacks_planted.txt" \
+  "$port" 100 | tee -a "$out/${unit}_check.txt"
 echo "model: $out/$unit.lib"
