@@ -6,6 +6,7 @@
 #        model_check.py compare NETLIST_SLACKS MODEL_SLACKS
 #        model_check.py plant MODEL NETLIST_SLACKS DELTA OUT_LIB
 #        model_check.py expect NETLIST_SLACKS PLANTED_SLACKS PORT DELTA
+#        model_check.py arcs MODEL
 import re
 import sys
 
@@ -143,12 +144,34 @@ def expect(netlist_path, planted_path, port, delta):
     sys.exit(0 if caught else 1)
 
 
+def arcs(model_path):
+    # Combinational arcs, one line per input and output bus with its bits
+    text = open(model_path).read()
+    clocks = set(re.findall(r'pin\("([^"]+)"\)\s*\{\s*direction : input;\s*clock : true;',
+                            text))
+    pairs = {}
+    for pin in re.finditer(r'pin\("([^"]+)"\)\s*\{', text):
+        body = text[pin.start():group_end(text, pin.start())]
+        if "direction : output;" not in body:
+            continue
+        for source in re.findall(r'related_pin : "([^"]+)";', body):
+            if source in clocks:
+                continue
+            key = (re.sub(r"\[\d+\]$", "", source), re.sub(r"\[\d+\]$", "", pin.group(1)))
+            pairs.setdefault(key, set()).add((source, pin.group(1)))
+    for (source, target), bits in sorted(pairs.items()):
+        print(f"{source} -> {target}: {len(bits)} bit pairs")
+    print(f"{len(pairs)} combinational arcs between buses")
+
+
 if sys.argv[1] == "wrapper":
     wrapper(*sys.argv[2:6])
 elif sys.argv[1] == "compare":
     compare(*sys.argv[2:4])
 elif sys.argv[1] == "plant":
     plant(sys.argv[2], sys.argv[3], float(sys.argv[4]), sys.argv[5])
+elif sys.argv[1] == "arcs":
+    arcs(sys.argv[2])
 elif sys.argv[1] == "expect":
     expect(sys.argv[2], sys.argv[3], sys.argv[4], float(sys.argv[5]))
 else:

@@ -32,6 +32,7 @@ read_sdc $::env(RESULTS)/1_synth.sdc
 # ============================================================================
 # Failing endpoints
 # ============================================================================
+report_worst_slack -max
 report_wns
 report_tns
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \

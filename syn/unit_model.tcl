@@ -34,6 +34,7 @@ read_sdc $::env(JV_ROOT)/syn/constraint.sdc
 # ============================================================================
 # Unit under the port budgets
 # ============================================================================
+report_worst_slack -max
 report_wns
 report_tns
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end
