@@ -7,6 +7,7 @@
 # gives the number of worst endpoints listed in each path group whatever
 # their slack, followed by the worst path of each group.
 # MODELS lists the Liberty models that bind the unit boxes of a tile.
+# THROUGH and MACROS are described with their reports below.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -57,6 +58,23 @@ if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
   report_checks -path_delay max -from $from_ports
   set_input_delay -max 1000 -clock port_clk $from_ports
   report_checks -path_delay max -from $from_ports
+}
+
+# ============================================================================
+# Paths through selected pins
+# ============================================================================
+# THROUGH lists pin patterns and reports the worst path through each. An
+# entry of several patterns joined by commas reports the worst path through
+# all of them in that order, such as a path that enters a unit cell and
+# leaves it again.
+if {[info exists ::env(THROUGH)] && $::env(THROUGH) ne ""} {
+  foreach entry $::env(THROUGH) {
+    set through {}
+    foreach pattern [split $entry ,] {
+      lappend through -through [get_pins $pattern]
+    }
+    report_checks -path_delay max {*}$through -digits 0
+  }
 }
 
 # ============================================================================
