@@ -42,8 +42,8 @@ report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
 # ============================================================================
 # Worst endpoints
 # ============================================================================
-# Outputs are captured by port_clk and registers by core_clk, so every list
-# below covers both path groups.
+# Each list covers every path group, so that no clock of the constraint file
+# is left out, whichever clock captures the outputs.
 if {[info exists ::env(PATHS)] && $::env(PATHS) ne ""} {
   report_checks -path_delay max -group_path_count $::env(PATHS) -endpoint_path_count 1 \
     -format end
