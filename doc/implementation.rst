@@ -203,39 +203,31 @@ otherwise be timed as if they could change in every cycle.
 
 The table below gives the result of the ``synth`` step of each unit. Cells
 are ASAP7 standard cells of the whole hierarchy after synthesis, macros
-excluded, and flip-flops are counted among them. The slack is the worst setup
-slack at the slow corner (WC, 0.63 V, 100 C) at 400 MHz, from the flow's
-post-synthesis report or from ``syn/sta_paths.tcl`` (section 1.2). It is
-measured before placement, with an ideal clock and without wire load, so it
-is optimistic for long nets. The time and memory are the wall time and peak
-resident memory of the command in the row, as measured by
-``/usr/bin/time -v`` with ``NUM_CORES=1`` on the shared machine, which ran
-other work at the same time. For a ``make unit-model`` row they include
-writing and checking the model.
+excluded, and flip-flops are counted among them. The budget is that of
+Julier-VPU Architecture, section 11. The slack is the worst setup slack at
+the slow corner (WC, 0.63 V, 100 C) at 400 MHz under the constraints of
+section 2, over every path group. It is reported by ``syn/unit_model.tcl``
+on the unit netlist for a ``make unit-model`` row and by
+``syn/sta_paths.tcl`` for the others (section 1.2). It is measured before
+placement, with an ideal clock and without wire load, so it is optimistic
+for long nets. The time and memory are the wall time and peak resident
+memory of the command, as measured by ``/usr/bin/time -v`` with
+``NUM_CORES=1`` on the shared machine, which ran other work at the same
+time. For a ``make unit-model`` row they include writing and checking the
+model.
 
-Every row holds for tree ``62dec81``, the head of this branch after main
-``ce27bb9`` was merged. Each row was run on the tree that the column "Run on"
-gives, which names the RTL of the run. The flow files were those of this
-branch at the time. A row holds for ``62dec81`` when none of the RTL files
-that the unit reads differs between the tree it was run on and ``62dec81``.
-The files were listed on ``62dec81`` with ``syn/run_flow.sh sources`` and
-compared with ``git diff --name-only TREE 62dec81 -- FILES``. Between
-``0f72a4a`` and ``62dec81`` the core, lane, router, mesh stop, bank and sync
-unit, and the three node classes of section 4.2, read no changed file.
-``f8ca3f5`` and ``e9ec5eb`` differ from ``62dec81`` only in
-``rtl/vlsu/jv_vlsu.sv``, which only the VLSU and the tile read. The flow files
-differ between the trees only in the handling of boxes, models and kept
-modules and in the reports (``MODELS``, ``KEEP_MODULES``, ``MODULE:TEXT``,
-``NETLIST_ONLY``, ``MACROS`` and the ``sources`` step). Of these the rows run
-on ``0f72a4a`` use only ``NETLIST_ONLY`` and, for the lane, ``MODULE:TEXT``,
-both in the form they have on ``62dec81``. The lane, the VLSU, the NI and the
-TCM are the instances of the tile, synthesized inside their parent as
-described in section 4.2.1, because a unit run alone takes the default width
-of its interface ports, which is not the width in the tile.
+Every row was run on tree ``86c177a``, each command in a clean copy of that
+commit and runs with the same top module in separate build folders. Every
+file that ``syn/run_flow.sh sources`` lists for a row is the same on tree
+``ad85914`` of main, which differs from ``86c177a`` only in the timing
+scripts, so every figure of sections 3 and 4 holds for both trees. The lane, the VLSU, the NI and the TCM are the instances of the
+tile, synthesized inside their parent as described in section 4.2.1,
+because a unit run alone takes the default width of its interface ports,
+which is not the width in the tile.
 
-.. list-table:: Unit synthesis at 400 MHz
+.. list-table:: Unit synthesis at 400 MHz, tree ``86c177a``
    :header-rows: 1
-   :widths: 9 7 7 7 5 6 7 15 21 8 8
+   :widths: 10 8 8 8 5 6 8 22 25
 
    * - Unit
      - Cells
@@ -246,168 +238,147 @@ of its interface ports, which is not the width in the tile.
      - Time, memory
      - Worst endpoint (start)
      - Command
-     - Run on
-     - Tree
    * - ``jv_core``
-     - 101,711
+     - 101,350
      - 60,000
-     - 7,323
+     - 7,415
      - 3
-     - +103
-     - 62 min, 0.86 GB
-     - macro ``u_fetch/u_icache/u_tag`` (``tcm.rsp_valid``)
-     - ``make synth TOP=jv_core FILELIST=rtl/core/core.f``
-     - ``0f72a4a``
-     - ``62dec81``
+     - +84
+     - 7.8 min, 0.45 GB
+     - ``u_fetch/u_icache/valid_q[0][121]`` (``tcm.rsp_valid``)
+     - ``make unit-model UNIT=jv_core``
    * - ``jv_ni``, in the tile
-     - 42,217
+     - 42,142
      - 30,000
-     - 7,738
+     - 7,739
      - 1
-     - +230
-     - 5 min, 0.32 GB
-     - ``rsp_in.credit[1]`` (``rst_ni``)
+     - +187
+     - 2.4 min, 0.30 GB
+     - ``rsp_in.credit[0]`` (``rst_ni``)
      - ``make unit-model UNIT=jv_ni``
-     - ``f8ca3f5``
-     - ``62dec81``
    * - ``jv_tcm``, in the tile
      - 24,531
-     - see ``jv_vlsu``
+     - with ``jv_vlsu``
      - 1,415
      - 8
      - +93
-     - 8 min, 0.32 GB
+     - 1.2 min, 0.30 GB
      - ``vector.req_ready`` (``vector.req_addr[6]``)
      - ``make unit-model UNIT=jv_tcm``
-     - ``6894532``
-     - ``6894532``
    * - ``jv_vseq``
-     - 39,974
+     - 40,380
      - 30,000
-     - 3,810
+     - 4,042
      - 0
-     - +269
-     - 3 min, 0.27 GB
-     - ``vxl.cmd[10]`` (a flip-flop of the top)
+     - +234
+     - 2.5 min, 0.26 GB
+     - ``vxl.cmd[101]`` (a flip-flop of the top)
      - ``make unit-model UNIT=jv_vseq``
-     - ``e9ec5eb``
-     - ``62dec81``
    * - ``jv_vlane``, in ``jv_vec``
-     - 79,726
+     - 79,663
      - 40,000
      - 4,691
      - 0
-     - +374
-     - 46 min, 0.37 GB
-     - ``u_mac/part_q[1][99]`` (``sew[2]``)
+     - +409
+     - 5.1 min, 0.36 GB
+     - ``u_mac/part_q[0][100]`` (``sew[2]``)
      - ``make unit-model UNIT=jv_vlane``
-     - ``0f72a4a``
-     - ``62dec81``
    * - ``jv_vxlane``
      - 29,257
      - 30,000
      - 1,810
      - 0
      - +325
-     - 3 min, 0.23 GB
+     - 2.2 min, 0.22 GB
      - ``u_reduce/acc_q[70]`` (``vrf.rd_data[71]``)
      - ``make unit-model UNIT=jv_vxlane``
-     - ``e9ec5eb``
-     - ``62dec81``
    * - ``jv_vlsu``, in the tile
-     - 278,576
-     - 120,000 with ``jv_tcm``
-     - 27,433
+     - 281,587
+     - 40,000 with ``jv_tcm``
+     - 27,435
      - 1
-     - +159
-     - 32 min, 1.76 GB
-     - ``unsent_q[14]`` (``vmem.cmd[241]``)
+     - +198
+     - 26 min, 1.70 GB
+     - ``unsent_q[15]`` (``vmem.cmd[241]``)
      - ``make unit-model UNIT=jv_vlsu``
-     - ``6894532``
-     - ``6894532``
-   * - ``jv_router``, five ports
-     - 27,607
+   * - ``jv_router``, request, five ports
+     - 22,272
      - 20,000
-     - 5,600
+     - 5,586
      - 0
-     - +284
-     - 1.5 min, 0.22 GB
-     - ``g_input[4].g_on.u_input/count_q[1]`` (``north_i.dst[5]``)
+     - +298
+     - 24 s, 0.20 GB
+     - ``g_input[3].g_on.u_input/route_q[1]`` (``north_i.dst[3]``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_router FILELIST=rtl/router/router.f``
-     - ``0f72a4a``
-     - ``62dec81``
+   * - ``jv_router``, response, five ports
+     - 28,496
+     - 20,000
+     - 6,799
+     - 0
+     - +279
+     - 29 s, 0.22 GB
+     - ``g_input[0].g_on.u_input/route_q[2]`` (``east_i.dst[4]``)
+     - ``NETLIST_ONLY=1 make synth TOP=jv_router FILELIST=rtl/router/router.f PARAMS="RESPONSE 1 PAYLOAD_W 137"``
    * - ``jv_mesh_stop``, ``HAS_SYS 1``
-     - 43,404
+     - 43,322
      - none
      - 8,183
      - 0
      - +35
-     - 17 min, 0.54 GB
+     - 2.2 min, 0.25 GB
      - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
-     - ``make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
-     - ``0f72a4a``
-     - ``62dec81``
+     - ``NETLIST_ONLY=1 make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
    * - ``jv_smem_bank``
      - 45,435
      - 20,000
      - 7,042
      - 16
      - +318
-     - 7 min, 0.55 GB
+     - 2.8 min, 0.26 GB
      - ``rsp_out.valid`` (``rst_ni``)
-     - ``make synth TOP=jv_smem_bank``
-     - ``0f72a4a``
-     - ``62dec81``
+     - ``NETLIST_ONLY=1 make synth TOP=jv_smem_bank``
    * - ``jv_part_ctrl``
      - 48,242
      - 20,000
      - 6,840
      - 0
      - +858
-     - 2 min, 0.85 GB
+     - 4.1 min, 0.82 GB
      - ``u_regs/shadow_part_o[321]`` (``reg_bus.req_addr[15]``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_part_ctrl FILELIST=rtl/partctrl/partctrl.f``
-     - ``f8ca3f5``
-     - ``62dec81``
    * - ``jv_sync``
      - 26,966
      - 20,000
      - 3,094
      - 1
      - +296
-     - 5 min, 0.21 GB
+     - 3.2 min, 0.21 GB
      - ``req_in.credit[0]`` (``rst_ni``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_sync FILELIST=rtl/sync/sync.f``
-     - ``0f72a4a``
-     - ``62dec81``
    * - ``jv_sys_port``
      - 103,189
      - 40,000
      - 15,795
      - 1
      - +225
-     - 11 min, 0.44 GB
+     - 3.3 min, 0.43 GB
      - ``u_dma_axi.m_arlen[7]`` (``u_dram/tbl_rd_out_o[7]``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
-     - ``a576d3e``
-     - ``a576d3e``
 
-The core meets setup with +103 ps. Its worst path runs from the input
-``tcm.rsp_valid`` through the load-store unit and the fetch stage to the
-address of the tag macro. A TCM load in M takes ``vstore_unsent`` as it
-arrives, in the last gate of its stall, because a register there costs the
-FIR kernel one cycle for every block (93.1% against 93.3%). The largest parts
-of the core are the fetch stage with the instruction cache (19,310 cells),
-the multiplier (18,902) and the register file (14,126).
+The core meets setup with +84 ps. Its worst path runs from the input
+``tcm.rsp_valid`` through the load-store unit (``lsu_done``), the W-stage
+completion and redirect and the fetch stage to the valid bits of the
+instruction cache (``u_fetch/u_icache/valid_q``). In the tile the same path
+starts at the TCM and fails (section 4.2.2). The largest parts of the core are the fetch stage with the
+instruction cache (18,125 cells), the multiplier (18,926) and the
+register file (14,126).
 
-The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. The run
-used the first form of ``syn/unit_model.sh``, which took the same synthesis
-and timing steps for the lane only. The lane meets setup with +374 ps on a
-path from the element width register ``sew`` of the pipeline to the partial
-products of the multiplier (``u_mac/part_q``). Its cells by module are listed
-below.
+The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. It
+meets setup with +409 ps on a path from the element width register
+``sew`` of the pipeline to the partial products of the multiplier
+(``u_mac/part_q``). Its cells by module are listed below.
 
-.. list-table:: Lane cells by module
+.. list-table:: Lane cells by module, ``make unit-model UNIT=jv_vlane`` on ``86c177a``
    :header-rows: 1
    :widths: 50 25 25
 
@@ -418,7 +389,7 @@ below.
      - 37,053
      - 2,240
    * - ``jv_vlane_mac``
-     - 22,317
+     - 22,269
      - 551
    * - ``jv_vlane``, pipeline and save slots
      - 7,901
@@ -430,10 +401,10 @@ below.
      - 4,665
      - 474
    * - ``jv_vlane_fxp``
-     - 1,736
+     - 1,721
      - 90
    * - Lane
-     - 79,726
+     - 79,663
      - 4,691
 
 The register file slice holds 32 registers of 64 bits and the three
@@ -441,33 +412,28 @@ registered read ports of 64 bits (2,240 flip-flops). The library has no
 flip-flop with an enable, so every stored bit also costs a multiplexer, and
 every read port selects one of 32 registers.
 
-The sequencer meets setup with +269 ps. Its load write and index read grants
-now leave flip-flops, with the VLSU naming each request a cycle ahead, so the
-input-to-output paths from ``vmem.ix_reg`` to ``vmem.ix_gnt`` and from
-``vmem.lw_reg`` to ``vmem.lw_gnt`` that failed before are gone. The worst path
-runs from a flip-flop of the sequencer top to the cross-lane command output
-(``vxl.cmd``). The sequencer stays above its budget with 39,974 cells and
-3,810 flip-flops.
+The sequencer meets setup with +234 ps on a path from a flip-flop of
+the sequencer top to the cross-lane command output (``vxl.cmd``). Its load
+write and index read grants leave flip-flops, with the VLSU naming each
+request a cycle ahead, and so do the bus error, its store flag and its
+second-error flag toward the core.
 
-The cross-lane unit meets its budget with 29,257 cells and 1,810
-flip-flops, and meets setup with +325 ps on a path from the VRF read data
-(``vrf.rd_data``) to a lane accumulator of the reductions
-(``u_reduce/acc_q``). The run reads only the cross-lane files of
+The cross-lane unit meets its budget and meets setup with +325 ps on a
+path from the VRF read data (``vrf.rd_data``) to a lane accumulator of the
+reductions (``u_reduce/acc_q``). The run reads only the cross-lane files of
 ``rtl/vlane/vlane.f``.
 
 The VLSU row is the tile's instance, whose TCM port is 256 bits and whose
-network port is 512 bits wide. It has 278,576 cells, 27,433 flip-flops and
-one ``fakeregfile_64x64`` macro (the return queue), and with the TCM 303,107
-cells against the budget of 120,000. It meets setup with +159 ps. The worst
-path runs from the command input (``vmem.cmd``) through the request estimate
-to the remote request throttle (``unsent_q``). The outputs of ``jv_vmem_if``
-leave name, write and report registers. The ten worst endpoints are all
-flip-flops, the last with +297 ps, so every output of ``jv_vmem_if`` meets
-its budget by more than that. The VLSU and TCM rows were run on ``6894532`` and hold
-for that tree only. The table below gives the cells of each part of the VLSU.
-Each row counts a part without the parts that have rows of their own.
+network port is 512 bits wide. It has one ``fakeregfile_64x64`` macro (the
+return queue), and with the TCM it has 306,118 cells against the budget
+of 40,000 for both. It meets setup with +198 ps on a path from the
+command input (``vmem.cmd``) through the request estimate to the remote
+request throttle (``unsent_q``). The outputs of ``jv_vmem_if`` leave name,
+write, report and error registers. The table below gives the cells of each
+part of the VLSU. Each row counts a part without the parts that have rows
+of their own.
 
-.. list-table:: VLSU parts, ``make unit-model UNIT=jv_vlsu`` on ``6894532``
+.. list-table:: VLSU parts, ``make unit-model UNIT=jv_vlsu`` on ``86c177a``
    :header-rows: 1
    :widths: 50 25 25
 
@@ -475,22 +441,22 @@ Each row counts a part without the parts that have rows of their own.
      - Cells
      - Flip-flops
    * - ``jv_vlsu_issue`` with its four PMP checks
-     - 55,895
+     - 56,242
      - 3,260
    * - ``jv_vlsu_seg_pack``
      - 51,629
      - 4,608
-   * - ``jv_vlsu_ret``
-     - 40,931
-     - 4,456
+   * - ``jv_vlsu_ret`` with the return queue
+     - 40,763
+     - 4,458
    * - ``jv_vlsu_seg_unpack``
-     - 55,310
+     - 57,453
      - 4,152
    * - ``jv_vlsu_addr``
-     - 38,044
+     - 38,853
      - 1,511
    * - ``jv_vlsu``, its own logic
-     - 36,767
+     - 36,647
      - 9,446
 
 The NI and the TCM rows are the tile's instances, with a VLSU port of 512
@@ -498,56 +464,51 @@ bits (NI) and 256 bits (TCM). The NI's own logic is below the flow's size
 limit, so ``syn/unit_model.sh`` keeps it as a module inside the tile, and the
 flow then flattens every module below it. The NI row is therefore a flat
 synthesis of the NI, where every other row keeps each module above 1,000 gate
-equivalents. The NI meets setup with +230 ps on a path from ``rst_ni`` to the
-credit output of its response link.
-The TCM meets setup with +93 ps on a path from the vector request address to
+equivalents. The NI meets setup with +187 ps on a path from ``rst_ni``
+to the credit output of its response link. The TCM meets setup with
++93 ps on a path from the vector request address to
 ``vector.req_ready``. Its scalar ready comes from a flip-flop, and a scalar
 request whose bank is held waits in the skid register.
 
-The router row was run with all five ports and the position on its straps.
-Its worst path (+284 ps) runs from the destination field of the north input
-to the flit count of input 4. The mesh stop row is the stop alone with
-``HAS_SYS 1``, which builds every endpoint except the sync unit. Its worst
-path (+35 ps) runs from the level input ``tile_iso_i`` through the response
+The router rows were run with all five ports and the position on its
+straps, the response router with ``RESPONSE 1``. Most of their cells are
+flit storage (section 3.3). The mesh stop row is the stop
+alone with ``HAS_SYS 1``, which builds every endpoint except the sync unit.
+Its worst path runs from the level input ``tile_iso_i`` through the response
 ejection to ``tile_rsp_o``, a through path with 450 ps. The run is timed
-with the exception of section 2.1, and without it the ejection path misses
-setup by 111 ps (section 3.2). No budget is given for the mesh stop.
+with the exception of section 2.1 (section 3.2). No budget is given for the
+mesh stop.
 
-The bank meets setup with +318 ps on a path from ``rst_ni`` to
-``rsp_out.valid``. It stays far above its budget. The ingress
-(``jv_smem_ingress``, with the VC 0 flit buffer, a 16-entry header queue and
-a four-entry 576-bit write data queue) takes 19,091 cells, the egress with
-its response FIFO of four 526-bit entries 12,561, the macro array with its
-access register 3,568, and the bank top 6,946, most of them for the 512-bit
-read and write-back words. Its 7,042 flip-flops hold the request, write data
-and response queues that the link protocol and the bank throughput need
-(section 3.4).
+The bank meets setup on a path from ``rst_ni`` to ``rsp_out.valid``. The
+ingress (``jv_smem_ingress``, with the VC 0 flit buffer, a 16-entry header
+queue and a four-entry 576-bit write data queue) takes 19,091 cells,
+the egress with its response FIFO of four 526-bit entries 12,561, and
+the macro array with its access register 3,568. Its 7,042
+flip-flops hold the request, write data and response queues that the link
+protocol and the bank throughput need (section 3.4).
 
-The sync unit meets setup with +296 ps on a path from ``rst_ni`` to the
-credit of its request input, because the credits are gated with the reset.
-The partition controller meets setup with +858 ps on a path from the register
-address to the shadow partition table (``u_regs/shadow_part_o``).
+The sync unit meets setup on a path from ``rst_ni`` to the credit of its
+request input, because the credits are gated with the reset. The partition
+controller meets setup on a path from the register address to the shadow
+partition table (``u_regs/shadow_part_o``).
 
-The system port has 103,189 cells and 15,795 flip-flops. Its row was run
-again on ``a576d3e``, whose RTL is that of ``c9677f9``, with the input delay
-of ``ctrl.part`` set from the partition controller's register (section 2.1)
-and ``NUM_CORES=2``. The worst setup slack is now +225 ps, on a path from the
-DRAM table read to the AXI read length of the DMA. The worst path from
-``ctrl.part`` runs through the bounds and overlap checks of a channel being
-accepted to the predecessor mask ``u_dma_regs/after_q[3]`` and has +465 ps.
-Under the 1,000 ps input budget of a port the same path had -35 ps, which is
-the figure of earlier trees. Both figures come from ``syn/sta_paths.tcl``
-with ``FROM='ctrl.part*'`` on the netlist of the row.
+The system port's worst path runs from the DRAM table read to the AXI read
+length of the DMA. Its input ``ctrl.part`` is timed from the partition
+controller's register (section 2.1). The worst path from ``ctrl.part`` runs
+through the bounds and overlap checks of a channel being accepted to the
+predecessor mask ``u_dma_regs/after_q`` and has +465 ps, and under the
+1,000 ps input budget of a port it has -35 ps. Both figures come from
+``syn/sta_paths.tcl`` with ``FROM='ctrl.part*'`` on the netlist of the row.
 
 3.1 Known Failures
 ------------------
 
-The failures below are open. Each row gives the tree of its run, which is
-``62dec81`` where none is named. A budget miss counts every cell above the
-budget, and a setup failure is any negative slack. Every result is taken
-from the runs of section 3 and section 4.2.
+The failures below are open on tree ``86c177a``, from the runs of section 3
+and section 4.2. A budget miss counts every cell above the budget, and a
+setup failure is any negative slack. Every unit and level meets setup, and
+the tile misses it by 36 ps.
 
-.. list-table:: Open synthesis failures
+.. list-table:: Open synthesis failures, tree ``86c177a``
    :header-rows: 1
    :widths: 22 18 34 26
 
@@ -555,26 +516,44 @@ from the runs of section 3 and section 4.2.
      - Check
      - Result
      - Target
+   * - ``jv_tile``, units as models
+     - Setup at 400 MHz
+     - -36 ps, from ``rst_ni`` through the TCM's reset arc into the core at
+       ``tcm.rsp_valid`` (section 4.2.2)
+     - 0 ps or more
+   * - ``jv_node``, all classes
+     - Macro output to a register through one multiplexer level
+     - Row select and response multiplexers to the stop, +1,606 to +1,666 ps
+       (section 4.2.2)
+     - One multiplexer level
    * - ``jv_core``
      - Cells
-     - 102,000 (``f70faa5``)
+     - 101,350
      - 60,000
    * - ``jv_ni``
      - Cells
-     - 40,833 (``94ecb40``)
+     - 42,142
      - 30,000
    * - ``jv_vseq``
      - Cells
-     - 40,788 (``f70faa5``)
+     - 40,380
      - 30,000
    * - ``jv_vlane``
      - Cells
-     - 79,726
+     - 79,663
      - 40,000
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
-     - 303,107 (``6894532``)
-     - 120,000
+     - 306,118
+     - 40,000
+   * - ``jv_router``, request, five ports
+     - Cells
+     - 22,272
+     - 20,000
+   * - ``jv_router``, response, five ports
+     - Cells
+     - 28,496
+     - 20,000
    * - ``jv_smem_bank``
      - Cells
      - 45,435
@@ -591,30 +570,19 @@ from the runs of section 3 and section 4.2.
      - Cells
      - 103,189
      - 40,000
-   * - ``jv_node``, all classes
-     - Macro output to a register through one multiplexer level
-     - Row select and response multiplexers to the stop, +1,578 to +1,694 ps
-     - One multiplexer level
-
-The tile missed setup on the path from the VLSU through the sequencer into the
-core that section 4.2.2 describes, on the tree of that section. On tree
-``f70faa5`` that path is cut and the tile meets setup (section 4.2.3). The
-system port meets setup on ``a576d3e``, where its partition table input is
-timed from the partition controller's register (section 3).
 
 3.2 Mesh Stop Ejection Path
 ---------------------------
 
 Under the port budgets of every other block, ``jv_mesh_stop`` misses setup by
-111 ps. The worst path runs from the destination field of an ejection link
-(``rsp_eject_i.dst``) without a register to an output of the stop to an
-endpoint (``sys_rsp_o.payload``), through the bypass of an empty ejection
-buffer, the credit check and the VC arbiter. It takes 561 ps against the
-450 ps of a through path. The ejection links come from the router's output
-flip-flops inside the same node, so the input budget of 1,000 ps does not
-describe them. With the exception of section 2.1 the same path has +639 ps.
-Both figures come from the unit netlist of the stop in section 3, run on
-``0f72a4a``:
+111 ps. The worst path runs without a register from the destination field
+of an ejection link (``rsp_eject_i.dst``) to the stop's output toward the
+system port (``sys_rsp_o.payload``), through the bypass of an empty ejection
+buffer, the credit check and the VC arbiter. The ejection links come
+from the router's output flip-flops inside the same node, so the input budget
+of 1,000 ps does not describe them. With the exception of section 2.1 the
+same path has +639 ps. Both figures come from the mesh stop netlist of
+section 3 on ``86c177a``:
 
 .. code-block:: sh
 
@@ -628,75 +596,36 @@ Both figures come from the unit netlist of the stop in section 3, run on
 Most cells of the router and the stop are flit storage. A request flit is
 155 bits and a response flit 146 bits. The ASAP7 library has no flip-flop
 with an enable, so every stored bit also costs a multiplexer, and every
-buffer has a read multiplexer behind it.
+buffer has a read multiplexer behind it. The router keeps this storage low
+without losing a flit per cycle per port or the two-cycle hop:
 
-In the earlier router each input held two four-flit VC buffers and a switch
-register, nine flits in all (1,394 flip-flops and 7,080 cells per request
-input). Three changes reduce this without losing a flit per cycle per port
-or the two-cycle hop:
-
-* A router input buffers three flits per VC (``LINK_DEPTH`` in
+* A request router input buffers three flits per VC (``LINK_DEPTH`` in
   ``jv_router_pkg``). The credit of a router link returns three cycles after
   the grant that took it and can be spent in the cycle it arrives, so three
   credits keep one VC at full rate. The local output keeps four credits
-  because it feeds the stop's ejection buffers, which are unchanged.
-* The switch register is removed. Every flit is written to its VC buffer,
-  also one granted on arrival, and only its head, tail and destination
-  bypass an empty buffer for allocation. The crossbar reads the granted slot
-  in the next cycle through a one-hot AND-OR. The slot is free from the grant
-  on, but its credit reaches the sender one cycle later, so the slot cannot
-  be written again before it is read.
+  because it feeds the stop's ejection buffers. A response router input
+  buffers four flits per VC (``RSP_DEPTH``, section 3.5).
+* There is no switch register. Every flit is written to its VC buffer, also
+  one granted on arrival, and only its head, tail and destination bypass an
+  empty buffer for allocation. The crossbar reads the granted slot in the
+  next cycle through a one-hot AND-OR. The slot is free from the grant on,
+  but its credit reaches the sender one cycle later, so the slot cannot be
+  written again before it is read.
 * The output registers of the router and the link register of the stop's
   injection side are loaded in every cycle without an enable, because the
   receiver reads them only while ``valid`` is asserted.
+* Crossbar paths are built only for the turns that XY routing takes (17 of
+  25), with the input of each grant kept one-hot.
 
-A request router input now has 940 flip-flops and about 3,760 cells. The
-``router_full_rate`` test (``dv/bin/run_tests --bench router --test
-router_full_rate``) measures 200 flits in 200 cycles, a router latency of two
-cycles and a credit round trip of three cycles. The ``mesh_pairs`` tests
-measure at most two cycles per hop. The router proofs of ``dv/formal/router``
-(``prove``, ``bmc`` and ``progress`` of ``jv_router.sby``) pass on the new
-input.
+A request router input has 940 flip-flops and about 3,760 cells, and a
+response router input 1,192 flip-flops and about 4,990 cells (section 4.3).
 
-In the stop every endpoint had a four-flit buffer on both VCs, on both the
-injection and the ejection side. Requests use VC 1 only toward the system
-port (``jv_pkg::req_vc``), and the system port sends requests only to banks,
-so some of these buffers can never hold a flit. The stop no longer builds
-the system port's VC 1 injection buffer or the ejection buffers of the bank
-on VC 1, of the system port on VC 0 and of the sync unit on VC 1. A flit on
-one of these VCs is refused by the bound checkers (``a_vc_built`` on
-injection, ``a_no_drop`` on ejection).
-
-The table below compares the two blocks before and after these changes in
-the system node class, as counted by ``syn/synth_stat.py`` in the node runs
-of section 4. The earlier run is that of ``build/h_impl/node_sys`` on the
-RTL before the changes, and the later one the system node row of section 4.2
-on tree ``62dec81``.
-
-.. list-table:: Router and stop of the system node
-   :header-rows: 1
-   :widths: 34 16 16 17 17
-
-   * - Block
-     - Cells before
-     - Cells after
-     - Flip-flops before
-     - Flip-flops after
-   * - Request router, three ports
-     - 24,769
-     - 14,171
-     - 4,707
-     - 3,345
-   * - Response router, three ports
-     - 23,715
-     - 13,662
-     - 4,497
-     - 3,198
-   * - Mesh stop, four parts
-     - 56,132
-     - 44,160
-     - 10,049
-     - 8,183
+Requests use VC 1 only toward the system port (``jv_pkg::req_vc``), and the
+system port sends requests only to banks, so some buffers of the stop could
+never hold a flit. The stop does not build the system port's VC 1 injection
+buffer or the ejection buffers of the bank on VC 1, of the system port on VC
+0 and of the sync unit on VC 1. A flit on one of these VCs is refused by the
+bound checkers (``a_vc_built`` on injection, ``a_no_drop`` on ejection).
 
 The stop could lose more storage. The router's local output gives the
 ejection side four credits per VC for all endpoints together, but every
@@ -708,17 +637,15 @@ quarter or half of the storage. This has not been built.
 -------------------------
 
 The tags of the instruction cache (two ways of 128 sets of 19 bits, 4,864
-flip-flops) have moved into one ``fakeram7_128x64`` macro behind
-``jv_sram_sp``. Each 64-bit word holds the tags of both ways of one set, and
+bits) are held in one ``fakeram7_128x64`` macro behind ``jv_sram_sp``. Each 64-bit word holds the tags of both ways of one set, and
 the upper 26 bits are unused. The read is issued with the next PC one cycle
 ahead of F1 (architecture section 5.1). The valid and replacement bits (384
 flip-flops) stay in flip-flops, because a flush clears them in one cycle.
 
-The return queue of the VLSU (56 entries of 57 bits, 3,192 flip-flops) has
-moved into one ``fakeregfile_64x64`` macro behind ``jv_rf_1r1w``
-(``jv_vlsu_queue``). An entry pushed while the macro holds nothing goes
+The return queue of the VLSU (56 entries of 57 bits, 3,192 bits) is held in
+one ``fakeregfile_64x64`` macro behind ``jv_rf_1r1w`` (``jv_vlsu_queue``). An entry pushed while the macro holds nothing goes
 straight into a front FIFO of three entries in flip-flops and can leave in
-the next cycle, as from the flip-flop queue before. Otherwise it is written
+the next cycle. Otherwise it is written
 to the macro and read back into the front. A read starts when the front has
 room for it counting the reads in flight but not the pop, so the read enable
 and address come from flip-flops, and three front entries keep one entry per
@@ -766,10 +693,10 @@ The table below lists them.
      - Every row is compared with the word of each write at issue.
 
 The access register in front of the bank macros (537 bits) and the word of
-stage X (512 bits) are pipeline registers, not storage. The request flit
-buffer of VC 1 (580 bits) has been removed, because requests reach a bank
-on VC 0 only. The write data queue no longer has a second read port for
-issue, which now reads only the whole-word flag.
+stage X (512 bits) are pipeline registers, not storage. The bank builds no
+request flit buffer for VC 1, because requests reach a bank on VC 0 only.
+The write data queue has no second read port for issue, which reads only
+the whole-word flag.
 
 The system port keeps the arrays below in flip-flops. Its DMA burst buffer
 (16,384 bits) is the one array behind ``jv_sram_sp``, in a
@@ -819,7 +746,7 @@ The system port keeps the arrays below in flip-flops. Its DMA burst buffer
        about 1,200 bits and the slots about 1,000.
 
 The request receiver of the system port builds a VC 0 buffer, but the stop
-sends it requests on VC 1 only. That buffer could be removed in the same
+sends it requests on VC 1 only. That buffer could be left out in the same
 way as the bank's VC 1 buffer.
 
 Two arrays of other units are listed below for comparison.
@@ -844,10 +771,7 @@ Two arrays of other units are listed below for comparison.
 The response router (``jv_router`` with ``RESPONSE`` 1) lets a head take the
 lowest output VC that is free and has a credit, and its inputs hold
 ``RSP_DEPTH`` (4) flits per VC (architecture section 4.1). The request router
-keeps its fixed VCs and three flits per VC. Both routers now
-build crossbar paths only for the turns that XY routing takes (17 of 25),
-with the input of each grant kept one-hot, which removed the 5:1 crossbar
-multiplexer and its select buffers.
+keeps its fixed VCs and three flits per VC.
 
 3.5.1 Saturation Sweep
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -862,15 +786,13 @@ answered exactly once, by its own bank and with its own tag, within 4,000
 cycles after issue stops. No throughput floor is checked, because the
 bandwidth requirement applies to the whole array (``smem_bw_uniform``).
 
-The results are given in the table below. Each figure was printed by
+The table below compares the shipped rule with a rule that admits a head
+only with room for its whole packet. Each figure was printed by
 ``dv/bin/run_tests --test TEST`` with seed 209 on the commit named in the
-row. Only the shipped design is in the repository. The first row is the
-router of ``c9677f9``, run with the saturation test of ``cdcce86``. The rows
-of ``afb88c2`` and ``863329e`` have the same VC rule, a head taking any free
-VC with a single credit, and ``863329e`` is the shipped router with the
-crossbar of ``84865a0``. The rows of ``00d4a88`` admit a head only with room
-for its whole packet. The depth is set by the test (``+rsp_depth``), which
-selects one of three 4x4 meshes of the mesh bench.
+row. Only the shipped design is in the repository. ``863329e`` has the
+shipped router, and ``00d4a88`` the whole-packet rule. The depth is set by
+the test (``+rsp_depth``), which selects one of three 4x4 meshes of the mesh
+bench.
 
 .. list-table:: Mesh saturation, 4x4, seed 209
    :header-rows: 1
@@ -883,55 +805,6 @@ selects one of three 4x4 meshes of the mesh bench.
      - Round trip
      - Reads open per tile
      - Test, commit
-   * - Fixed VC (before)
-     - 3
-     - 9.105
-     - 56.9%
-     - 110.5
-     - 15.73
-     - ``mesh_saturation_4x4``, ``cdcce86``
-   * - Any free VC, one credit
-     - 4
-     - 11.028
-     - 68.9%
-     - 91.3
-     - 15.75
-     - ``mesh_saturation_4x4``, ``afb88c2``
-   * - Any free VC, one credit
-     - 6
-     - 11.395
-     - 71.2%
-     - 88.4
-     - 15.75
-     - ``mesh_saturation_4x4_depth6``, ``afb88c2``
-   * - Any free VC, one credit
-     - 8
-     - 11.636
-     - 72.7%
-     - 86.6
-     - 15.74
-     - ``mesh_saturation_4x4_depth8``, ``afb88c2``
-   * - Any free VC, room for the packet
-     - 4
-     - 9.339
-     - 58.4%
-     - 108.3
-     - 15.79
-     - ``mesh_saturation_4x4``, ``00d4a88``
-   * - Any free VC, room for the packet
-     - 6
-     - 10.489
-     - 65.6%
-     - 95.9
-     - 15.76
-     - ``mesh_saturation_4x4_depth6``, ``00d4a88``
-   * - Any free VC, room for the packet
-     - 8
-     - 11.166
-     - 69.8%
-     - 90.3
-     - 15.76
-     - ``mesh_saturation_4x4_depth8``, ``00d4a88``
    * - Any free VC, one credit (shipped)
      - 4
      - 11.028
@@ -953,11 +826,31 @@ selects one of three 4x4 meshes of the mesh bench.
      - 86.6
      - 15.74
      - ``mesh_saturation_4x4_depth8``, ``863329e``
+   * - Any free VC, room for the packet
+     - 4
+     - 9.339
+     - 58.4%
+     - 108.3
+     - 15.79
+     - ``mesh_saturation_4x4``, ``00d4a88``
+   * - Any free VC, room for the packet
+     - 6
+     - 10.489
+     - 65.6%
+     - 95.9
+     - 15.76
+     - ``mesh_saturation_4x4_depth6``, ``00d4a88``
+   * - Any free VC, room for the packet
+     - 8
+     - 11.166
+     - 69.8%
+     - 90.3
+     - 15.76
+     - ``mesh_saturation_4x4_depth8``, ``00d4a88``
 
 The round trip is the mean from the issue of a read to its last response
-flit, in cycles. The depth 6 and 8 rows of ``afb88c2`` were run with a list
-file holding only those two lines of ``dv/tests.list``, because that commit
-did not list them yet.
+flit, in cycles. The commit ``afb88c2``, which has the shipped rule with the
+earlier crossbar, gives the same figures as ``863329e`` at every depth.
 
 Admission with room for the whole packet costs throughput at the depth the
 budget allows. At 4 flits per VC a VC can take a read response only when it
@@ -965,70 +858,9 @@ is empty downstream, with all four credits back, and the mesh delivers 58.4%
 of peak against 68.9% for the same depth with a single credit. It reaches
 the single-credit figure only at 8 flits (69.8%). Each flit of depth adds
 about 1,460 flip-flops to the response router (five inputs, two VCs, 146-bit
-flits), and the router at 4 flits holds 28,496 cells against its budget of
-30,000, so the depth stays at 4 and the single-credit rule is shipped. The
-shipped router gives the same figures as ``afb88c2`` at every depth, because
-the crossbar change of ``84865a0`` does not alter the cycle behaviour.
-
-On the whole array the shipped router of ``863329e`` gives 59.8% of peak in
-``smem_bw_uniform`` (``dv/bin/run_tests --test smem_bw_uniform``), with 11.3
-to 12.2 reads outstanding per tile and a loaded round trip of 67 to 78
-cycles. This is below the required 70%, and the test stays a known issue.
-The unloaded read from the farthest bank stays at 40 cycles
-(``dv/bin/run_tests --test latency_far_bank``). The same two tests gave
-59.8% and 40 cycles on ``afb88c2``, and 50.9% and 40 cycles on ``00d4a88``
-with room for the whole packet, where each tile kept 12.4 to 12.8 reads
-outstanding with a round trip of 88 to 97 cycles.
-
-3.5.2 Synthesis
-^^^^^^^^^^^^^^^
-
-The request router and the stop were synthesized on the RTL of tree
-``84865a0``, and the response router on commit ``863329e``, which changes
-only its VC allocation, all with ``NUM_CORES=2``. The table below gives the
-results in the form of section 3.
-The router and stop rows of section 3, the router row of section 3.1 and the
-node and array rows of section 4 were measured on the earlier router and no
-longer hold for this tree. They were not run again.
-
-.. list-table:: Router and stop synthesis at 400 MHz
-   :header-rows: 1
-   :widths: 18 9 9 9 9 26 20
-
-   * - Block
-     - Cells
-     - Budget
-     - Flip-flops
-     - Slack (ps)
-     - Worst endpoint (start)
-     - Command
-   * - ``jv_router``, request, five ports
-     - 22,416
-     - 30,000
-     - 5,586
-     - +267.80
-     - ``g_input[4].g_on.u_input/route_q[0]`` (``local_i.dst[5]``)
-     - ``make synth TOP=jv_router FILELIST=rtl/router/router.f``
-   * - ``jv_router``, response, five ports
-     - 28,496
-     - 30,000
-     - 6,799
-     - +279.00
-     - ``g_input[0].g_on.u_input/route_q[2]`` (``east_i.dst[4]``)
-     - ``make synth TOP=jv_router FILELIST=rtl/router/router.f PARAMS="RESPONSE 1 PAYLOAD_W 137"``
-   * - ``jv_mesh_stop``, ``HAS_SYS 1``
-     - 43,322
-     - none
-     - 8,183
-     - +35.10
-     - ``tile_rsp_o.payload[100]`` (``tile_iso_i``)
-     - ``make synth TOP=jv_mesh_stop FILELIST=rtl/router/router.f PARAMS="HAS_SYS 1"``
-
-A response router input holds 1,192 flip-flops in 4,990 cells, against 940
-flip-flops in 3,773 cells for a request input. The stop differs from the
-earlier run only in the credit count of its response injection, which now
-starts at ``RSP_DEPTH``, and its worst path is the ejection path of section
-3.2, timed with the exception of section 2.1.
+flits), and the router at 4 flits already holds 28,496 cells against
+its budget of 20,000, so the depth stays at 4 and the single-credit rule is
+shipped.
 
 4 Array
 =======
@@ -1077,8 +909,9 @@ the mesh. ``jv_array`` stops elaboration if either unit is placed elsewhere.
 A plain node at the edge of the mesh keeps the ports that face off the mesh.
 ``jv_array`` ties their inputs and credits to zero and nothing is routed to
 them. In the 4x4 array this leaves 12 unused ports per network, 24 in all,
-each with a router input of about 3,760 cells (table in section 4.3) plus its
-output register and crossbar leg. The bound router checker asserts that
+each with a router input of about 3,760 cells in the request network and
+4,990 in the response network (table in section 4.3) plus its output
+register and crossbar leg. The bound router checker asserts that
 these ports stay silent and that every port with a neighbour is built.
 
 4.2 Levels
@@ -1105,9 +938,8 @@ budgets.
 The tile keeps each of its units (``jv_core``, ``jv_ni``, ``jv_tcm``,
 ``jv_vseq``, ``jv_vlsu``, ``jv_vxlane`` and the four ``jv_vlane``) as a cell
 of a Liberty model, so that every path between units is timed against the
-delays inside both units instead of a port budget. A flat run of the tile
-was stopped unfinished on the shared machine (section 6).
-The model of a unit is written by the command below.
+delays inside both units instead of a port budget. The model of a unit is
+written by the command below.
 
 .. code-block:: sh
 
@@ -1115,18 +947,19 @@ The model of a unit is written by the command below.
 
 ``syn/unit_model.sh`` synthesizes the unit and passes its netlist to
 ``syn/write_model.sh``. The core, the sequencer and the cross-lane unit are
-synthesized alone with the commands of section 3, because their ports and
-parameters in the tile are those of a unit run. The lane, the VLSU, the NI
-and the TCM have wider ports in the tile than the defaults of their
-interfaces (a lane connects 64-bit VRF ports against 256 bits alone, and the
-VLSU and the TCM a 256-bit TCM port against 64). Each of them is synthesized
-inside its parent (``jv_vec`` for lane 0, ``jv_tile`` for the others) with
-every other unit left empty. OpenSTA times the unit netlist under the
-constraints of section 2 and writes its model with ``write_timing_model``.
-For each input the model holds a setup and a hold constraint to the clock,
-for each output a clock-to-output arc, and for each path from an input to an
-output without a register a combinational arc, all taken from the netlist at
-the slow corner.
+synthesized alone, because their ports and parameters in the tile are those
+of a unit run. The lane, the VLSU, the NI and the TCM have wider ports in the
+tile than the defaults of their interfaces (a lane connects 64-bit VRF ports
+against 256 bits alone, and the VLSU and the TCM a 256-bit TCM port against
+64). Each of them is synthesized inside its parent (``jv_vec`` for lane 0,
+``jv_tile`` for the others) with every other unit left empty. OpenSTA times
+the unit netlist under the constraints of section 2 and writes its model
+with ``write_timing_model``. For each input the model holds a setup and a
+hold constraint to the clock, for each output a clock-to-output arc, and for
+each path from an input to an output without a register a combinational
+arc, all taken from the netlist at the slow corner. The arcs are taken
+without any ideal latency of ``core_clk``, because the timer adds that
+latency again at the clock pin of the model cell.
 
 The tile is then synthesized with the models named:
 
@@ -1146,75 +979,85 @@ Each model is checked against the netlist it was written from.
 ports of the unit (``syn/model_check.py``), times the wrapper under the same
 constraints, and compares the worst setup slack through every port bit with
 that of the netlist (``syn/sta_port_slacks.tcl``). The script fails if a port
-differs by more than 1 ps or is timed on one side only.
+bit differs by more than 1 ps or is timed on one side only. It then adds
+100 ps to the setup constraint of the worst input bit whose worst path ends
+at a register, times that copy of the model in the same wrapper, and fails
+unless the compare finds exactly that bit, 100 ps worse. The table below
+gives the check of every model that the tile run of section 4.2.2 reads.
 
-The table below gives the check of every model that the tile run of section
-4.2.2 reads.
-
-.. list-table:: Unit model checks
+.. list-table:: Unit model checks, ``make unit-model`` on ``86c177a``
    :header-rows: 1
-   :widths: 22 20 20 20 18
+   :widths: 14 11 11 14 11 25 14
 
    * - Unit
      - Port bits
      - Bits timed
      - Largest difference (ps)
      - Bits beyond 1 ps
+     - Planted 100 ps at
+     - Planted bit found
    * - ``jv_core``
-     - 2,165
-     - 1,838
+     - 2,167
+     - 1,785
      - 0.01
      - 0
+     - ``tcm.rsp_valid``
+     - Yes
    * - ``jv_ni``
      - 1,957
      - 1,858
-     - 0.00
+     - 0.01
      - 0
+     - ``req_out.credit[1]``
+     - Yes
    * - ``jv_tcm``
      - 733
      - 723
      - 0.01
      - 0
+     - ``vector.req_valid``
+     - Yes
    * - ``jv_vseq``
-     - 2,093
-     - 1,293
+     - 2,097
+     - 1,297
      - 0.01
      - 0
+     - ``arith.wb_id[0]``
+     - Yes
    * - ``jv_vlsu``
-     - 4,338
-     - 3,242
+     - 4,340
+     - 3,244
      - 0.01
      - 0
+     - ``vmem.cmd[241]``
+     - Yes
    * - ``jv_vxlane``
      - 1,276
      - 1,276
      - 0.01
      - 0
+     - ``vrf.rd_data[71]``
+     - Yes
    * - ``jv_vlane``
      - 885
      - 657
      - 0.01
      - 0
-
-To show that the check can fail, a copy of the lane model was edited outside
-the repository, with 100 ps added to the setup constraint of ``lane_i[1]``.
-The compare then fails on that one port bit, with 484 ps through the netlist
-and 384 ps through the model.
-
+     - ``lane_i[1]``
+     - Yes
 
 4.2.2 Level Results
 ^^^^^^^^^^^^^^^^^^^
 
-The table below gives each level on tree ``62dec81``. Cells, flip-flops and
+The table below gives each level on tree ``86c177a``. Cells, flip-flops and
 macros of a node or of the array exclude the empty boxes. The tile row adds
-the rows of its units in section 3, four lanes and the tile's own logic,
-which is 4 cells, and its slack is that of the tile netlist with
-every unit bound to its model. Its time and memory are those of the tile run
-itself, and the unit runs are given in section 3.
+the unit rows of section 3, four lanes and the tile's own logic of 4
+cells, and its slack is that of the tile netlist with every unit bound to its
+model. Its time and memory are those of the tile run itself.
 
-.. list-table:: Array levels at 400 MHz
+.. list-table:: Array levels at 400 MHz, tree ``86c177a``
    :header-rows: 1
-   :widths: 12 8 7 5 6 7 17 22 8 8
+   :widths: 12 9 8 6 7 9 22 27
 
    * - Level
      - Cells
@@ -1224,63 +1067,49 @@ itself, and the unit runs are given in section 3.
      - Time, memory
      - Worst endpoint (start)
      - Command
-     - Run on
-     - Tree
    * - ``jv_tile``, units as models
-     - 846,352
-     - 70,163
-     - 12
-     - -991
-     - 0.2 min, 0.32 GB (tile run)
-     - ``u_core`` at ``vdisp.mem_done`` (``u_vec.u_vlsu`` at
-       ``vmem.chk_valid``)
+     - 837,903
+     - 68,620
+     - 13
+     - -36
+     - 19 s, 0.30 GB (tile run)
+     - ``u_core`` at ``tcm.rsp_valid`` (``rst_ni``, through ``u_tcm``)
      - ``make synth TOP=jv_tile MODELS="..."``
-     - ``62dec81``
-     - ``62dec81``
    * - ``jv_node``, system class, tile empty
-     - 116,985
-     - 21,768
+     - 119,324
+     - 22,630
      - 16
-     - +90
-     - 5 min, 0.48 GB
-     - ``sys_rsp_o.payload[100]`` (``sys_rsp_o.credit[1]``)
+     - +33
+     - 2.1 min, 0.48 GB
+     - ``sys_rsp_o.payload[100]`` (``sys_rsp_o.credit[0]``)
      - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f PARAMS="HAS_SYS 1"``
-     - ``0f72a4a``
-     - ``62dec81``
    * - ``jv_node``, sync class, tile empty
-     - 107,503
-     - 19,958
+     - 109,183
+     - 20,820
      - 16
      - +235
-     - 9 min, 0.46 GB
+     - 1.9 min, 0.45 GB
      - ``sync_req_o.valid`` (``sync_req_o.credit[0]``)
      - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f PARAMS="HAS_SYNC 1"``
-     - ``0f72a4a``
-     - ``62dec81``
    * - ``jv_node``, plain class, tile empty
-     - 122,289
-     - 22,560
+     - 119,209
+     - 23,990
      - 16
-     - +247
-     - 7 min, 0.50 GB
-     - ``u_req_router/g_input[4].g_on.u_input/route_q[2]`` (``req_north_i.dst[3]``)
+     - +252
+     - 2.1 min, 0.49 GB
+     - ``u_rsp_router/g_input[2].g_on.u_input/route_q[2]`` (``rsp_west_i.dst[4]``)
      - ``BLACKBOXES=jv_tile make synth TOP=jv_node FILELIST=syn/node_level.f``
-     - ``0f72a4a``
-     - ``62dec81``
    * - ``jv_array``, nodes empty
      - 178,896
      - 25,731
      - 2
      - +249
-     - 18 min, 1.15 GB
+     - 6.7 min, 1.12 GB
      - ``u_sys_port/u_dma_axi.m_arlen[7]`` (``u_sys_port/u_dram/tbl_rd_out_o[7]``)
      - ``BLACKBOXES=jv_node make synth TOP=jv_array FILELIST=syn/array_level.f``
-     - ``f8ca3f5``
-     - ``62dec81``
 
-The ten worst endpoints of each level were listed with ``PATHS=10``, which
-``syn/run_flow.sh`` sets for every run that stops at the netlist, for
-example:
+``syn/run_flow.sh`` lists the ten worst endpoints of each path group of a
+level with ``PATHS=10``, for example:
 
 .. code-block:: sh
 
@@ -1289,7 +1118,7 @@ example:
 
 They are summarized in the table below.
 
-.. list-table:: Ten worst endpoints per level
+.. list-table:: Ten worst endpoints per level, tree ``86c177a``
    :header-rows: 1
    :widths: 18 52 30
 
@@ -1297,54 +1126,50 @@ They are summarized in the table below.
      - Endpoints
      - Slack (ps)
    * - Tile
-     - The core's inputs ``vdisp.mem_done``, ``vdisp.mem_trim``,
-       ``vdisp.mem_fault`` and ``vdisp.mem_fault_cause``, and the sequencer's
-       ``vmem.sr_id`` and ``vmem.sr_reg``
-     - -991 to -11
+     - The core's inputs ``tcm.rsp_valid`` and ``tcm.req_ready``, the tile outputs ``rsp_in.credit`` and ``req_out.valid``, the VLSU's ``tcm.req_ready``, the NI's ``req_out.credit`` and the core's ``dmem.rsp_status``
+     - -36 to +812
    * - System node
      - ``sys_rsp_o.payload``, bits 100 to 109
-     - +90
+     - +33
    * - Sync node
-     - ``sync_req_o.valid`` and the ``tile_ctrl`` outputs ``ack_epoch``,
-       ``quiesced`` and ``stopped``
+     - ``sync_req_o.valid`` and the ``tile_ctrl`` outputs ``ack_epoch``, ``quiesced`` and ``stopped``
      - +235 to +413
    * - Plain node
-     - ``route_q`` and ``count_q`` of request router input 4 and response
-       router input 1
-     - +247 to +286
+     - ``route_q`` and ``count_q`` of the response router inputs
+     - +252 to +283
    * - Array
-     - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 1 to 7 and three bits of
-       ``m_araddr``
+     - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 1 to 7 and three bits of ``m_araddr``
      - +249 to +330
 
-The tile misses setup by 991 ps (total -4,274 ps) with every unit bound to its
-model, on 17 endpoints that no unit run sees whole. The worst path leaves a
-register of the VLSU and takes 2,199 ps inside it to ``vmem.chk_valid``, 51 ps
-through the sequencer to ``disp.mem_done``, and enters the core at
-``vdisp.mem_done``, whose path through the fetch stage and the instruction
-cache to the address of the tag macro needs 1,191 ps before the clock edge.
-Inside the VLSU the path starts in the return queue (``u_ret/u_ret``). The
-other failing endpoints are the core's inputs ``vdisp.mem_trim``,
-``vdisp.mem_fault``, ``vdisp.mem_fault_cause`` and ``vdisp.mem_fault_addr``,
-driven from the VLSU's check outputs (``vmem.chk_*``) through the sequencer
-without a register, and the sequencer's inputs ``vmem.sr_id`` and
-``vmem.sr_reg``. These leave a VLSU register as the store-data read request
-``vmem.sr_req`` (1,850 ps), pass the sequencer's grant ``vmem.sr_gnt`` without
-a register, and return into the VLSU, which selects the read by the grant
-(307 ps). The model path lists the pins of each unit that it crosses,
-and the registers inside a unit are those of the unit's own worst path through
-these pins (sections 3 and 4.2.1). The tile run is timed with:
+The tile misses setup by 36 ps on one endpoint (total -36 ps) with every
+unit bound to its model. The path starts at the tile input ``rst_ni`` under
+the 1,000 ps input budget of a port and passes the TCM's reset arc to
+``scalar.rsp_valid`` (120 ps, ``rst_ni && s2_valid_q`` in ``jv_tcm``). It
+enters the core at ``tcm.rsp_valid``, which needs 1,366 ps before the clock
+edge. Inside the core the path runs through the load-store unit to
+``lsu_done``, the W-stage completion (``w_exec_done``, ``w_retire``), the
+redirect of a retiring ``mret``, CSR access, ``fence.i`` or ``wfi``
+(``w_redirect``), ``fetch_redirect`` and ``refill_start`` of the fetch stage
+to the valid bits of the instruction cache (``u_fetch/u_icache/valid_q``).
+The core alone has +84 ps on the same path, and the reset arc of the TCM
+costs the other 120 ps. From the TCM's flip-flop ``s2_valid_q`` the same
+endpoint has +965 ps. Those redirects never follow a scalar memory access,
+which completes through ``lsu_done``, so the path is not used in operation,
+but it is timed. The next endpoint, ``tcm.req_ready``, is reached the same
+way through ``rst_ni && s_ready_q`` and has +43 ps. Every path from a
+register of one unit to a register of another meets setup, the worst with
++390 ps (section 4.2.3). The failure is listed in section 3.1.
+
+The model path lists the pins of each unit that it crosses, and the
+registers inside a unit are those of the unit's own worst path through these
+pins (section 3). The tile run is timed with:
 
 .. code-block:: sh
 
    TOP=jv_tile PATHS=10 MODELS="build/models/jv_core.lib ... build/models/jv_vlane.lib" \
      RESULTS=build/flow/jv_tile/results/asap7/jv_tile/jv sta -exit syn/sta_paths.tcl
 
-which ``syn/run_flow.sh`` runs at the end of the tile run. The tile run took
-13 s for the tile's own logic and stopped at this step, because the VLSU
-model was not yet written, so the step was run again with the same command
-once it was. Every other path between units, among them those between the
-core and the TCM and those into and out of the lanes, meets setup.
+which ``syn/run_flow.sh`` runs at the end of the tile run.
 
 Every node class meets setup. No path from ``rst_ni`` to a macro pin is left
 in any of the three classes, and every pin of the bank macros is driven by a
@@ -1357,97 +1182,102 @@ pins and the worst path from a macro output:
      sta -exit syn/sta_paths.tcl
 
 The worst path into a macro pin runs from ``u_bank/u_array/we_q`` to
-``we_in`` (+2,168 ps in the system class). To keep the farthest-bank read at
+``we_in`` (+2,168 ps in every class). To keep the farthest-bank read at
 40 cycles, the read data goes from the macro output through the row select
 and the response multiplexers to the stop's injection register without a
-bank register. This path takes 828 ps in the system class (+1,612 ps), and
-has +1,578 ps in the sync class and +1,694 ps in the plain class. It breaks
-the rule of the architecture that a macro output drives at most one
-multiplexer level before a register, and is listed in section 3.1.
-``latency_far_bank`` measures 40 cycles on the 4x4 testbench of
-``make test``.
+bank register. This path takes 831 ps in the system class
+(+1,611 ps), and has +1,606 ps in the sync class and
++1,666 ps in the plain class. It breaks the rule of the
+architecture that a macro output drives at most one multiplexer level before
+a register, and is listed in section 3.1.
 
 The array level meets setup with +249 ps. Its worst path runs inside the
 system port from the DRAM table read (``u_sys_port/u_dram/tbl_rd_out_o``)
 through the DMA mover to the AXI read address register
-(``u_sys_port/u_dma_axi``, ``m_arlen``). The partition controller and the sync
-unit meet timing at this level.
+(``u_sys_port/u_dma_axi``, ``m_arlen``). The partition controller and the
+sync unit meet setup at this level.
 
-4.2.3 Tile Boundary Registers
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+4.2.3 Paths Across Two Unit Boundaries
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-On tree ``f70faa5`` every status and check output that the sequencer passed
-on to the core leaves a register of the sequencer, and the core samples the
-check results, the remote room flag, the unsent flags of its M-stage hold and
-the idle flag of its stop report before using them (Julier-VPU Architecture,
-section 5.7). The tree contains the VLSU's registered outputs. The table
-below gives the two changed units and the tile, each timed as in sections
-4.2.1 and 4.2.2 with ``NUM_CORES=2`` or less.
+Inside the tile a path between registers may cross at most one unit boundary
+(Julier-VPU Architecture, section 5.7). A path that crosses two appears in a
+model as a combinational arc from an input to an output, which
+``syn/model_check.py arcs MODEL`` lists. The models of the core, the sequencer, the lane and the cross-lane unit have
+none. The table below gives the arcs of the other models and the worst path
+of the tile through each.
 
-.. list-table:: Tile and changed units on tree ``f70faa5``
+.. list-table:: Combinational arcs of the unit models, tree ``86c177a``
    :header-rows: 1
-   :widths: 14 9 9 8 30 30
+   :widths: 12 40 30 18
 
-   * - Block
-     - Cells
-     - Flip-flops
+   * - Unit
+     - Arc
+     - Path in the tile
      - Slack (ps)
-     - Worst endpoint (start)
-     - Command
-   * - ``jv_core``
-     - 102,000
-     - 7,414
-     - +147
-     - ``u_fetch/u_icache/valid_q`` (``tcm.rsp_valid``)
-     - ``make unit-model UNIT=jv_core``
-   * - ``jv_vseq``
-     - 40,788
-     - 4,040
-     - +285
-     - ``vxl.cmd[101]`` (a flip-flop of the top)
-     - ``make unit-model UNIT=jv_vseq``
-   * - ``jv_tile``, units as models
-     - 852,067
-     - 71,626
-     - +27
-     - ``u_core`` at ``tcm.rsp_valid`` (``rst_ni``)
-     - ``make synth TOP=jv_tile MODELS="..."``
+   * - ``jv_tcm``
+     - ``scalar.req_addr`` (3 bits) to ``vector.req_ready``
+     - Core to VLSU (``tcm.req_addr`` to ``tcm.req_ready``)
+     - +390
+   * - ``jv_tcm``
+     - ``scalar.req_valid`` to ``vector.req_ready``
+     - Core to VLSU (``tcm.req_valid`` to ``tcm.req_ready``)
+     - +431
+   * - ``jv_tcm``
+     - ``vector.req_addr`` (3 bits) to ``vector.req_ready``
+     - VLSU to VLSU (``tcm.req_addr`` to ``tcm.req_ready``)
+     - +1,282
+   * - ``jv_vlsu``
+     - ``mem.rsp_last`` to ``mem.rsp_ready``
+     - NI to NI (``vlsu.rsp_last`` to ``vlsu.rsp_ready``)
+     - +1,797
+   * - ``jv_tcm``
+     - ``rst_ni`` to ``scalar.rsp_valid``
+     - Tile input ``rst_ni`` to the core
+     - -36
+   * - ``jv_tcm``
+     - ``rst_ni`` to ``scalar.req_ready``
+     - Tile input ``rst_ni`` to the core
+     - +43
+   * - ``jv_tcm``
+     - ``rst_ni`` to ``vector.req_ready``
+     - Tile input ``rst_ni`` to the VLSU
+     - +431
+   * - ``jv_tcm``
+     - ``rst_ni`` to ``vector.rsp_valid``
+     - Tile input ``rst_ni`` to the VLSU
+     - +953
+   * - ``jv_ni``
+     - ``rst_ni`` to ``rsp_in.credit`` (2 bits)
+     - Tile input ``rst_ni`` to the tile output
+     - +187
+   * - ``jv_ni``
+     - ``rst_ni`` to ``req_out.valid``
+     - Tile input ``rst_ni`` to the tile output
+     - +240
 
-The tile row adds its own 4 cells to the unit rows, with four lanes of
-79,678 cells. The lane, cross-lane unit and NI models were written from tree
-``c9677f9``, whose files for these units equal those of ``f70faa5``. The
-tile read a core model from ``9413897``, which differs from ``f70faa5`` in
-one comment of ``rtl/core/jv_core.sv``. The core run on ``f70faa5`` gave the
-same cells and slack.
+The slacks were reported on the tile netlist with the models bound, by the
+command below, which names each arc with the pins it runs through:
 
-No endpoint of the tile fails. Its worst endpoint is reached from
-``rst_ni`` under the 1,000 ps input budget, through the TCM's reset arc to
-``scalar.rsp_valid``. The worst path from one unit to another runs from the
-core's ``tcm.req_addr`` through the TCM's bank arbitration to the VLSU's
-``tcm.req_ready`` (+290 ps), and the next from the sequencer into the core
-at ``vdisp.idle`` (+842 ps). These were listed with
-``report_checks -from [all_registers] -to [all_registers]`` on the tile
-netlist with the models bound, the unit cells being its only registers.
+.. code-block:: sh
 
-A path that crosses two unit boundaries appears in a model as a
-combinational arc from an input to an output. The models of the core, the
-sequencer, the lane and the cross-lane unit have none. The following arcs
-remain in the other units:
-
-* ``jv_tcm``: ``scalar.req_valid`` and ``scalar.req_addr`` to
-  ``vector.req_ready``, so a path runs from the core through the TCM into the
-  VLSU, and ``vector.req_addr`` to ``vector.req_ready``.
-* ``jv_vlsu``: ``mem.rsp_last`` to ``mem.rsp_ready``, from the NI through the
-  VLSU back into the NI.
-* ``jv_tcm`` and ``jv_ni``: arcs from ``rst_ni``, which is not a unit output.
+   TOP=jv_tile MODELS="build/models/jv_core.lib ... build/models/jv_vlane.lib" \
+     THROUGH="u_tcm/scalar.req_addr[*],u_tcm/vector.req_ready \
+       u_tcm/scalar.req_valid,u_tcm/vector.req_ready \
+       u_tcm/vector.req_addr[*],u_tcm/vector.req_ready \
+       u_vec.u_vlsu/mem.rsp_last,u_vec.u_vlsu/mem.rsp_ready \
+       u_tcm/rst_ni,u_tcm/scalar.rsp_valid u_tcm/rst_ni,u_tcm/scalar.req_ready \
+       u_tcm/rst_ni,u_tcm/vector.req_ready u_tcm/rst_ni,u_tcm/vector.rsp_valid \
+       u_ni/rst_ni,u_ni/rsp_in.credit[*] u_ni/rst_ni,u_ni/req_out.valid" \
+     RESULTS=build/flow/jv_tile/results/asap7/jv_tile/jv sta -exit syn/sta_paths.tcl
 
 4.3 Array Total
 ---------------
 
-The table below adds the measured levels for the 4x4 array on tree
-``62dec81``. It is not a single synthesis run.
+The table below adds the measured levels of section 4.2.2 for the 4x4 array
+on tree ``86c177a``. It is not a single synthesis run.
 
-.. list-table:: Array count from measured levels
+.. list-table:: Array count from measured levels, tree ``86c177a``
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -1456,38 +1286,38 @@ The table below adds the measured levels for the 4x4 array on tree
      - Flip-flops
      - Macros
    * - Tile with its units, 16 times
-     - 13,541,632
-     - 1,122,608
-     - 192
+     - 13,406,448
+     - 1,097,920
+     - 208
    * - of which vector lanes, 64
-     - 5,102,464
+     - 5,098,432
      - 300,224
      - 0
    * - System node with its tile empty, once
-     - 116,985
-     - 21,768
+     - 119,324
+     - 22,630
      - 16
    * - Sync node with its tile empty, once
-     - 107,503
-     - 19,958
+     - 109,183
+     - 20,820
      - 16
    * - Plain node with its tile empty, 14 times
-     - 1,712,046
-     - 315,840
+     - 1,668,926
+     - 335,860
      - 224
    * - Array with its nodes empty
      - 178,896
      - 25,731
      - 2
    * - Sum
-     - 15,657,062
-     - 1,505,905
-     - 450
+     - 15,482,777
+     - 1,502,961
+     - 466
 
 The parts of one node, taken from the same runs, are listed below. Each
 router count includes its input ports.
 
-.. list-table:: Node parts by class
+.. list-table:: Node parts by class, tree ``86c177a``
    :header-rows: 1
    :widths: 34 22 22 22
 
@@ -1496,26 +1326,29 @@ router count includes its input ports.
      - Sync class
      - Plain class
    * - Request router
-     - 14,171
-     - 14,233
-     - 27,308
+     - 13,062
+     - 13,048
+     - 22,235
    * - Response router
-     - 13,662
-     - 13,645
-     - 26,161
-   * - One request router input
+     - 16,845
+     - 16,780
+     - 28,458
+   * - One request router input, largest
      - 3,762
-     - 3,761
+     - 3,762
      - 3,763
+   * - One response router input, largest
+     - 4,994
+     - 4,991
+     - 4,991
    * - Stop (four parts)
-     - 44,160
-     - 34,661
-     - 23,752
+     - 44,573
+     - 34,294
+     - 23,588
    * - Bank
-     - 44,964
-     - 44,936
-     - 45,040
-
+     - 44,816
+     - 45,033
+     - 44,900
 
 4.4 Layout Partition
 --------------------
@@ -1530,7 +1363,7 @@ the sub-unit layouts inside their parent, so the glue logic of a parent and
 its top-level routing are not covered. A sub-unit laid out alone takes the
 default widths of its interface ports, which for the lane, the VLSU, the NI
 and the TCM are not those of the tile (section 4.2.1). The cell counts are
-those of sections 3 and 4 on tree ``62dec81``.
+those of sections 3 and 4.2 on tree ``86c177a``.
 
 .. list-table:: Layout of each block
    :header-rows: 1
@@ -1541,45 +1374,35 @@ those of sections 3 and 4 on tree ``62dec81``.
      - Taken
      - Sub-units
    * - ``jv_tile``
-     - 846,352
+     - 837,903
      - As sub-units
-     - ``jv_core`` and ``jv_vlsu`` (both split as below), ``jv_ni``,
-       ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``, and the four ``jv_vlane``
-       (split as below)
+     - ``jv_core`` and ``jv_vlsu`` (both split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``, and the four ``jv_vlane`` (split as below)
    * - ``jv_core``
-     - 101,711
+     - 101,350
      - As sub-units
-     - ``jv_core_fetch`` with the instruction cache (19,310),
-       ``jv_core_mul`` (18,902), ``jv_core_regfile`` (14,126),
-       ``jv_core_vrange``, ``jv_core_lsu``, ``jv_core_csr``, ``jv_core_alu``,
-       ``jv_core_div``, ``jv_core_decode`` and the core's own logic
+     - ``jv_core_fetch`` with the instruction cache (18,125), ``jv_core_mul`` (18,926), ``jv_core_regfile`` (14,126), ``jv_core_vrange``, ``jv_core_lsu``, ``jv_core_csr``, ``jv_core_alu``, ``jv_core_div``, ``jv_core_decode`` and the core's own logic
    * - ``jv_vlsu``
-     - 290,248
+     - 281,587
      - As sub-units
-     - ``jv_vlsu_issue`` without its window (53,403), ``jv_vlsu_seg_pack``
-       (51,438), ``jv_vlsu_ret`` without its window (56,635),
-       ``jv_vlsu_seg_unpack`` (55,098), ``jv_vlsu_addr`` (38,155) and the
-       VLSU's own logic (35,519)
+     - ``jv_vlsu_issue`` without its window (56,242), ``jv_vlsu_seg_pack`` (51,629), ``jv_vlsu_ret`` without its window (40,763), ``jv_vlsu_seg_unpack`` (57,453), ``jv_vlsu_addr`` (38,853) and the VLSU's own logic (36,647)
    * - ``jv_vlane``
-     - 79,726
+     - 79,663
      - As sub-units
-     - ``jv_vlane_vrf`` (37,053), ``jv_vlane_mac`` (22,317),
-       ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp`` and the lane's own
-       logic
+     - ``jv_vlane_vrf`` (37,053), ``jv_vlane_mac`` (22,269), ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp`` and the lane's own logic
    * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
-     - 24,037 to 42,217
+     - 24,531 to 42,142
      - Whole
      -
    * - ``jv_node``, each class, tile empty
-     - 107,503 to 122,289
+     - 109,183 to 119,324
      - As sub-units
      - ``jv_smem_bank``, two ``jv_router``, ``jv_mesh_stop``
    * - ``jv_router``
-     - 27,607
+     - 22,272 to 28,496
      - Whole
      -
    * - ``jv_smem_bank``, ``jv_mesh_stop``
-     - 43,404 to 45,435
+     - 43,322 to 45,435
      - As sub-units
      - Not yet split, and not laid out
    * - ``jv_array``, nodes empty
@@ -1589,15 +1412,11 @@ those of sections 3 and 4 on tree ``62dec81``.
    * - ``jv_sys_port``
      - 103,189
      - As sub-units
-     - ``jv_sys_dram`` with its wait buffer, ``jv_sys_dma_regs``, the DMA
-       mover with its buffer (``jv_sys_dma_move``), ``jv_sys_req_rx``,
-       ``jv_sys_rsp_tx``
+     - ``jv_sys_dram`` with its wait buffer, ``jv_sys_dma_regs``, the DMA mover with its buffer (``jv_sys_dma_move``), ``jv_sys_req_rx``, ``jv_sys_rsp_tx``
    * - ``jv_part_ctrl``
      - 48,242
      - As sub-units
-     - ``jv_part_seq`` with ``jv_part_ack`` (24,542), ``jv_part_regs``
-       (16,471), ``jv_part_check`` (6,414) and the controller's own logic
-       (815)
+     - ``jv_part_seq`` with ``jv_part_ack`` (24,542), ``jv_part_regs`` (16,471), ``jv_part_check`` (6,414) and the controller's own logic (815)
    * - ``jv_sync``
      - 26,966
      - Whole
