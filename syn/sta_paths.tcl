@@ -4,8 +4,10 @@
 # Run as: TOP=jv_vlsu RESULTS=<flow results folder> sta -exit syn/sta_paths.tcl
 # FROM lists port patterns whose worst path is reported twice, under the
 # constraint file and again with the 1,000 ps input budget of a port. PATHS
-# gives the number of worst endpoints listed whatever their slack.
+# gives the number of worst endpoints listed in each path group whatever
+# their slack, followed by the worst path of each group.
 # MODELS lists the Liberty models that bind the unit boxes of a tile.
+# THROUGH and MACROS are described with their reports below.
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
@@ -31,6 +33,7 @@ read_sdc $::env(RESULTS)/1_synth.sdc
 # ============================================================================
 # Failing endpoints
 # ============================================================================
+report_worst_slack -max
 report_wns
 report_tns
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
@@ -39,10 +42,12 @@ report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
 # ============================================================================
 # Worst endpoints
 # ============================================================================
+# Each list covers every path group, so that no clock of the constraint file
+# is left out, whichever clock captures the outputs.
 if {[info exists ::env(PATHS)] && $::env(PATHS) ne ""} {
   report_checks -path_delay max -group_path_count $::env(PATHS) -endpoint_path_count 1 \
     -format end
-  report_checks -path_delay max -path_group core_clk -digits 0
+  report_checks -path_delay max -digits 0
 }
 
 # ============================================================================
@@ -53,6 +58,23 @@ if {[info exists ::env(FROM)] && $::env(FROM) ne ""} {
   report_checks -path_delay max -from $from_ports
   set_input_delay -max 1000 -clock port_clk $from_ports
   report_checks -path_delay max -from $from_ports
+}
+
+# ============================================================================
+# Paths through selected pins
+# ============================================================================
+# THROUGH lists pin patterns and reports the worst path through each. An
+# entry of several patterns joined by commas reports the worst path through
+# all of them in that order, such as a path that enters a unit cell and
+# leaves it again.
+if {[info exists ::env(THROUGH)] && $::env(THROUGH) ne ""} {
+  foreach entry $::env(THROUGH) {
+    set through {}
+    foreach pattern [split $entry ,] {
+      lappend through -through [get_pins $pattern]
+    }
+    report_checks -path_delay max {*}$through -digits 0
+  }
 }
 
 # ============================================================================
