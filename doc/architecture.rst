@@ -1189,12 +1189,13 @@ The cell budgets for ASAP7 after synthesis, macros excluded, are given below.
      - 40,000
    * - Cross-lane unit
      - 30,000
-   * - VLSU with TCM control
-     - 40,000
+   * - VLSU with TCM control (16 outstanding 64-byte responses, segment
+       windows)
+     - 120,000
    * - NI
      - 30,000
    * - One router
-     - 20,000
+     - 30,000
    * - Bank
      - 20,000
    * - Partition controller
