@@ -13,9 +13,9 @@ CORNERS = ("WC", "BC")
 PORT_GAP_KEYS = [f"{side}_no_{kind}_{corner}" for corner in CORNERS
                  for side in ("inputs", "outputs") for kind in ("min", "max")]
 SIGNOFF_KEYS = ["nets_connected", "nets_unrouted", "cells_logic", "cells_macro",
-                "inputs_checked", "outputs_checked"] + [
+                "inputs_checked", "outputs_checked", "outputs_constant"] + [
     f"{check}_ws_{corner}" for corner in CORNERS for check in ("setup", "hold")] + PORT_GAP_KEYS
-LISTED_NAMES = ("unrouted_net", "unchecked_port")
+LISTED_NAMES = ("unrouted_net", "unchecked_port", "constant_port")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                      r"Peak memory: (\d+)KB\.")
 

@@ -74,9 +74,11 @@ foreach corner $::env(CORNERS) {
 # An input lacks a delay of one kind when no arrival of that kind and corner
 # at the port comes from an input delay. An output lacks one when no check
 # of that kind ends at it against an output delay, so a missing hold check
-# counts as a missing minimum delay. The corner, the clock and the input
-# delay of an arrival are read from the text of its tag. Should that text
-# change, every input counts as lacking its delays and the block fails.
+# counts as a missing minimum delay. An output tied to a constant has no
+# path to check, so it is counted and named on its own instead. The corner,
+# the clock and the input delay of an arrival are read from the text of its
+# tag. Should that text change, every input counts as lacking its delays and
+# the block fails.
 proc input_delay_kinds {port} {
   set kinds {}
   set pin [sta::get_port_pin $port]
@@ -103,6 +105,17 @@ set data_inputs [all_inputs -no_clocks]
 set outputs     [all_outputs]
 puts $out [format "%-24s %d" inputs_checked [llength $data_inputs]]
 puts $out [format "%-24s %d" outputs_checked [llength $outputs]]
+
+set constant {}
+foreach port $outputs {
+  if {[sta::pin_sim_logic_value [sta::get_port_pin $port]] in {0 1}} {
+    dict set constant [get_full_name $port] 1
+  }
+}
+puts $out [format "%-24s %d" outputs_constant [dict size $constant]]
+foreach name [lrange [dict keys $constant] 0 19] {
+  puts $out [format "%-24s %s" constant_port $name]
+}
 
 set found {}
 foreach port $data_inputs {
@@ -134,8 +147,9 @@ foreach corner $::env(CORNERS) {
     }
     set missing {}
     foreach port $outputs {
-      if {![dict exists $checked [get_full_name $port]]} {
-        lappend missing [get_full_name $port]
+      set name [get_full_name $port]
+      if {![dict exists $checked $name] && ![dict exists $constant $name]} {
+        lappend missing $name
       }
     }
     puts $out [format "%-24s %d" outputs_no_${min_max}_$corner [llength $missing]]
