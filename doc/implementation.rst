@@ -124,37 +124,73 @@ none of these files differs between the two trees (section 3).
 ====================
 
 All blocks share one clock, ``core_clk``, on the port ``clk`` of the array or
-``clk_i`` of a unit. Every other port gets separate maximum and minimum delays
-against that clock, as listed below.
+``clk_i`` of a unit. Every other port gets separate maximum and minimum
+delays against that clock, counted from the clock pin of a reference
+flip-flop of the block. The reference is the first flip-flop by name that no
+clock gate drives. Before clock tree synthesis the clock is ideal without
+latency, so the reference and every other flip-flop see the edge at the same
+time. Afterwards the clock is propagated, and a port delay starts where the
+tree reaches the reference at that corner. The port budgets therefore follow
+the clock tree of the block at the slow and the fast corner alike, whatever
+the size of the block. A block without flip-flops counts its port delays from
+the clock edge. Neither laid-out block has a clock gate, so the choice of an
+ungated reference has not been exercised. The constraints are listed below.
 
 .. list-table:: Clock and port constraints
    :header-rows: 1
-   :widths: 45 20 35
+   :widths: 24 12 22 42
 
    * - Constraint
-     - Value (ps)
+     - Value
      - Applies to
+     - Reason
    * - Clock period
-     - 2,500
+     - 2,500 ps
      - ``core_clk``
+     - 400 MHz
    * - Clock uncertainty
-     - 50
+     - 50 ps
      - ``core_clk``, setup and hold
+     -
+   * - Port reference
+     - Flip-flop clock pin
+     - Every port except the clock
+     - Keeps the port delays on the clock tree of the block at each corner
    * - Input delay, maximum
-     - 1,000
+     - 1,000 ps
      - Every input except the clock
+     - Logic of the neighbouring block
    * - Input delay, minimum
-     - 50
+     - 50 ps
      - Every input except the clock
+     - The earliest that an output of a neighbouring block may change
    * - Output delay, maximum
-     - 1,000
+     - 1,000 ps
      - Every output
+     - Logic of the neighbouring block
    * - Output delay, minimum
-     - 50
+     - 0 ps
      - Every output
+     - With the hold uncertainty of ``core_clk``, an output must hold for
+       50 ps after the reference, which is the minimum delay that every
+       input assumes
+   * - Virtual clock ``port_clk``
+     - 2,500 ps period
+     - No port
+     - ``syn/sta_paths.tcl`` re-times selected inputs of a netlist against
+       it with the plain 1,000 ps budget
 
 A path that runs through a unit from an input to an output without a register
-therefore has 450 ps at the slow corner.
+therefore has 450 ps at the slow corner. At a port between two blocks the
+output of the sender must hold for 50 ps after its reference, which is what
+the receiver assumes at its input. The hold check of the receiving
+flip-flop then adds the 50 ps of uncertainty, so the hold margin is counted
+once. The two budgets meet when the clock trees of the
+two blocks reach their flip-flops at the same time, which the parent's clock
+tree must provide. A single source latency cannot stand in for the tree,
+because the tree delay of a block at the slow corner is 1.7 to 1.9 times
+that at the fast corner, and the trees of two blocks differ by about a
+factor of two (section 4.6).
 
 2.1 Timing Exceptions
 ---------------------
@@ -162,6 +198,7 @@ therefore has 450 ps at the slow corner.
 The constraint file contains three timing exceptions. Each applies only where
 its ports exist. Two of them lower the maximum input delay of links that are
 driven straight from flip-flops of a neighbouring block, as listed below.
+They are counted from the same reference as every other port.
 
 .. list-table:: Input delay exceptions
    :header-rows: 1
@@ -187,10 +224,10 @@ router and the stop. The 500 ps of ``ctrl.part`` cover the clock-to-output
 delay and a buffered wire across the array top, because the partition
 controller and the system port are separate blocks of the array. The outputs
 keep their 1,000 ps, because ``tile_rsp_o``, the system port links and the
-partition controller outputs feed logic in other blocks. The minimum delay
-stays at 50 ps on every port. The whole path from the router flip-flop
-through the stop into the bank is timed without port budgets by the
-``jv_node`` run of section 4.
+partition controller outputs feed logic in other blocks. The minimum delays
+of section 2 apply to these ports unchanged. The whole path from the router
+flip-flop through the stop into the bank is timed without port budgets by
+the ``jv_node`` run of section 4.
 
 The third is a false path from the position straps (``x_i``, ``y_i`` and
 ``node_i``) of ``jv_node``, ``jv_router``, ``jv_mesh_stop`` and ``jv_tile``.
@@ -1633,43 +1670,65 @@ folder of the block. The report holds the values below.
      - Worst setup and hold slack in ps at each corner
    * - ``setup_tns_WC`` and the like
      - Total negative slack in ps at each corner
+   * - ``inputs_checked``, ``outputs_checked``
+     - Inputs other than the clock, and outputs, whose constraints are
+       checked
+   * - ``outputs_constant``
+     - Outputs whose logic value is a constant (the first 20 are named),
+       which have no path to check
+   * - ``inputs_no_min_WC``, ``inputs_no_max_WC`` and the like
+     - Inputs without an arrival from a minimum or a maximum input delay at
+       the corner
+   * - ``outputs_no_min_WC``, ``outputs_no_max_WC`` and the like
+     - Outputs, other than constant ones, without a hold or a setup check
+       against an output delay at the corner (the first ten of each count
+       are named)
+
+The port entries are found by the timing tool on the routed layout, not read
+from the constraint file. An input counts when one of its arrivals at the
+corner comes from an input delay of that kind, and an output when a check of
+that kind ends at it against an output delay, so every output that is not a
+constant must have a hold check at both corners. The entries show that a
+check exists, not its value, so a minimum output delay of the wrong sign
+would still count as a hold check. The values of section 2 were read from the
+expanded reports of one input and one output of each laid-out block
+(section 4.6).
 
 ``syn/pnr_report.py`` prints one row per block from this report, from the
 router DRC count of the detailed route (``detailedroute__route__drc_errors``
 in ``5_2_route.json``), from the area and utilization of the final report
 (``6_report.json``), and from the elapsed time and peak memory that every
 step log ends with. The time is the sum of the steps and the memory the
-largest peak of any step. The commit is the one that ``syn/run_flow.sh``
-wrote into ``commit.txt`` when the layout started, marked ``+`` when ``rtl``
-or ``syn`` had local changes. The script fails when a report, a metric or a
-step log is missing, when a line does not parse, or when any block has an
-unrouted net, a DRC violation or a negative slack. ``make pnr`` prints the
-row of its block at the end, and ``make pnr-report PNR_TOPS="..."`` prints
-the rows of several blocks under the same ``BUILD``.
-``syn/run_flow.sh report BUILD/flow TOP`` repeats the final report step of a
-finished layout with the present flow files, which adds the sign-off report
-to a layout that was made without it.
-
-The constraint file sets a maximum and a minimum delay on every input except
-the clock and on every output (section 2), and the exceptions change only
-maximum delays, so no port lacks either. This was read from the file and is
-not checked by a tool.
+largest peak of any step. The port gaps are the sum of the eight port counts.
+The commit is the one that ``syn/run_flow.sh`` wrote into ``commit.txt`` when
+the layout started, marked ``+`` when ``rtl`` or ``syn`` had local changes.
+The script fails when a report, a metric, a report entry or a step log is
+missing, when a line does not parse, when no input or no output was checked,
+or when any block has an unrouted net, a DRC violation, a negative slack or a
+port gap. ``make pnr`` prints the row of its block at the end, and
+``make pnr-report PNR_TOPS="..."`` prints the rows of several blocks under
+the same ``BUILD``. ``syn/run_flow.sh report BUILD/flow TOP`` repeats the
+final report step of a finished layout with the present flow files, which
+adds the sign-off report to a layout that was made without it.
 
 4.6 Layout Results
 ------------------
 
-Layouts run one at a time on the shared machine, with ``NUM_CORES=3``, in a
-clone of the tree at the commit given. The table below gives every run.
-Setup and hold are the worst slack in ps at each corner. Time is the sum of
-the flow steps and memory the largest peak of any step, both from the step
-logs.
+Two blocks are laid out with the constraints of section 2, each in its own
+build folder beside the other on the shared machine. The table below gives
+one row per block, as ``make pnr`` printed it at the end of the layout and
+as ``make pnr-report`` prints it from the same folder. Setup and hold are
+the worst slack in ps at each corner, and port gaps are the ports without a
+required delay or check (section 4.5). Time is the sum of the flow steps and
+memory the largest peak of any step, both from the step logs.
 
-.. list-table:: Layout runs at 400 MHz
+.. list-table:: Layouts at 400 MHz
    :header-rows: 1
-   :widths: 12 8 8 10 9 7 7 7 7 10 9 6
+   :widths: 10 8 17 7 8 6 7 7 7 7 6 9 8 6
 
    * - Block
      - Commit
+     - Made by
      - Cells
      - Nets, unrouted
      - Router DRC
@@ -1677,78 +1736,103 @@ logs.
      - Hold WC
      - Setup BC
      - Hold BC
+     - Port gaps
      - Area, utilization
      - Time, memory
      - Result
    * - ``jv_part_check``
-     - ``2642816``
-     - 7,509
-     - 8,549, 0
+     - ``561711e``
+     - ``NUM_CORES=2 make pnr TOP=jv_part_check
+       FILELIST=rtl/partctrl/partctrl.f``
+     - 7,039
+     - 8,079, 0
      - 0
-     - +421.0
-     - +25.7
-     - +988.4
-     - +3.9
-     - 794 um2, 46.4%
-     - 43 min, 3.0 GB
+     - +317.0
+     - +65.7
+     - +934.2
+     - +10.1
+     - 0
+     - 759 um2, 44.4%
+     - 16 min, 3.2 GB
      - Pass
    * - ``jv_sync``
-     - ``47252a8``
-     - 31,320 after CTS
-     - Not routed
-     - 13,749 after the first iteration
-     - +72.7 after CTS
-     - +50.5 after CTS
-     - +253.7 after CTS
-     - +0.035 after CTS
-     - 6,655 um2, 43.1% after CTS
-     - 75 min, 10.7 GB
-     - Stopped, out of memory
-   * - ``jv_sync``
-     - ``5039117``
-     - 31,321
-     - 31,520, 0
+     - ``75fa3ae``
+     - ``NUM_CORES=3 make pnr TOP=jv_sync FILELIST=rtl/sync/sync.f
+       BUILD=build_sync``
+     - 26,364 and one macro
+     - 26,563, 0
      - 0
-     - +68.1
-     - +49.9
-     - +263.9
-     - -2.1
-     - 6,655 um2, 43.1%
-     - 94 min, 11.8 GB
+     - +176.0
+     - +20.6
+     - +361.8
+     - -2.0
+     - 0
+     - 6,294 um2, 40.7%
+     - 65 min, 10.4 GB
      - Fails hold at BC
 
-The row of ``jv_part_check`` is the one that ``make pnr TOP=jv_part_check
-FILELIST=rtl/partctrl/partctrl.f`` printed and that ``make pnr-report``
-prints from the same build folder. The validator of the partition
-controller meets every check: every net is routed, the router leaves no DRC
-violation, and setup and hold are met at both corners. Its 7,509 cells are
-the 6,414 of synthesis, 471 hold buffers and the buffers and resized cells of
-the flow's repair steps. The other sub-units of the partition controller
-(``jv_part_seq`` and ``jv_part_regs``) were not laid out, so the controller
-as a whole has no layout result.
+The sync unit was laid out on ``75fa3ae``. Its files under ``rtl`` and
+``syn`` differ from those of ``561711e`` only in ``syn/pnr_signoff.tcl`` and
+``syn/pnr_report.py``, and the sign-off report of its final step was written
+by those of ``561711e``.
 
-The sync unit was laid out on ``47252a8``, whose RTL of the unit and whose
-flow files, apart from the sign-off report, are those of ``c9677f9``. Its
-detailed route was ended by the kernel's out-of-memory killer at 10.7 GB, in
-the second iteration, after 64 minutes of routing with 13,749 violations
-left after the first iteration, while other work on the machine held the
-rest of its 24 GB. Its figures are therefore those after clock tree
-synthesis, from ``syn/pnr_signoff.tcl`` run by hand on ``4_cts.odb`` with
-parasitics estimated from placement, and its cells include 5,124 hold
-buffers. Global routing had left no overflow on any layer, so the layout is
-not known to be unroutable. The second run, on ``5039117`` with
-``NUM_CORES=4`` and less other work on the machine, routed every net with no
-DRC violation and met setup at both corners, and misses hold at the fast
-corner by 2.1 ps. Its row is the one that ``make pnr TOP=jv_sync
-FILELIST=rtl/sync/sync.f`` printed. After two attempts the sync unit stands
-with these figures. Where the 2.1 ps path lies was not read from the
-reports.
+The validator of the partition controller meets every check. Its 7,039
+cells are the 6,275 of synthesis less 458 buffers that the floorplan step
+removed, plus 1,050 input and 130 output buffers, 12 buffers of the
+placement repair, 18 clock buffers, 11 dummy clock loads and one hold
+buffer. Its worst setup path runs at both corners from
+``shadow_part_i[346]`` through the validation logic into ``local_err_q``.
+Its worst hold path at WC runs from ``rst_ni`` into ``bank_set_o[9]`` and at
+BC from the flip-flop of ``ok_o`` to the output ``ok_o``, where the
+clock-to-output delay and the output buffer give 60 ps against the 50 ps
+required. The other sub-units of the partition controller (``jv_part_seq``
+and ``jv_part_regs``) were not laid out, so the controller as a whole has no
+layout result.
 
-The hold buffers sit on the input paths. The minimum input delay of 50 ps is
-measured from the ideal clock edge, while the capturing flip-flops see about
-215 ps of clock tree latency and 50 ps of uncertainty, so the flow's hold
-repair delays every input path by about 210 ps at the fast corner. Hold is
-fixed by the flow alone, as the constraints are not changed for it.
+The sync unit routes every net with no DRC violation, meets setup at both
+corners and hold at WC, and misses hold at BC by 2.0 ps, with 15 endpoints
+below zero and a total of -6.2 ps. Every one of them is a path between
+registers inside the unit. The worst runs from ``u_exec/entry_o[1152]``
+into the write data pin ``wd_in[47]`` of the ``fakeram7_256x256`` macro in
+``u_exec/u_ram``, whose hold time is 50 ps. The others end at two more
+write data pins of that macro (-0.8 and -0.6 ps), at ``epoch_d1_q`` and
+``epoch_d2_q`` of ``u_exec`` (from -0.6 ps), at ``irq_ext_o[4]`` (-0.5 ps)
+and at six bits of ``gen_q`` of ``u_exec/u_barrier`` (from -0.1 ps). The
+flow repairs hold after clock tree synthesis (166 buffers) and after global
+routing (2 buffers), and not after detailed routing, whose parasitics leave
+these paths short. The 168 hold buffers compare with 26,967 cells of
+synthesis. Its worst setup path at WC ends at the write data pin
+``wd_in[56]`` of the same macro, and at BC runs from ``rst_ni`` to the
+output ``req_in.credit[1]``. Its 13 constant outputs (``rsp_out.head``,
+``rsp_out.tail``, two bits of ``rsp_out.dst`` and nine bits of
+``rsp_out.payload``) have no path and are named in its sign-off report.
+
+Both blocks have every input and every other output constrained and checked
+at both corners. The expanded reports (``report_checks -format
+full_clock_expanded``) of ``start_i`` and ``done_o`` of ``jv_part_check``
+after clock tree synthesis and after routing, and of ``ctrl.epoch[0]`` and
+``ctrl.ack_epoch[0]`` of ``jv_sync`` after clock tree synthesis, show the
+port delays counted from the reference at each corner, the hold check of the
+output 50 ps after the reference, and the 50 ps of uncertainty once in each
+hold check. The clock tree reaches the flip-flops in the times below, from
+the routed layouts.
+
+.. list-table:: Clock tree delay to the flip-flops
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Block
+     - Port reference
+     - WC (ps)
+     - BC (ps)
+   * - ``jv_part_check``
+     - ``bank_set_o[0]`` flip-flop
+     - 125 to 129
+     - 64 to 67
+   * - ``jv_sync``
+     - ``irq_ext_o[0]`` flip-flop
+     - 229 to 251
+     - 135 to 151
 
 5 Gate-Level Reset Check
 ========================
