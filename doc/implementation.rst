@@ -181,7 +181,17 @@ ungated reference has not been exercised. The constraints are listed below.
        it with the plain 1,000 ps budget
 
 A path that runs through a unit from an input to an output without a register
-therefore has 450 ps at the slow corner. At a port between two blocks the
+therefore has 450 ps at the slow corner.
+
+The maximum budgets do not add up across a port. An output meets its
+constraint when it arrives up to 1,450 ps after the reference (the period less
+the 1,000 ps output delay and the uncertainty), while the receiving block
+assumes its input arrives within 1,000 ps. A path from one block into another
+is therefore signed off only by a run that contains both: the tile with its
+units as models and each node class with its router, stop and bank. The paths
+between a tile and its node, and between a node and the array top, are not
+timed whole by any run, because the levels of section 4.2 leave the level
+below empty. At a port between two blocks the
 output of the sender must hold for 50 ps after its reference, which is what
 the receiver assumes at its input. The hold check of the receiving
 flip-flop then adds the 50 ps of uncertainty, so the hold margin is counted
