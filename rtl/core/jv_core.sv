@@ -726,10 +726,7 @@ module jv_core
   logic [5:0]  w_trap_cause;
   logic [63:0] w_trap_tval;
   logic        w_mem;
-  logic        w_scalar_mem;
-  logic        w_other_done;
   logic        w_exec_done;
-  logic        w_retire_ctrl;
   logic        w_abandon;
   logic        w_halt;
   logic        empty_halt;
@@ -885,29 +882,42 @@ module jv_core
     end
   end
 
-  // Completion
-  assign w_scalar_mem = w_mem && !w_ctrl_q.vec;
-
   always_comb begin
     if (w_ctrl_q.vec) begin
-      w_other_done = w_vdone;
+      w_exec_done = w_vdone;
+    end else if (w_mem) begin
+      w_exec_done = lsu_done;
     end else if (w_ctrl_q.fence || w_ctrl_q.fence_i) begin
-      w_other_done = posted_empty && vec_idle;
+      w_exec_done = posted_empty && vec_idle;
     end else if (w_ctrl_q.csr && w_csr_vxsat) begin
-      w_other_done = vec_idle;
+      w_exec_done = vec_idle;
     end else begin
-      w_other_done = 1'b1;
+      w_exec_done = 1'b1;
     end
   end
 
-  assign w_exec_done = w_scalar_mem ? lsu_done : w_other_done;
-  assign w_retire    = w_go && w_exec_done;
+  assign w_retire  = w_go && w_exec_done;
 
-  // No instruction that flushes or redirects at retirement is a scalar
-  // memory access, so these take a retire without the LSU completion and the
-  // TCM response never reaches the fetch redirect in the same cycle.
-  assign w_retire_ctrl = w_go && !w_scalar_mem && w_other_done;
+  // Redirects follow only instructions that are not scalar memory accesses,
+  // so a TCM or NI response does not reach the fetch stage through them
+  logic w_retire_ctrl;
+  logic w_exec_done_ctrl;
 
+  always_comb begin
+    if (w_ctrl_q.vec) begin
+      w_exec_done_ctrl = w_vdone;
+    end else if (w_mem) begin
+      w_exec_done_ctrl = 1'b0;
+    end else if (w_ctrl_q.fence || w_ctrl_q.fence_i) begin
+      w_exec_done_ctrl = posted_empty && vec_idle;
+    end else if (w_ctrl_q.csr && w_csr_vxsat) begin
+      w_exec_done_ctrl = vec_idle;
+    end else begin
+      w_exec_done_ctrl = 1'b1;
+    end
+  end
+
+  assign w_retire_ctrl = w_go && w_exec_done_ctrl;
   assign w_abandon = w_go && lsu_retry;
   assign w_trap    = w_irq || w_exception || (w_go && lsu_error) || w_vfault;
   assign w_halt    = w_stop || (w_abandon && stop_q);
