@@ -72,7 +72,7 @@ gives VLEN 256. `.ci/run` installs the packages and runs the checks.
 | `make model` | Murphi models of the reconfiguration protocol and the bank pipeline (outside CI) |
 | `make synth`, `make pnr`, `make unit-model` | OpenROAD flow on ASAP7 (outside CI), e.g. `make synth TOP=jv_core FILELIST=rtl/core/core.f`. `make unit-model UNIT=jv_vlane` writes the timing model of one unit of the tile, and `make synth TOP=jv_tile MODELS="..."` times the tile with its units as those models |
 | `make gls` | Gate-level reset check of one synthesized netlist in Icarus Verilog (outside CI), e.g. `make gls TOP=jv_part_ctrl NETLIST=<results>/1_2_yosys.v`: every flip-flop starts unknown, and reset flip-flops and the ports defined at reset must be known in reset and 16 idle cycles |
-| `make pnr-report` | One sign-off row per laid-out block (routed nets, router DRC, setup and hold at both corners, cells, area, utilization), failing on a missing or unparsed report, e.g. `make pnr-report PNR_TOPS="jv_sync jv_part_check"` |
+| `make pnr-report` | One sign-off row per laid-out block (routed nets, router DRC, setup and hold at both corners, ports without a minimum or maximum delay at either corner, cells, area, utilization), failing on a missing or unparsed report, e.g. `make pnr-report PNR_TOPS="jv_sync jv_part_check"` |
 | `make gls-array` | One 2x2 array test in Verilator with one unit as its synthesized netlist on the ASAP7 cell models (outside CI), e.g. `make gls-array UNIT=jv_sync TEST=sync_random` |
 
 The test command is `make test`. Each testbench is verilated once and shared
@@ -298,20 +298,24 @@ Targets and budgets missed or not measured:
   a macro output drives at most one multiplexer level before a register.
   Keeping the rule as well would cost the farthest-bank read its 40th
   cycle.
-- Layout (`make pnr`, Julier-VPU Implementation, section 4.5): one block
-  has been placed and routed to sign-off. The partition controller's
-  validator `jv_part_check` (7,509 cells) routes every net with no router
-  DRC violation, setup +421 ps at WC and +988 ps at BC and hold +25.7 ps at
-  WC and +3.9 ps at BC (44 minutes, 3.0 GB). The sync unit (31,321 cells)
-  was killed for memory in detailed routing on its first run, with other
-  builds on the machine. Its second run, on tree 5039117, routed every net
-  with no DRC violation and met setup (+68.1 ps WC, +263.9 ps BC) and hold
-  at WC (+49.9 ps), and misses hold at BC by 2.1 ps (94 minutes, 11.8 GB).
-  After two attempts it stands with these figures. The partition
-  controller (48,242 cells) is taken as its three sub-units, of which only
-  the validator was laid out. The cross-lane unit, the lanes, the mesh
-  stop, the router, bank, TCM, NI, sequencer, core, VLSU, system port, the
-  node classes and the 2x2 build have no layout. The 2x2-tile build from
+- Layout (`make pnr`, Julier-VPU Implementation, section 4.6): two blocks
+  have been placed and routed, with port delays counted from a reference
+  flip-flop of the block. The partition controller's validator
+  `jv_part_check` (7,039 cells, tree 561711e) routes every net with no
+  router DRC violation, meets setup (+317.0 ps WC, +934.2 ps BC) and hold
+  (+65.7 ps WC, +10.1 ps BC) with every port constrained at both corners
+  (16 minutes, 3.2 GB). The sync unit (26,364 cells and one macro, tree
+  75fa3ae, whose unit and flow files equal those of 561711e) routes every
+  net with no DRC violation, meets setup (+176.0 ps WC, +361.8 ps BC) and
+  hold at WC (+20.6 ps), and misses hold at BC by 2.0 ps on 15 register
+  paths inside `u_exec`, the worst into the write data of its RAM macro
+  (65 minutes, 10.4 GB). The flow repairs hold after clock tree synthesis
+  and global routing but not after detailed routing. The sync unit stands
+  with this figure after its earlier layouts missed the same check. The
+  partition controller (48,242 cells) is taken as its three sub-units, of
+  which only the validator was laid out. The cross-lane unit, the lanes,
+  the mesh stop, the router, bank, TCM, NI, sequencer, core, VLSU, system
+  port, the node classes and the 2x2 build have no layout. The 2x2-tile build from
   routed units was not attempted. `make pnr` takes a block whole only below
   40,000 cells, and the tile (852,067 cells), the core, the VLSU, the lane,
   the node classes, the array top and the system port are taken as named
