@@ -461,6 +461,22 @@ Verification gaps:
   polls across such an end.
 - A completion and a withdrawal of a parked synchronization access in the
   same cycle (the completion wins) is built but was never hit by a test.
+- A scalar and a vector bus error in one cycle (the scalar store is latched
+  and the overrun bit set) and a bus error in the cycle of a CSR write of
+  `mbuserrcause` are checked by assertions in the core checker, but no
+  array test makes them meet. `top_bus_error_csrs` covers two posted-store
+  errors, a retired vector load and store, the overrun bit and the clear,
+  and `vlsu_bus_err_pair` two vector errors in one cycle.
+- `partctrl_move` and `partctrl_tile_reset` count the commit overhead from
+  the register-bus request, three cycles after the AXI4-Lite transfer from
+  which Julier-VPU Partitioning and Reconfiguration, section 2.1 counts it,
+  and end at the internal pulse. By the document's start the 32 and 44
+  cycles of section 4 would be about 35 and 47, which was reasoned from the
+  register block, not measured.
+- The sign-off port check (`make pnr-report`) shows that every port has a
+  minimum and a maximum delay at both corners, not their values. The rule
+  that takes an ungated flip-flop as the port reference has not been
+  exercised, because neither laid-out block has a clock gate.
 - Single-tile programs run with the other tiles of the array clock-gated by
   a commit before the program starts, which halves their simulation time.
   Idle tiles that run with their clocks on are still covered by every
