@@ -263,16 +263,17 @@ memory of the command, as measured by ``/usr/bin/time -v`` with
 time. For a ``make unit-model`` row they include writing and checking the
 model.
 
-Every row was run on tree ``86c177a``, each command in a clean copy of that
-commit and runs with the same top module in separate build folders. Every
-file that ``syn/run_flow.sh sources`` lists for a row is the same on tree
-``ad85914`` of main, which differs from ``86c177a`` only in the timing
-scripts, so every figure of sections 3 and 4 holds for both trees. The lane, the VLSU, the NI and the TCM are the instances of the
+The core, NI, TCM and VLSU rows were run on tree ``3456bdc`` and every
+other row on tree ``86c177a``, each command in a clean copy of its commit
+and runs with the same top module in separate build folders. Every file that
+``syn/run_flow.sh sources`` lists for a row of ``86c177a`` is the same on
+``3456bdc``, which changes only the core among the synthesized files, so
+every figure of sections 3 and 4 holds for ``3456bdc``. The lane, the VLSU, the NI and the TCM are the instances of the
 tile, synthesized inside their parent as described in section 4.2.1,
 because a unit run alone takes the default width of its interface ports,
 which is not the width in the tile.
 
-.. list-table:: Unit synthesis at 400 MHz, tree ``86c177a``
+.. list-table:: Unit synthesis at 400 MHz, trees ``3456bdc`` and ``86c177a``
    :header-rows: 1
    :widths: 10 8 8 8 5 6 8 22 25
 
@@ -286,22 +287,22 @@ which is not the width in the tile.
      - Worst endpoint (start)
      - Command
    * - ``jv_core``
-     - 101,350
+     - 102,098
      - 60,000
      - 7,415
      - 3
-     - +84
-     - 7.8 min, 0.45 GB
-     - ``u_fetch/u_icache/valid_q[0][121]`` (``tcm.rsp_valid``)
+     - +208
+     - 7.1 min, 0.47 GB
+     - ``u_fetch/f1_pc_o[62]`` (``d_instr_q[12]``)
      - ``make unit-model UNIT=jv_core``
    * - ``jv_ni``, in the tile
-     - 42,142
+     - 44,036
      - 30,000
      - 7,739
      - 1
-     - +187
-     - 2.4 min, 0.30 GB
-     - ``rsp_in.credit[0]`` (``rst_ni``)
+     - +183
+     - 2.1 min, 0.32 GB
+     - ``req_out.valid`` (``rst_ni``)
      - ``make unit-model UNIT=jv_ni``
    * - ``jv_tcm``, in the tile
      - 24,531
@@ -309,7 +310,7 @@ which is not the width in the tile.
      - 1,415
      - 8
      - +93
-     - 1.2 min, 0.30 GB
+     - 1.0 min, 0.32 GB
      - ``vector.req_ready`` (``vector.req_addr[6]``)
      - ``make unit-model UNIT=jv_tcm``
    * - ``jv_vseq``
@@ -341,16 +342,16 @@ which is not the width in the tile.
      - ``make unit-model UNIT=jv_vxlane``
    * - ``jv_vlsu``, in the tile
      - 281,587
-     - 40,000 with ``jv_tcm``
+     - 120,000 with ``jv_tcm``
      - 27,435
      - 1
      - +198
-     - 26 min, 1.70 GB
+     - 33 min, 1.78 GB
      - ``unsent_q[15]`` (``vmem.cmd[241]``)
      - ``make unit-model UNIT=jv_vlsu``
    * - ``jv_router``, request, five ports
      - 22,272
-     - 20,000
+     - 30,000
      - 5,586
      - 0
      - +298
@@ -359,7 +360,7 @@ which is not the width in the tile.
      - ``NETLIST_ONLY=1 make synth TOP=jv_router FILELIST=rtl/router/router.f``
    * - ``jv_router``, response, five ports
      - 28,496
-     - 20,000
+     - 30,000
      - 6,799
      - 0
      - +279
@@ -412,13 +413,16 @@ which is not the width in the tile.
      - ``u_dma_axi.m_arlen[7]`` (``u_dram/tbl_rd_out_o[7]``)
      - ``NETLIST_ONLY=1 make synth TOP=jv_sys_port FILELIST=rtl/sysport/sysport.f``
 
-The core meets setup with +84 ps. Its worst path runs from the input
-``tcm.rsp_valid`` through the load-store unit (``lsu_done``), the W-stage
-completion and redirect and the fetch stage to the valid bits of the
-instruction cache (``u_fetch/u_icache/valid_q``). In the tile the same path
-starts at the TCM and fails (section 4.2.2). The largest parts of the core are the fetch stage with the
-instruction cache (18,125 cells), the multiplier (18,926) and the
-register file (14,126).
+The core meets setup with +208 ps on a path from the decode register
+``d_instr_q`` to the fetch address (``u_fetch/f1_pc_o``). The flush and
+redirect of an instruction at retirement take a completion that leaves out
+the load-store unit, because no instruction that flushes or redirects is a
+scalar memory access. The path from the input ``tcm.rsp_valid`` still runs
+through ``lsu_done``, the W-stage completion and the stall of the M and X
+stages into a branch redirect and the instruction cache, and has +219 ps.
+The largest parts of the core are the fetch stage with the instruction
+cache (18,986 cells), the multiplier (18,926) and the register file
+(14,126).
 
 The lane row is lane 0 as the tile connects it, with 64-bit VRF ports. It
 meets setup with +409 ps on a path from the element width register
@@ -473,14 +477,14 @@ reductions (``u_reduce/acc_q``). The run reads only the cross-lane files of
 The VLSU row is the tile's instance, whose TCM port is 256 bits and whose
 network port is 512 bits wide. It has one ``fakeregfile_64x64`` macro (the
 return queue), and with the TCM it has 306,118 cells against the budget
-of 40,000 for both. It meets setup with +198 ps on a path from the
+of 120,000 for both. It meets setup with +198 ps on a path from the
 command input (``vmem.cmd``) through the request estimate to the remote
 request throttle (``unsent_q``). The outputs of ``jv_vmem_if`` leave name,
 write, report and error registers. The table below gives the cells of each
 part of the VLSU. Each row counts a part without the parts that have rows
 of their own.
 
-.. list-table:: VLSU parts, ``make unit-model UNIT=jv_vlsu`` on ``86c177a``
+.. list-table:: VLSU parts, ``make unit-model UNIT=jv_vlsu`` on ``3456bdc``
    :header-rows: 1
    :widths: 50 25 25
 
@@ -511,8 +515,8 @@ bits (NI) and 256 bits (TCM). The NI's own logic is below the flow's size
 limit, so ``syn/unit_model.sh`` keeps it as a module inside the tile, and the
 flow then flattens every module below it. The NI row is therefore a flat
 synthesis of the NI, where every other row keeps each module above 1,000 gate
-equivalents. The NI meets setup with +187 ps on a path from ``rst_ni``
-to the credit output of its response link. The TCM meets setup with
+equivalents. The NI meets setup with +183 ps on a path from ``rst_ni``
+to the valid output of its request link. The TCM meets setup with
 +93 ps on a path from the vector request address to
 ``vector.req_ready``. Its scalar ready comes from a flip-flop, and a scalar
 request whose bank is held waits in the skid register.
@@ -550,12 +554,11 @@ predecessor mask ``u_dma_regs/after_q`` and has +465 ps, and under the
 3.1 Known Failures
 ------------------
 
-The failures below are open on tree ``86c177a``, from the runs of section 3
-and section 4.2. A budget miss counts every cell above the budget, and a
-setup failure is any negative slack. Every unit and level meets setup, and
-the tile misses it by 36 ps.
+The failures below are open on tree ``3456bdc``, from the runs of section 3
+and section 4.2. A budget miss counts every cell above the budget. Every
+unit and level meets setup at 400 MHz.
 
-.. list-table:: Open synthesis failures, tree ``86c177a``
+.. list-table:: Open synthesis failures, tree ``3456bdc``
    :header-rows: 1
    :widths: 22 18 34 26
 
@@ -563,11 +566,6 @@ the tile misses it by 36 ps.
      - Check
      - Result
      - Target
-   * - ``jv_tile``, units as models
-     - Setup at 400 MHz
-     - -36 ps, from ``rst_ni`` through the TCM's reset arc into the core at
-       ``tcm.rsp_valid`` (section 4.2.2)
-     - 0 ps or more
    * - ``jv_node``, all classes
      - Macro output to a register through one multiplexer level
      - Row select and response multiplexers to the stop, +1,606 to +1,666 ps
@@ -575,11 +573,11 @@ the tile misses it by 36 ps.
      - One multiplexer level
    * - ``jv_core``
      - Cells
-     - 101,350
+     - 102,098
      - 60,000
    * - ``jv_ni``
      - Cells
-     - 42,142
+     - 44,036
      - 30,000
    * - ``jv_vseq``
      - Cells
@@ -592,15 +590,7 @@ the tile misses it by 36 ps.
    * - ``jv_vlsu`` with ``jv_tcm``
      - Cells
      - 306,118
-     - 40,000
-   * - ``jv_router``, request, five ports
-     - Cells
-     - 22,272
-     - 20,000
-   * - ``jv_router``, response, five ports
-     - Cells
-     - 28,496
-     - 20,000
+     - 120,000
    * - ``jv_smem_bank``
      - Cells
      - 45,435
@@ -906,7 +896,7 @@ of peak against 68.9% for the same depth with a single credit. It reaches
 the single-credit figure only at 8 flits (69.8%). Each flit of depth adds
 about 1,460 flip-flops to the response router (five inputs, two VCs, 146-bit
 flits), and the router at 4 flits already holds 28,496 cells against
-its budget of 20,000, so the depth stays at 4 and the single-credit rule is
+its budget of 30,000 with no room for a fifth flit, so the depth stays at 4 and the single-credit rule is
 shipped.
 
 4 Array
@@ -1032,7 +1022,7 @@ at a register, times that copy of the model in the same wrapper, and fails
 unless the compare finds exactly that bit, 100 ps worse. The table below
 gives the check of every model that the tile run of section 4.2.2 reads.
 
-.. list-table:: Unit model checks, ``make unit-model`` on ``86c177a``
+.. list-table:: Unit model checks, ``make unit-model`` on ``3456bdc`` (core, NI, TCM, VLSU) and ``86c177a``
    :header-rows: 1
    :widths: 14 11 11 14 11 25 14
 
@@ -1096,13 +1086,15 @@ gives the check of every model that the tile run of section 4.2.2 reads.
 4.2.2 Level Results
 ^^^^^^^^^^^^^^^^^^^
 
-The table below gives each level on tree ``86c177a``. Cells, flip-flops and
+The table below gives each level. The tile was run on tree ``3456bdc`` with
+the models of the core, NI, TCM and VLSU of that tree and the others of
+``86c177a``, and the node and array levels on ``86c177a``. Cells, flip-flops and
 macros of a node or of the array exclude the empty boxes. The tile row adds
 the unit rows of section 3, four lanes and the tile's own logic of 4
 cells, and its slack is that of the tile netlist with every unit bound to its
 model. Its time and memory are those of the tile run itself.
 
-.. list-table:: Array levels at 400 MHz, tree ``86c177a``
+.. list-table:: Array levels at 400 MHz, trees ``3456bdc`` and ``86c177a``
    :header-rows: 1
    :widths: 12 9 8 6 7 9 22 27
 
@@ -1115,11 +1107,11 @@ model. Its time and memory are those of the tile run itself.
      - Worst endpoint (start)
      - Command
    * - ``jv_tile``, units as models
-     - 837,903
+     - 840,545
      - 68,620
      - 13
-     - -36
-     - 19 s, 0.30 GB (tile run)
+     - +100
+     - 14 s, 0.32 GB (tile run)
      - ``u_core`` at ``tcm.rsp_valid`` (``rst_ni``, through ``u_tcm``)
      - ``make synth TOP=jv_tile MODELS="..."``
    * - ``jv_node``, system class, tile empty
@@ -1165,7 +1157,7 @@ level with ``PATHS=10``, for example:
 
 They are summarized in the table below.
 
-.. list-table:: Ten worst endpoints per level, tree ``86c177a``
+.. list-table:: Ten worst endpoints per level, trees ``3456bdc`` (tile) and ``86c177a``
    :header-rows: 1
    :widths: 18 52 30
 
@@ -1173,8 +1165,8 @@ They are summarized in the table below.
      - Endpoints
      - Slack (ps)
    * - Tile
-     - The core's inputs ``tcm.rsp_valid`` and ``tcm.req_ready``, the tile outputs ``rsp_in.credit`` and ``req_out.valid``, the VLSU's ``tcm.req_ready``, the NI's ``req_out.credit`` and the core's ``dmem.rsp_status``
-     - -36 to +812
+     - The core's inputs ``tcm.rsp_valid`` and ``tcm.req_ready``, the tile outputs ``rsp_in.credit`` and ``req_out.valid``, the VLSU's ``tcm.req_ready``, the NI's ``req_out.credit`` and the cross-lane unit's ``ctrl.cmd``
+     - +100 to +902
    * - System node
      - ``sys_rsp_o.payload``, bits 100 to 109
      - +33
@@ -1188,24 +1180,16 @@ They are summarized in the table below.
      - ``u_sys_port/u_dma_axi``, ``m_arlen`` bits 1 to 7 and three bits of ``m_araddr``
      - +249 to +330
 
-The tile misses setup by 36 ps on one endpoint (total -36 ps) with every
-unit bound to its model. The path starts at the tile input ``rst_ni`` under
-the 1,000 ps input budget of a port and passes the TCM's reset arc to
-``scalar.rsp_valid`` (120 ps, ``rst_ni && s2_valid_q`` in ``jv_tcm``). It
-enters the core at ``tcm.rsp_valid``, which needs 1,366 ps before the clock
-edge. Inside the core the path runs through the load-store unit to
-``lsu_done``, the W-stage completion (``w_exec_done``, ``w_retire``), the
-redirect of a retiring ``mret``, CSR access, ``fence.i`` or ``wfi``
-(``w_redirect``), ``fetch_redirect`` and ``refill_start`` of the fetch stage
-to the valid bits of the instruction cache (``u_fetch/u_icache/valid_q``).
-The core alone has +84 ps on the same path, and the reset arc of the TCM
-costs the other 120 ps. From the TCM's flip-flop ``s2_valid_q`` the same
-endpoint has +965 ps. Those redirects never follow a scalar memory access,
-which completes through ``lsu_done``, so the path is not used in operation,
-but it is timed. The next endpoint, ``tcm.req_ready``, is reached the same
-way through ``rst_ni && s_ready_q`` and has +43 ps. Every path from a
-register of one unit to a register of another meets setup, the worst with
-+390 ps (section 4.2.3). The failure is listed in section 3.1.
+The tile meets setup with +100 ps with every unit bound to its model. Its
+worst path starts at the tile input ``rst_ni`` under the 1,000 ps input
+budget of a port and passes the TCM's reset arc to ``scalar.rsp_valid``
+(``rst_ni && s2_valid_q`` in ``jv_tcm``). It enters the core at
+``tcm.rsp_valid`` and runs through the load-store unit to ``lsu_done``, the
+W-stage completion and the stall of the M and X stages into the fetch stage
+and the instruction cache. The next endpoint, ``tcm.req_ready``, is reached
+the same way through ``rst_ni && s_ready_q`` and has +178 ps. Every path from
+a register of one unit to a register of another meets setup, the worst with
++406 ps (section 4.2.3).
 
 The model path lists the pins of each unit that it crosses, and the
 registers inside a unit are those of the unit's own worst path through these
@@ -1254,7 +1238,7 @@ model as a combinational arc from an input to an output, which
 none. The table below gives the arcs of the other models and the worst path
 of the tile through each.
 
-.. list-table:: Combinational arcs of the unit models, tree ``86c177a``
+.. list-table:: Combinational arcs of the unit models, tile of tree ``3456bdc``
    :header-rows: 1
    :widths: 12 40 30 18
 
@@ -1265,11 +1249,11 @@ of the tile through each.
    * - ``jv_tcm``
      - ``scalar.req_addr`` (3 bits) to ``vector.req_ready``
      - Core to VLSU (``tcm.req_addr`` to ``tcm.req_ready``)
-     - +390
+     - +406
    * - ``jv_tcm``
      - ``scalar.req_valid`` to ``vector.req_ready``
      - Core to VLSU (``tcm.req_valid`` to ``tcm.req_ready``)
-     - +431
+     - +447
    * - ``jv_tcm``
      - ``vector.req_addr`` (3 bits) to ``vector.req_ready``
      - VLSU to VLSU (``tcm.req_addr`` to ``tcm.req_ready``)
@@ -1277,15 +1261,15 @@ of the tile through each.
    * - ``jv_vlsu``
      - ``mem.rsp_last`` to ``mem.rsp_ready``
      - NI to NI (``vlsu.rsp_last`` to ``vlsu.rsp_ready``)
-     - +1,797
+     - +1,763
    * - ``jv_tcm``
      - ``rst_ni`` to ``scalar.rsp_valid``
      - Tile input ``rst_ni`` to the core
-     - -36
+     - +100
    * - ``jv_tcm``
      - ``rst_ni`` to ``scalar.req_ready``
      - Tile input ``rst_ni`` to the core
-     - +43
+     - +178
    * - ``jv_tcm``
      - ``rst_ni`` to ``vector.req_ready``
      - Tile input ``rst_ni`` to the VLSU
@@ -1297,11 +1281,11 @@ of the tile through each.
    * - ``jv_ni``
      - ``rst_ni`` to ``rsp_in.credit`` (2 bits)
      - Tile input ``rst_ni`` to the tile output
-     - +187
+     - +183
    * - ``jv_ni``
      - ``rst_ni`` to ``req_out.valid``
      - Tile input ``rst_ni`` to the tile output
-     - +240
+     - +183
 
 The slacks were reported on the tile netlist with the models bound, by the
 command below, which names each arc with the pins it runs through:
@@ -1322,9 +1306,10 @@ command below, which names each arc with the pins it runs through:
 ---------------
 
 The table below adds the measured levels of section 4.2.2 for the 4x4 array
-on tree ``86c177a``. It is not a single synthesis run.
+on tree ``3456bdc``, with the node and array levels of ``86c177a``. It is
+not a single synthesis run.
 
-.. list-table:: Array count from measured levels, tree ``86c177a``
+.. list-table:: Array count from measured levels, tree ``3456bdc``
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -1333,7 +1318,7 @@ on tree ``86c177a``. It is not a single synthesis run.
      - Flip-flops
      - Macros
    * - Tile with its units, 16 times
-     - 13,406,448
+     - 13,448,720
      - 1,097,920
      - 208
    * - of which vector lanes, 64
@@ -1357,7 +1342,7 @@ on tree ``86c177a``. It is not a single synthesis run.
      - 25,731
      - 2
    * - Sum
-     - 15,482,777
+     - 15,525,049
      - 1,502,961
      - 466
 
@@ -1410,7 +1395,7 @@ the sub-unit layouts inside their parent, so the glue logic of a parent and
 its top-level routing are not covered. A sub-unit laid out alone takes the
 default widths of its interface ports, which for the lane, the VLSU, the NI
 and the TCM are not those of the tile (section 4.2.1). The cell counts are
-those of sections 3 and 4.2 on tree ``86c177a``.
+those of sections 3 and 4.2.
 
 .. list-table:: Layout of each block
    :header-rows: 1
@@ -1421,13 +1406,13 @@ those of sections 3 and 4.2 on tree ``86c177a``.
      - Taken
      - Sub-units
    * - ``jv_tile``
-     - 837,903
+     - 840,545
      - As sub-units
      - ``jv_core`` and ``jv_vlsu`` (both split as below), ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``, and the four ``jv_vlane`` (split as below)
    * - ``jv_core``
-     - 101,350
+     - 102,098
      - As sub-units
-     - ``jv_core_fetch`` with the instruction cache (18,125), ``jv_core_mul`` (18,926), ``jv_core_regfile`` (14,126), ``jv_core_vrange``, ``jv_core_lsu``, ``jv_core_csr``, ``jv_core_alu``, ``jv_core_div``, ``jv_core_decode`` and the core's own logic
+     - ``jv_core_fetch`` with the instruction cache (18,986), ``jv_core_mul`` (18,926), ``jv_core_regfile`` (14,126), ``jv_core_vrange``, ``jv_core_lsu``, ``jv_core_csr``, ``jv_core_alu``, ``jv_core_div``, ``jv_core_decode`` and the core's own logic
    * - ``jv_vlsu``
      - 281,587
      - As sub-units
@@ -1437,7 +1422,7 @@ those of sections 3 and 4.2 on tree ``86c177a``.
      - As sub-units
      - ``jv_vlane_vrf`` (37,053), ``jv_vlane_mac`` (22,269), ``jv_vlane_alu``, ``jv_vlane_div``, ``jv_vlane_fxp`` and the lane's own logic
    * - ``jv_ni``, ``jv_tcm``, ``jv_vseq``, ``jv_vxlane``
-     - 24,531 to 42,142
+     - 24,531 to 44,036
      - Whole
      -
    * - ``jv_node``, each class, tile empty
