@@ -68,7 +68,8 @@ RTL.
      -
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/pnr_signoff.tcl``
-     - Reports routed nets and the slack of each corner (section 4.5)
+     - Reports routed nets, the slack of each corner and the ports without
+       a minimum or maximum delay (section 4.5)
 
 The flow refuses any inferred memory larger than 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). ``jv_sram_sp`` therefore maps a 256 by 256 array
@@ -1730,8 +1731,9 @@ reads the netlist of a run of section 3, for example:
 
 The table below gives the result for each netlist, each run with the command
 above and its own ``TOP`` and ``NETLIST``. The TCM, the NI and the system port
-were checked on their netlists of section 3, which hold for tree ``62dec81``.
-The other rows are from netlists of tree ``db39871``. The unreset flip-flops
+were checked on netlists of tree ``62dec81``, and the other rows on netlists
+of tree ``db39871``. None of these netlists was synthesized again for the
+trees of section 3. The unreset flip-flops
 that are still unknown after the idle cycles are shown for reference and do
 not fail the check.
 

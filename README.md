@@ -50,7 +50,7 @@ what has not.
 | System port | DRAM path with a wait buffer, so a tile request blocked by a DMA claim does not stop other requests, four DMA channels with several bursts in flight and the same-address order of the specification, and the full AXI4-Lite map with independent read and write channels built. DMA and order tests pass at array level, and the wait buffer has a unit testbench |
 | Partition controller | Commit sequence (validate, classify, power-up, quiesce, drain, abort, switch, release, clock and power gating, tile reset) built. Unit testbench, drain-sequence proof, and moves, bank changes, gating, timeouts, abort and random commits at array level |
 | Synchronization unit | Barriers, mailboxes, draining and retry, host mailbox, doorbells built. Barrier, mailbox, mailbox status, doorbell interrupt, isolation, membership-change, reset and random tests pass at array level |
-| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. Every output of the load-store unit to the sequencer leaves a flip-flop except the index name (section 5), and the check result and the vector status enter the core from registers. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
+| Vector sequencer, lanes, cross-lane unit, load-store unit | Built and placed in every tile. Reserved encodings trap in decode, and a destination over a source of another element width keeps its undisturbed bytes through lane save slots. The load and store groups keep up to 16 remote requests in flight. Unit-stride segment and mask accesses move one element group per cycle, and slides and reductions one register per cycle. Every VRF read port is registered in the lane. Every output of the load-store unit to the sequencer leaves a flip-flop except the index name (section 5), and the check result and the vector status enter the core from registers. The tile, timed with every unit as a model of its netlist, meets 400 MHz with +100 ps on tree 3456bdc. The directed vector programs and fourteen random programs match Spike register by register at array level. Lane and load-store unit testbenches |
 
 ## 2 Building and testing
 
@@ -140,7 +140,7 @@ The figures below were measured by the make target named with each.
 | Bank reads of one partition while another holds the DRAM port stalled and the tile's own fetch waits on it | unloaded latency plus 8 cycles | 64 reads, at most 31 cycles against 32 unloaded (bound 40) | `make test` (`vc_bank_reads`, 2x2) |
 | DMA claim while a DRAM write holds request VC 1 at node 0 | completes | 480 VC 0 packets pass the held write, the channel ends 2,192 cycles after the write is released, every word checked | `make test` (`vc_dma_claim_hang`, 2x2) |
 | TCM scalar requests accepted in the unit tests | no requirement | 17,042 (`tcm_random`), 5,924 (`tcm_amo`), 7,313 (`tcm_conflict`) | `make test` (TCM testbench) |
-| Setup at 400 MHz, tile with every unit as a model of its netlist | 0 ps or more | +27 ps (tree f70faa5) | `make unit-model`, `make synth TOP=jv_tile MODELS=...` |
+| Setup at 400 MHz, tile with every unit as a model of its netlist | 0 ps or more | +100 ps (tree 3456bdc) | `make unit-model`, `make synth TOP=jv_tile MODELS=...` |
 | Other partitions' DRAM streams while a store waits on a DMA claim | keep moving | longest stall 240 cycles while the store waits 22,483 cycles | `make test` (`dma_claim_no_stall`, 2x2) |
 | `vlseg2e16.v` LMUL 4, `vredsum.vs` LMUL 8, `vslidedown.vx` LMUL 8 | no requirement | 20.8, 33.0 and 15.4 cycles | `make test` (`vec_rate_seg_reduce_slide`, 2x2) |
 | Segment, reduction, slide and mask instructions, 8 back to back on one tile | no requirement; architecture rate of one element group per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (8 groups each), 190 (`vwredsum.vs`, 4 groups) and 166 (`vlm.v`, `vsm.v`, 1 group) | `vlseg2e16.v` LMUL 4 from the TCM 165 cycles, `vsseg2e16.v` LMUL 4 191, `vredsum.vs` LMUL 8 SEW 16 183, `vwredsum.vs` LMUL 4 SEW 16 143, `vslidedown.vx` LMUL 8 122, `vslideup.vx` LMUL 8 162, `vlm.v` 68, `vsm.v` 68; every limit met | `make test` (`vec_rate_group`, 2x2) |
@@ -148,9 +148,9 @@ The figures below were measured by the make target named with each.
 | Unit-stride segment loads and stores that fail the core's range check, 8 back to back across two PMP entries of the TCM | four field elements per cycle plus 16 cycles per instruction and 30 per block: 222 cycles (32 field elements each) and 414 (128) | `vlseg2e16.v` LMUL 1 569, LMUL 4 2,105, `vlseg4e32.v` LMUL 1 569, `vsseg2e16.v` LMUL 1 807, LMUL 4 3,015, `vsseg4e32.v` LMUL 1 791; every limit missed | `make test` (`vec_rate_seg_unchecked`, 2x2) |
 | Unit-stride segment store streams, 8 back to back to the TCM, 8 registers each | no limit; printed against one register per cycle plus nf + 1 and 16 cycles per instruction and 30 per block (246 and 262 cycles) | `vsseg2e16.v` LMUL 4 231 cycles, `vsseg4e32.v` LMUL 2 287 | `make test` (`vec_rate_seg_stride`, 2x2) |
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
-| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 183 of 183 cover points, two points excluded with their reasons (section 5) | `make coverage` |
+| RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 186 of 186 cover points, two points excluded with their reasons (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 26.8 minutes on eight cores, every target passed; two cores not run on this tree (section 5) | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 24.2 minutes on eight cores, every target passed; two cores not run on this tree (section 5) | `.ci/run` |
 
 ## 5 Known issues
 
@@ -258,46 +258,43 @@ Targets and budgets missed or not measured:
 - Bank bandwidth under uniform random 64-byte reads from all 16 tiles:
   58.9% of peak against 70% (`smem_bw_uniform`, above).
 - Cell budgets after synthesis (`make synth` and `make unit-model`,
-  Julier-VPU Implementation, section 3.1): core 102,000 against 60,000
-  (f70faa5), NI 40,833 against 30,000, sequencer 40,788 against 30,000
-  (f70faa5), lane 79,726 against 40,000 (62dec81), VLSU 278,576 and TCM
-  24,531 against 120,000 for both (6894532), bank 45,435 against 20,000,
-  sync unit 26,966 against 20,000, system port 103,189 against 40,000 and
-  partition controller 48,242 against 20,000 (62dec81). The cross-lane unit
-  (29,257 against 30,000) and both routers (22,416 and 28,496 cells against 30,000)
-  meet their budgets. Of the VLSU, the segment windows `jv_vlsu_seg_pack` and
-  `jv_vlsu_seg_unpack` still take 51,629 and 55,310 cells, each a window of
+  Julier-VPU Implementation, section 3.1): core 102,098 against 60,000, NI
+  44,036 against 30,000, VLSU 281,587 with TCM 24,531 against 120,000 for
+  both (tree 3456bdc), sequencer 40,380 against 30,000, lane 79,663 against
+  40,000, bank 45,435 against 20,000, sync unit 26,966 against 20,000,
+  system port 103,189 against 40,000 and partition controller 48,242
+  against 20,000 (tree 86c177a). The cross-lane unit (29,257 against
+  30,000) and both routers (22,272 and 28,496 against 30,000) meet their
+  budgets. Of the VLSU, the segment windows `jv_vlsu_seg_pack` and
+  `jv_vlsu_seg_unpack` take 51,629 and 57,453 cells, each a window of
   eight 256-bit registers with a field select at every element width, and
-  the issue stage 55,895, so four of its sub-units are over 40,000. The
-  return queue moved into a register-file macro behind `jv_rf_1r1w`, which
-  took the return stage from 56,635 to 40,931 cells. One shared window
-  built as staged shifts was not started.
+  the issue stage 56,242. One shared window built as staged shifts was not
+  started.
 - Setup at 400 MHz after synthesis (Julier-VPU Implementation, sections 3
-  and 4.2): the tile, timed with every unit as a Liberty model of its own
-  netlist, meets setup with +27 ps on tree f70faa5 (was -991 ps), now that
-  the check result and the vector status leave registers in the VLSU, the
-  sequencer and the core. Its worst endpoint is the core's `tcm.rsp_valid`,
-  reached from the reset input under the 1,000 ps input budget through the
-  TCM's reset arc. Two paths still cross two unit boundaries: core to TCM
-  to VLSU (`scalar.req_*` to `vector.req_ready`) and NI to VLSU to NI
-  (`mem.rsp_last` to `mem.rsp_ready`). They meet setup but break the rule
-  of Julier-VPU Architecture, section 11.5. The VLSU's own run has +159 ps
-  (was -792 ps), with every `vmem` output at +297 ps or more, the sequencer
-  +285 ps and the core +147 ps. The system port's input `ctrl.part` is
-  timed at 500 ps, because it leaves a register of the partition
-  controller, and the port meets setup with +225 ps. The lane (+374 ps),
-  cross-lane unit (+325 ps), NI (+236 ps), TCM (+93 ps), request router
-  (+268 ps), response router (+279 ps), mesh stop (+35 ps), bank, sync
-  unit and partition controller meet setup in their own runs, and so do the
-  three node classes with their tiles empty (+90, +235 and +247 ps) and the
-  array level with its nodes empty (+249 ps), those on tree 62dec81. Every
-  pin of the bank macros is driven by a flip-flop, and the read data
-  reaches the stop's injection register through the row select and the
-  response multiplexers without a bank register (Julier-VPU Architecture,
-  section 6). That path has +1,578 ps or more, but it breaks the rule that
-  a macro output drives at most one multiplexer level before a register.
-  Keeping the rule as well would cost the farthest-bank read its 40th
-  cycle.
+  and 4.2): every unit, every node class with its tile empty and the array
+  level with its nodes empty meet setup, and so does the tile with every
+  unit as a Liberty model of its own netlist (+100 ps on tree 3456bdc, from
+  the tile's reset input through the TCM's reset arc into the core's stall
+  chain). The unit runs give the core +208 ps, NI +183, TCM +93 and VLSU
+  +198 (3456bdc), and the sequencer +234, lane +409, cross-lane unit +325,
+  request and response routers +298 and +279, mesh stop +35, bank +318,
+  sync unit +296, partition controller +858 and system port +225, the node
+  classes +33, +235 and +252 and the array level +249 (86c177a, whose
+  files for these runs equal those of 3456bdc). Two paths cross two unit
+  boundaries: core to TCM to VLSU (`scalar.req_*` to `vector.req_ready`,
+  +406 ps) and NI to VLSU to NI (`mem.rsp_last` to `mem.rsp_ready`,
+  +1,763 ps). They meet setup but break the rule of Julier-VPU
+  Architecture, section 5.7. The read data of a bank macro reaches the
+  stop's injection register through the row select and the response
+  multiplexers without a bank register, with +1,606 ps or more, which
+  breaks the rule that a macro output drives at most one multiplexer level
+  before a register. Keeping the rule as well would cost the farthest-bank
+  read its 40th cycle. The port budgets of 1,000 ps in and 1,000 ps out
+  overlap by 450 ps across a port, so a path between two blocks is signed
+  off only by a run that holds both. The paths between a tile and its node
+  and between a node and the array top are timed whole by no run
+  (Julier-VPU Implementation, section 2). Hold was not checked at any level
+  of synthesis.
 - Layout (`make pnr`, Julier-VPU Implementation, section 4.6): two blocks
   have been placed and routed, with port delays counted from a reference
   flip-flop of the block. The partition controller's validator
@@ -317,25 +314,22 @@ Targets and budgets missed or not measured:
   the mesh stop, the router, bank, TCM, NI, sequencer, core, VLSU, system
   port, the node classes and the 2x2 build have no layout. The 2x2-tile build from
   routed units was not attempted. `make pnr` takes a block whole only below
-  40,000 cells, and the tile (852,067 cells), the core, the VLSU, the lane,
+  40,000 cells, and the tile (840,545 cells), the core, the VLSU, the lane,
   the node classes, the array top and the system port are taken as named
   sub-units.
 - The full 4x4 array was synthesized in levels only: the tile with its units
   as timing models, each node class with its tile empty, and the array
-  with its nodes empty. Their sum was 15,657,062 cells, 1,505,905
-  flip-flops and 450 macros with the 64 lanes on tree 62dec81 (Julier-VPU
-  Implementation, section 4.3), and it was not summed again on this tree.
-  No flat run was made.
-- CI time: `.ci/run` on a clean clone of de47f3d with an empty home took
-  1,607 s (26.8 minutes) on the machine's eight cores while a layout used
-  four threads beside it. Lint, elaboration, 11 of 11 proofs, coverage, the
-  mutants (28 killed, 2 waived) and the tests (228 passed, the four known
-  issues above) passed. The later commits change README.md and documents
-  only. Build CPU: 4x4 bench 1,163 s, 2x2 bench 530 s, mesh bench 487 s
-  (was 185 s, because it now holds three 4x4 meshes for the saturation
-  sweep). A run pinned to two cores was not made on this tree. The last
-  one, on a tree with 221 tests and less build CPU, took 61.5 minutes, so
-  the margin against 100 minutes on two cores is not measured.
+  with its nodes empty. Their sum is 15,525,049 cells, 1,502,961
+  flip-flops and 466 macros with the 64 lanes (tree 3456bdc, Julier-VPU
+  Implementation, section 4.3). No flat run was made.
+- CI time: `.ci/run` on a clean clone of 3456bdc with an empty home took
+  1,451 s (24.2 minutes) on the machine's eight cores while a synthesis run
+  used one core beside it. Lint, elaboration, 11 of 11 proofs, coverage,
+  the mutants (28 killed, 2 waived) and the tests (231 passed, the four
+  known issues above) passed. The commits after 3456bdc change documents
+  only. Build CPU: 4x4 bench 1,245 s, 2x2 bench 600 s, mesh bench 520 s. A
+  run pinned to two cores was not made on this tree, so the margin against
+  100 minutes on two cores is not measured.
 
 Verification gaps:
 
@@ -378,8 +372,8 @@ Verification gaps:
 - Cover points (verification plan, section 4.1): every row of the plan
   has `cover property` statements, most of them in checkers bound to the
   ports of the bank, NI, system port, partition controller and node. With
-  the whole suite, `make coverage` reports 183 of 183 cover points hit,
-  98.8% of lines and 97.9% of branches (`.ci/run` on this tree).
+  the whole suite, `make coverage` reports 186 of 186 cover points hit,
+  98.8% of lines and 97.9% of branches (`.ci/run` on 3456bdc).
 - `c_ni_arb_three` (requests on all three NI requester ports in one cycle)
   and `c_ix_full` (the index queue of address generation full while one
   group leaves and the next enters) are left out of the goal in
