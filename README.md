@@ -150,7 +150,7 @@ The figures below were measured by the make target named with each.
 | Commit overhead outside the drain | at most 64 cycles | move of one tile 32 cycles from COMMIT to interrupt, tile reset 44 cycles | `make test` (`partctrl_move`, `partctrl_tile_reset`, unit testbench) |
 | RTL coverage by the tests that pass | 90% of lines and of branches, every cover point | lines 98.8%, branches 97.9%, 186 of 186 cover points, two points excluded with their reasons (section 5) | `make coverage` |
 | Lane fixed-point set against an independent model | every element and vxsat equal | equal on every SEW 8 operand pair in all four rounding modes, and on random SEW 16 to 64 operands | `make test` (`vlane_fxp_sew8`, `vlane_clip_sew8`, `vlane_fxp_random`) |
-| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 24.2 minutes on eight cores, every target passed; two cores not run on this tree (section 5) | `.ci/run` |
+| CI run, clean clone, empty home | aim 30 minutes on eight cores, within 100 minutes on two | 24.2 minutes on eight cores, every target passed; on two cores unfinished after 68 minutes (section 5) | `.ci/run` |
 
 ## 5 Known issues
 
@@ -328,8 +328,11 @@ Targets and budgets missed or not measured:
   the mutants (28 killed, 2 waived) and the tests (231 passed, the four
   known issues above) passed. The commits after 3456bdc change documents
   only. Build CPU: 4x4 bench 1,245 s, 2x2 bench 600 s, mesh bench 520 s. A
-  run pinned to two cores was not made on this tree, so the margin against
-  100 minutes on two cores is not measured.
+  run pinned to two cores (`taskset -c 0,1`) on a clean clone of the
+  landed tree had passed lint, elaboration and 11 of 11 proofs and 203 of
+  231 tests, with no failure, and was still running after 68 minutes, when
+  its result could no longer be waited for. The margin against 100 minutes
+  on two cores is therefore not measured, and it is not known to hold.
 
 Verification gaps:
 
